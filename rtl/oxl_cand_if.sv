@@ -1,0 +1,13 @@
+// Finalists from scheduler to timing, and their results
+interface oxl_cand_if #(
+    parameter int unsigned NUM_RANKS = oxl_pkg::RANKS
+);
+  import oxl_pkg::*;
+
+  cand_t [NUM_RANKS-1:0][FIN_PER_RANK-1:0] fin;
+  logic  [NUM_RANKS-1:0][FIN_PER_RANK-1:0] issued;
+  logic  [NUM_RANKS-1:0][FIN_PER_RANK-1:0] rejected;
+
+  modport sched(output fin, input issued, input rejected);
+  modport timing(input fin, output issued, output rejected);
+endinterface

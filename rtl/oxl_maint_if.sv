@@ -1,0 +1,13 @@
+// Maintenance requests from refresh to scheduler
+interface oxl_maint_if #(
+    parameter int unsigned NUM_RANKS = oxl_pkg::RANKS,
+    parameter int unsigned NUM_BANKS = oxl_pkg::BANKS
+);
+  import oxl_pkg::*;
+
+  maint_t [NUM_RANKS-1:0] req;
+  logic   [NUM_BANKS-1:0] act_block;
+
+  modport refresh(output req, output act_block);
+  modport sched(input req, input act_block);
+endinterface
