@@ -455,5 +455,269 @@ of each codeword, syndrome convention, correction limits and line check.
 Registers
 ---------
 
-Written with the register file: offsets, fields, access types and reset
-values.
+Registers are 32 bits wide at word offsets in a 4 KB APB window. Accesses
+take no wait state. An access to an offset not listed below, or not word
+aligned, gets PSLVERR. Fields not listed read as 0 and ignore writes.
+``pstrb`` is honoured on RW registers. Access types are RW (read and
+write), RO (read only, writes ignored), W1C (write one to clear) and WO
+(write only, reads 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields (bits: name, reset)
+   * - 0x000
+     - ID
+     - RO
+     - 31:0 ``0x4F584C31``
+   * - 0x004
+     - CTRL
+     - RW
+     - 0 REF_ENABLE 1, 1 REF_SAME_BANK 0, 2 RFM_ENABLE 1, 3 DRFM_ENABLE 1, 4 SAMPLER_ENABLE 1, 5 BL_ENABLE 1, 6 PATROL_ENABLE 0, 7 DEMAND_ENABLE 1, 8 AUTO_MARK_ENABLE 1
+   * - 0x008
+     - STATUS
+     - RO
+     - 0 HOST_IDLE, 1 DRAIN_MODE, 2 COMMIT_BUSY, 3 SEED_A_ZERO, 4 SEED_B_ZERO, 5 REC_OVERFLOW, 15:8 BLACKLIST, 19:16 OWED_R0, 23:20 OWED_R1
+   * - 0x00C
+     - COMMIT
+     - RW
+     - 0 COMMIT: write 1 to apply the shadow timing set; reads 1 until applied
+   * - 0x010
+     - INT_STATUS
+     - W1C
+     - 10:0 one bit per interrupt source (table below)
+   * - 0x014
+     - INT_ENABLE
+     - RW
+     - 10:0 enable per source, reset ``0x7FF``
+   * - 0x020
+     - HOST_CFG
+     - RW
+     - 2:0 REQ_ID_LSB 0, 14:8 ROB_CAP 16, 21:16 RD_LATENCY 16
+   * - 0x024
+     - SCHED_WM
+     - RW
+     - 5:0 WQ_HIGH 24, 13:8 WQ_LOW 8, 27:16 WR_AGE_LIMIT 512 (cycles)
+   * - 0x028
+     - BLACKLIST
+     - RW
+     - 7:0 BL_THRESHOLD 16 (column grants), 31:16 BL_INTERVAL 4096 (cycles)
+   * - 0x030
+     - REF_CFG
+     - RW
+     - 3:0 POSTPONE 4
+   * - 0x034
+     - RAA_CFG
+     - RW
+     - 7:0 RAAIMT 64, 25:16 RAAMMT 192
+   * - 0x038
+     - DRFM_CFG
+     - RW
+     - 11:0 DRFM_THRESHOLD 512, 31:16 FRT_WINDOW 4 (tREFI intervals)
+   * - 0x03C
+     - SAMPLER_PROB
+     - RW
+     - 15:0 PROB 64 (an ACT is sampled with probability PROB / 65536)
+   * - 0x040
+     - SEED_A
+     - RW
+     - 31:0 seed of sampler LFSR A, reset ``0x00000001``; a write loads the LFSR
+   * - 0x044
+     - SEED_B
+     - RW
+     - 31:0 seed of sampler LFSR B, reset ``0x00000001``; a write loads the LFSR
+   * - 0x050
+     - PATROL_INTERVAL
+     - RW
+     - 23:0 cycles between patrol lines, reset 4096
+   * - 0x054
+     - BUCKET_CFG
+     - RW
+     - 7:0 BUCKET_THRESHOLD 16
+   * - 0x058
+     - BUCKET_LEAK
+     - RW
+     - 23:0 cycles per leak step, reset 65536
+   * - 0x05C
+     - MARK
+     - RW
+     - write: 0 SET, 1 CLEAR, 4 RANK, 11:8 DEVICE; read: 0 R0_VALID, 7:4 R0_DEVICE, 8 R1_VALID, 15:12 R1_DEVICE
+   * - 0x060
+     - REC_STATUS
+     - RO
+     - 0 VALID (FIFO not empty), 1 OVERFLOW, 31:16 DROP_COUNT
+   * - 0x064
+     - REC_INFO
+     - RO
+     - 3:0 KIND, 4 RANK, 25:16 DEVICE_MASK of the oldest record
+   * - 0x068
+     - REC_ADDR_LO
+     - RO
+     - 31:0 address bits 31:0 of the oldest record
+   * - 0x06C
+     - REC_ADDR_HI
+     - RO
+     - 7:0 address bits 39:32 of the oldest record
+   * - 0x070
+     - REC_POP
+     - WO
+     - any write removes the oldest record and clears OVERFLOW
+   * - 0x080
+     - CNT_CORRECTED
+     - RO
+     - 15:0 corrected lines
+   * - 0x084
+     - CNT_UNCORR
+     - RO
+     - 15:0 uncorrectable lines (read, merge and scrub)
+   * - 0x088
+     - CNT_AXI_ERR
+     - RO
+     - 15:0 AXI bursts answered SLVERR or DECERR for a request error
+   * - 0x08C
+     - CNT_PHY_ERR
+     - RO
+     - 15:0 stray and missing read-data valids
+   * - 0x090
+     - CNT_DEMAND_DROP
+     - RO
+     - 15:0 demand scrub requests dropped
+   * - 0x094
+     - CNT_SCRUB_WRITE
+     - RO
+     - 15:0 scrub write-backs
+   * - 0x098
+     - CNT_REFAB
+     - RO
+     - 15:0 REFab issued
+   * - 0x09C
+     - CNT_REFSB
+     - RO
+     - 15:0 REFsb issued
+   * - 0x0A0
+     - CNT_RFM
+     - RO
+     - 15:0 RFM issued
+   * - 0x0A4
+     - CNT_DRFM
+     - RO
+     - 15:0 DRFM issued
+   * - 0x0A8
+     - CNT_DRAIN
+     - RO
+     - 15:0 write drains started
+   * - 0x0AC
+     - CNT_BLACKLIST
+     - RO
+     - 15:0 requesters blacklisted
+   * - 0x0B0
+     - CNT_CLEAR
+     - WO
+     - any write clears every counter above
+   * - 0x0B4
+     - PATROL_LINE
+     - RO
+     - 28:0 next line of the patrol scrub
+   * - 0x100 to 0x12C
+     - T_* (shadow)
+     - RW
+     - shadow timing set, table below
+   * - 0x140 to 0x16C
+     - A_* (active)
+     - RO
+     - active timing set, same layout at offset + 0x40
+
+Counters saturate at their maximum. Timing registers, in nCK:
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - fields (bits: name)
+   * - 0x100
+     - T_CAS
+     - 7:0 CL, 15:8 CWL
+   * - 0x104
+     - T_RCD_RP
+     - 7:0 tRCD, 15:8 tRP
+   * - 0x108
+     - T_RAS_RC
+     - 7:0 tRAS, 15:8 tRC
+   * - 0x10C
+     - T_RRD
+     - 7:0 tRRD_S, 15:8 tRRD_L
+   * - 0x110
+     - T_CCD
+     - 7:0 tCCD_S, 15:8 tCCD_L
+   * - 0x114
+     - T_FAW
+     - 7:0 tFAW
+   * - 0x118
+     - T_WTR
+     - 7:0 tWTR_S, 15:8 tWTR_L
+   * - 0x11C
+     - T_RTP_WR
+     - 7:0 tRTP, 15:8 tWR
+   * - 0x120
+     - T_TURN
+     - 7:0 tRTW, 15:8 tRANK
+   * - 0x124
+     - T_RFC
+     - 11:0 tRFC, 27:16 tRFCsb
+   * - 0x128
+     - T_RFM
+     - 11:0 tRFM, 27:16 tDRFM
+   * - 0x12C
+     - T_REFI
+     - 15:0 tREFI
+
+Reset values are the default set given under `DRAM timing rules`_. Writing
+COMMIT makes the scheduler stop new activations, finish the column commands
+already chosen, precharge every bank and wait until every timing counter has
+expired. The shadow set then becomes active in one cycle and scheduling
+resumes. Queued requests are kept, and maintenance that turns urgent during
+the update still issues.
+
+Interrupt sources (bit of INT_STATUS and INT_ENABLE):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - source
+   * - 0
+     - IRQ_AXI_SLVERR
+   * - 1
+     - IRQ_AXI_DECERR
+   * - 2
+     - IRQ_UNCORR_READ
+   * - 3
+     - IRQ_MERGE_FAIL
+   * - 4
+     - IRQ_SCRUB_FAIL
+   * - 5
+     - IRQ_PHY_ERR
+   * - 6
+     - IRQ_SECOND_DEV
+   * - 7
+     - IRQ_REC_OVERFLOW
+   * - 8
+     - IRQ_DEV_MARKED
+   * - 9
+     - IRQ_SEED_ZERO
+   * - 10
+     - IRQ_CORRECTED
+
+An interrupt status bit is set in the cycle after its event and stays set
+until software writes one to it. ``irq`` is high while any bit of
+INT_STATUS AND INT_ENABLE is set.
+
+Error records have the kinds of the ``ev_kind_e`` codes: 1 AXI_SLVERR,
+2 AXI_DECERR, 3 CORRECTED, 4 UNCORR_READ, 5 UNCORR_MERGE, 6 UNCORR_SCRUB,
+7 PHY_STRAY, 8 PHY_LOST, 9 SECOND_DEV, 10 DEV_MARKED. The record FIFO holds
+16 records. Its address is the AXI byte address of the line (the burst start
+address for AXI errors, 0 for PHY_STRAY).
