@@ -279,9 +279,12 @@ package oxl_pkg;
     logic [LINE_ADDR_W-1:0] line;
   } line_req_t;
 
-  // Scheduler finalist
+  // Scheduler finalist; timing picks the legal finalist with the largest prio
+  localparam int unsigned PRIO_W = 8;
+
   typedef struct packed {
     logic              valid;
+    logic [PRIO_W-1:0] prio;
     cmd_e              cmd;
     logic [RANK_W-1:0] rank;
     logic [BANK_W-1:0] bank;
