@@ -1,0 +1,62 @@
+# Oxlip-DMC build, test and sign-off targets
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+export TMPDIR := /tmp
+
+RTL_F := rtl/oxl.f
+CHK_F := rtl/oxl_chk.f
+TB_F := dv/tb.f
+RESULTS := $(BUILD)/test/results.txt
+
+TB_BIN := $(BUILD)/tb/Voxl_tb
+TB_SRC := $(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null) $(wildcard dv/tests/*.svh)
+
+.PHONY: ci lint elab test test-top test-scripts model synth clean
+
+ci: lint test elab
+
+# Lint: Verilator -Wall and slang, with and without the bound checkers
+lint:
+	verilator --lint-only -Wall -f $(RTL_F) --top-module oxl_top
+	verilator --lint-only -Wall --assert -f $(RTL_F) -f $(CHK_F) --top-module oxl_top
+	slang --quiet -f $(RTL_F) --top oxl_top
+	slang --quiet -f $(RTL_F) -f $(CHK_F) --top oxl_top
+
+# Elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+
+# Top-level testbench
+$(TB_BIN): $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F)
+	mkdir -p $(BUILD)/tb
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal \
+	  --x-initial unique --x-assign unique \
+	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module oxl_tb \
+	  -Mdir $(BUILD)/tb/obj -o ../Voxl_tb > $(BUILD)/tb/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/tb/build.log; exit 1)
+
+test:
+	mkdir -p $(BUILD)/test
+	rm -f $(RESULTS)
+	-$(MAKE) --no-print-directory test-scripts
+	-$(MAKE) --no-print-directory ecc-test
+	-$(MAKE) --no-print-directory test-top
+	python3 scripts/summary.py $(RESULTS)
+
+test-top: $(TB_BIN)
+	python3 scripts/run_tests.py $(TB_BIN) --list dv/tests/tests.txt \
+	  --known dv/tests/known_issues.txt --logs $(BUILD)/test/logs \
+	  --jobs $(JOBS) --results $(RESULTS) \
+	  || (echo "fail test-top-runner" >> $(RESULTS); exit 1)
+
+model:
+	$(MAKE) --no-print-directory -f model/model.mk model
+
+clean:
+	rm -rf $(BUILD)
+
+-include dv/ecc/ecc.mk
+-include syn/synth.mk

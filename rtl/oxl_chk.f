@@ -1,0 +1,1 @@
+rtl/chk/oxl_ram_1r1w_chk.sv
