@@ -1,6 +1,9 @@
 // Oxlip-DMC shared definitions
 package oxl_pkg;
 
+  // Shared constants: not every unit uses every one, so unused ones are not flagged here
+  /* verilator lint_off UNUSEDPARAM */
+
   // Channel geometry
   localparam int unsigned RANKS = 2;
   localparam int unsigned BANK_GROUPS = 8;
@@ -375,5 +378,7 @@ package oxl_pkg;
   function automatic logic [AXI_ADDR_W-1:0] line_to_addr(input logic [LINE_ADDR_W-1:0] line);
     return {{(AXI_ADDR_W - LINE_ADDR_W - 6) {1'b0}}, line, 6'd0};
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

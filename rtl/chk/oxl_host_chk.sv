@@ -1,0 +1,190 @@
+// Checks for oxl_host
+module oxl_host_chk
+  import oxl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  rvalid,
+    input logic                  rready,
+    input logic [  AXI_ID_W-1:0] rid,
+    input logic [AXI_DATA_W-1:0] rdata,
+    input logic [           1:0] rresp,
+    input logic                  rlast,
+    input logic                  bvalid,
+    input logic                  bready,
+    input logic [  AXI_ID_W-1:0] bid,
+    input logic [           1:0] bresp,
+
+    input logic                  rd_valid,
+    input logic      [TAG_W-1:0] rd_tag,
+    input req_kind_e             rd_kind,
+    input logic                  wr_valid,
+    input logic      [TAG_W-1:0] wr_tag,
+    input req_kind_e             wr_kind,
+
+    input logic [WQ_DEPTH-1:0] eligible,
+    input logic [WQ_DEPTH-1:0] cancel,
+    input logic [WQ_DEPTH-1:0] locked,
+    input logic                drop_valid,
+    input logic [WQ_IDX_W-1:0] drop_slot,
+
+    input logic                wr_issue,
+    input logic [WQ_IDX_W-1:0] wr_issue_slot,
+    input logic                enc_valid,
+    input logic                ret_valid,
+    input logic                stray,
+    input logic                dec_valid,
+    input logic [   TAG_W-1:0] dec_tag,
+    input logic [         6:0] ret_pending,
+    input logic                rd_issue,
+
+    input logic [WQ_DEPTH-1:0] slot_valid,
+    input logic [WQ_DEPTH-1:0] slot_issued,
+    input logic [WQ_DEPTH-1:0] slot_doomed,
+    input logic [WQ_DEPTH-1:0] merge_out,
+    input logic [WQ_DEPTH-1:0] live_hit,
+    input logic [WQ_DEPTH-1:0] s1_match,
+    input logic                pend_set,
+    input logic [WQ_IDX_W-1:0] pend_slot,
+    input logic [WQ_DEPTH-1:0] resolve,
+    input logic [WQ_DEPTH-1:0] resolve_err,
+    input logic                fwd_launch,
+    input logic [WQ_IDX_W-1:0] fwd_launch_slot,
+    input logic [WQ_DEPTH-1:0] src_ready,
+    input logic [WQ_DEPTH-1:0] w_pending,
+    input logic                fetch_read,
+    input logic [WQ_IDX_W-1:0] fetch_slot,
+    input logic                ev0_dropped,
+    input logic                ev1_dropped
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // AXI response channels
+  a_r_stable :
+  assert property (rvalid && !rready |=> rvalid && $stable({rid, rdata, rresp, rlast}));
+  a_b_stable :
+  assert property (bvalid && !bready |=> bvalid && $stable({bid, bresp}));
+
+  // Request ports
+  a_rd_tag :
+  assert property (rd_valid |->
+      ((rd_kind == KIND_READ) && (rd_tag < MERGE_TAG_BASE)) ||
+      ((rd_kind == KIND_MERGE) && (rd_tag >= MERGE_TAG_BASE) && (rd_tag < WQ_TAG_BASE)));
+  a_wr_tag :
+  assert property (wr_valid |-> (wr_kind == KIND_WRITE) && (wr_tag >= WQ_TAG_BASE));
+
+  // Write slots toward the scheduler
+  a_eligible_cancel :
+  assert property ((eligible & cancel) == '0);
+  a_drop_cancelled :
+  assert property (drop_valid |-> cancel[drop_slot]);
+  a_wr_issue_live :
+  assert property (wr_issue |->
+      slot_valid[wr_issue_slot] && !slot_issued[wr_issue_slot] && !slot_doomed[wr_issue_slot]);
+  a_wr_issue_locked :
+  assert property (wr_issue |-> locked[wr_issue_slot]);
+  // every beat of a slot is in the RAM before its WR data is read
+  a_wr_no_beat_pending :
+  assert property (wr_issue |-> !w_pending[wr_issue_slot]);
+  a_fetch_no_beat_pending :
+  assert property (fetch_read |-> !w_pending[fetch_slot]);
+
+  a_enc_after_wr :
+  assert property (wr_issue |-> ##3 enc_valid);
+  a_enc_has_wr :
+  assert property (enc_valid |-> $past(wr_issue, 3));
+
+  for (genvar s = 0; s < WQ_DEPTH; s++) begin : g_slot
+    a_cancel_held :
+    assert property (cancel[s] && !(drop_valid && (drop_slot == WQ_IDX_W'(s))) |=> cancel[s]);
+  end
+
+  // One live slot per line
+  a_one_hit :
+  assert property ($onehot0(live_hit));
+  a_one_forward :
+  assert property ($onehot0(s1_match));
+
+  // Merge bookkeeping
+  a_merge_expected :
+  assert property (dec_valid && (dec_tag >= MERGE_TAG_BASE) &&
+                                     (dec_tag < WQ_TAG_BASE) |-> merge_out[dec_tag[WQ_IDX_W-1:0]]);
+  a_dec_not_write_tag :
+  assert property (dec_valid |-> dec_tag < WQ_TAG_BASE);
+  a_pend_not_resolved :
+  assert property (pend_set |-> !resolve[pend_slot]);
+  a_err_resolves :
+  assert property ((resolve_err & ~resolve) == '0);
+  a_fwd_source_ready :
+  assert property (fwd_launch |-> src_ready[fwd_launch_slot]);
+
+  // Read return
+  a_ret_or_stray :
+  assert property (!(ret_valid && stray));
+  a_ret_fifo_room :
+  assert property (rd_issue |-> ret_pending < 7'd64);
+
+  // Error events
+  a_axi_events_kept :
+  assert property (!ev0_dropped);
+  a_phy_events_kept :
+  assert property (!ev1_dropped);
+
+endmodule
+
+bind oxl_host oxl_host_chk u_host_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rvalid         (s_axi_rvalid),
+    .rready         (s_axi_rready),
+    .rid            (s_axi_rid),
+    .rdata          (s_axi_rdata),
+    .rresp          (s_axi_rresp),
+    .rlast          (s_axi_rlast),
+    .bvalid         (s_axi_bvalid),
+    .bready         (s_axi_bready),
+    .bid            (s_axi_bid),
+    .bresp          (s_axi_bresp),
+    .rd_valid       (req.rd_valid),
+    .rd_tag         (req.rd.tag),
+    .rd_kind        (req.rd.kind),
+    .wr_valid       (req.wr_valid),
+    .wr_tag         (req.wr.tag),
+    .wr_kind        (req.wr.kind),
+    .eligible       (wq.eligible),
+    .cancel         (wq.cancel),
+    .locked         (wq.locked),
+    .drop_valid     (wq.drop_valid),
+    .drop_slot      (wq.drop_slot),
+    .wr_issue       (wr_issue),
+    .wr_issue_slot  (col_cmd.tag[WQ_IDX_W-1:0]),
+    .enc_valid      (ecc.enc_valid),
+    .ret_valid      (ecc.ret_valid),
+    .stray          (stray),
+    .dec_valid      (ecc.dec_valid),
+    .dec_tag        (ecc.dec.tag),
+    .ret_pending    (ret_pending),
+    .rd_issue       (rd_issue),
+    .slot_valid     (u_wq.valid),
+    .slot_issued    (u_wq.issued),
+    .slot_doomed    (u_wq.doomed),
+    .merge_out      (u_wq.merge_out),
+    .live_hit       (u_wq.hit),
+    .s1_match       (u_wq.s1_match),
+    .pend_set       (pend_set),
+    .pend_slot      (pend_slot),
+    .resolve        (resolve),
+    .resolve_err    (resolve_err),
+    .fwd_launch     (fwd_launch),
+    .fwd_launch_slot(fwd_launch_slot),
+    .src_ready      (src_ready),
+    .w_pending      (u_wq.w_pending),
+    .fetch_read     (u_wq.fetch_v1),
+    .fetch_slot     (u_wq.fetch_slot),
+    .ev0_dropped    (ev0_dropped),
+    .ev1_dropped    (ev1_dropped)
+);

@@ -1,0 +1,71 @@
+// Read return FIFO with due cycles
+//
+// Every RD on the broadcast pushes its tag, rank and the cycle its data is
+// due. A PHY valid is accepted only in the due cycle of the head. A head whose
+// cycle passes without a valid goes to the decoder as lost, and a valid with
+// no head due is dropped and reported as stray.
+module oxl_host_ret
+  import oxl_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic      [       5:0] rd_latency,
+    input  logic                   rd_issue,
+    input  logic      [ TAG_W-1:0] rd_issue_tag,
+    input  logic      [RANK_W-1:0] rd_issue_rank,
+    input  logic                   phy_rd_valid,
+    output logic                   ret_valid,
+    output ret_info_t              ret,
+    output logic                   stray,
+    output logic      [       6:0] pending
+);
+
+  localparam int unsigned RET_DEPTH = 64;
+  localparam int unsigned RET_PTR_W = 6;
+  localparam int unsigned TIME_W = 8;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]  tag;
+    logic [RANK_W-1:0] rank;
+    logic [TIME_W-1:0] due;
+  } ret_entry_t;
+
+  ret_entry_t                 fifo     [RET_DEPTH];
+  logic       [RET_PTR_W-1:0] rd_ptr;
+  logic       [RET_PTR_W-1:0] wr_ptr;
+  logic       [   TIME_W-1:0] now;
+  logic       [   TIME_W-1:0] behind;
+  ret_entry_t                 head;
+  logic                       head_due;
+
+  // The head is due once the time since its due cycle is not negative; that
+  // also catches a head left behind by a lower RD_LATENCY written meanwhile.
+  assign head = fifo[rd_ptr];
+  assign behind = now - head.due;
+  assign head_due = (pending != '0) && !behind[TIME_W-1];
+
+  assign ret_valid = head_due;
+  assign ret = '{tag: head.tag, rank: head.rank, lost: !phy_rd_valid};
+  assign stray = phy_rd_valid && !head_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ptr  <= '0;
+      wr_ptr  <= '0;
+      now     <= '0;
+      pending <= '0;
+    end else begin
+      now <= now + 1'b1;
+      if (rd_issue) wr_ptr <= wr_ptr + 1'b1;
+      if (head_due) rd_ptr <= rd_ptr + 1'b1;
+      pending <= pending + 7'(rd_issue) - 7'(head_due);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_issue) begin
+      fifo[wr_ptr] <= '{tag: rd_issue_tag, rank: rd_issue_rank, due: now + TIME_W'(rd_latency)};
+    end
+  end
+
+endmodule

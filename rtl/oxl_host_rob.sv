@@ -1,0 +1,373 @@
+// Read reorder buffer and R channel
+//
+// Each of the 64 slots holds one read line from tag allocation until its R
+// beat leaves. Slots of one ARID form a chain in request order, and only the
+// head of a chain may return, so beats keep AR order per ID and interleave
+// across IDs. Data comes from the decoder or, for forwarded reads, is copied
+// from the write queue when the write port is not taken by a decoded line.
+module oxl_host_rob
+  import oxl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    output logic                               free_valid,
+    output logic [ ROB_IDX_W-1:0]              free_idx,
+    input  logic                               split_take,
+    input  logic [     REQ_W-1:0]              split_req,
+    output logic [REQUESTERS-1:0][ROB_IDX_W:0] used_req,
+    output logic [   ROB_IDX_W:0]              used,
+
+    input logic                   s1_valid,
+    input logic [  ROB_IDX_W-1:0] s1_tag,
+    input logic [   AXI_ID_W-1:0] s1_id,
+    input logic [LINE_ADDR_W-1:0] s1_line,
+    input logic                   s1_last,
+    input logic [            1:0] s1_resp,
+    input logic                   s1_fwd,
+    input logic [   WQ_IDX_W-1:0] s1_fwd_slot,
+
+    input logic                 rd_issue,
+    input logic [ROB_IDX_W-1:0] rd_issue_tag,
+
+    input  logic [LINE_ADDR_W-1:0] war_line,
+    output logic [  ROB_DEPTH-1:0] war_match,
+
+    input  logic                       dec_valid,
+    input  dec_out_t                   dec,
+    output logic     [LINE_ADDR_W-1:0] dec_line,
+
+    input  logic [WQ_DEPTH-1:0] src_ready,
+    input  logic [WQ_DEPTH-1:0] src_poison,
+    input  logic                fwd_port_free,
+    output logic                fwd_launch,
+    output logic [WQ_IDX_W-1:0] fwd_launch_slot,
+    input  logic [  LINE_W-1:0] wq_rd_data,
+
+    output logic [  AXI_ID_W-1:0] rid,
+    output logic [AXI_DATA_W-1:0] rdata,
+    output logic [           1:0] rresp,
+    output logic                  rlast,
+    output logic                  rvalid,
+    input  logic                  rready
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int unsigned QUEUE_DEPTH = 2;
+
+  typedef enum logic [2:0] {
+    RS_FREE  = 3'd0,
+    RS_ALLOC = 3'd1,
+    RS_WAIT  = 3'd2,
+    RS_FWD   = 3'd3,
+    RS_COPY  = 3'd4,
+    RS_READY = 3'd5
+  } rob_state_e;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+    logic                last;
+    logic                zero;
+  } r_meta_t;
+
+  rob_state_e                   state            [  ROB_DEPTH];
+  logic       [      REQ_W-1:0] requester        [  ROB_DEPTH];
+  logic       [   AXI_ID_W-1:0] slot_id          [  ROB_DEPTH];
+  logic       [LINE_ADDR_W-1:0] slot_line        [  ROB_DEPTH];
+  logic       [  ROB_DEPTH-1:0] slot_last;
+  logic       [  ROB_DEPTH-1:0] slot_zero;
+  logic       [            1:0] slot_resp        [  ROB_DEPTH];
+  logic       [   WQ_IDX_W-1:0] fwd_src          [  ROB_DEPTH];
+  logic       [  ROB_DEPTH-1:0] pending;
+  logic       [  ROB_DEPTH-1:0] linked;
+  logic       [  ROB_DEPTH-1:0] head;
+  logic       [  ROB_DEPTH-1:0] has_next;
+  logic       [  ROB_IDX_W-1:0] next_slot        [  ROB_DEPTH];
+
+  logic       [  ROB_DEPTH-1:0] is_free;
+  logic       [  ROB_DEPTH-1:0] tail_match;
+  logic                         tail_any;
+  logic       [  ROB_IDX_W-1:0] tail_idx;
+
+  logic       [  ROB_DEPTH-1:0] r_cand;
+  logic       [  ROB_IDX_W-1:0] r_ptr;
+  logic       [  ROB_IDX_W-1:0] r_sel;
+  logic                         r_any;
+  logic                         r_take;
+  logic                         r_inflight;
+  r_meta_t                      r_inflight_meta;
+  logic       [            1:0] rq_count;
+  logic                         rq_wr_ptr;
+  logic                         rq_rd_ptr;
+  r_meta_t                      rq_meta          [QUEUE_DEPTH];
+  logic       [ AXI_DATA_W-1:0] rq_data          [QUEUE_DEPTH];
+  logic                         r_pop;
+
+  logic       [  ROB_DEPTH-1:0] fwd_cand;
+  logic       [  ROB_IDX_W-1:0] fwd_sel;
+  logic                         fwd_any;
+  logic                         fwd_inflight;
+  logic       [  ROB_IDX_W-1:0] fwd_inflight_tag;
+  logic       [            1:0] fb_count;
+  logic                         fb_wr_ptr;
+  logic                         fb_rd_ptr;
+  logic       [  ROB_IDX_W-1:0] fb_tag           [QUEUE_DEPTH];
+  logic       [     LINE_W-1:0] fb_data          [QUEUE_DEPTH];
+
+  logic                         dec_write;
+  logic                         fb_write;
+  logic                         direct_write;
+  logic                         fb_push;
+  logic                         copy_done;
+  logic       [  ROB_IDX_W-1:0] copy_tag;
+
+  logic                         ram_wr_en;
+  logic       [  ROB_IDX_W-1:0] ram_wr_addr;
+  logic       [     LINE_W-1:0] ram_wr_data;
+  logic       [     LINE_W-1:0] ram_rd_data;
+
+  // Free slot
+  always_comb begin
+    free_idx = '0;
+    for (int t = ROB_DEPTH - 1; t >= 0; t--) begin
+      is_free[t] = (state[t] == RS_FREE);
+      if (is_free[t]) free_idx = ROB_IDX_W'(t);
+    end
+  end
+  assign free_valid = |is_free;
+
+  // Tail of the ARID chain that a new line joins
+  always_comb begin
+    tail_idx = '0;
+    for (int t = ROB_DEPTH - 1; t >= 0; t--) begin
+      tail_match[t] = linked[t] && !has_next[t] && (slot_id[t] == s1_id) &&
+                      !(r_take && (r_sel == ROB_IDX_W'(t)));
+      if (tail_match[t]) tail_idx = ROB_IDX_W'(t);
+    end
+  end
+  assign tail_any = s1_valid && (|tail_match);
+
+  // R channel pick, round-robin over chain heads
+  always_comb begin
+    logic [ROB_DEPTH-1:0] upper;
+    logic                 upper_any;
+    logic [ROB_IDX_W-1:0] upper_sel;
+    logic [ROB_IDX_W-1:0] lower_sel;
+    upper_sel = '0;
+    lower_sel = '0;
+    for (int t = ROB_DEPTH - 1; t >= 0; t--) begin
+      r_cand[t] = (state[t] == RS_READY) && head[t];
+      upper[t]  = r_cand[t] && (ROB_IDX_W'(t) >= r_ptr);
+      if (upper[t]) upper_sel = ROB_IDX_W'(t);
+      if (r_cand[t]) lower_sel = ROB_IDX_W'(t);
+    end
+    upper_any = |upper;
+    r_any = |r_cand;
+    r_sel = upper_any ? upper_sel : lower_sel;
+  end
+
+  // Two-entry R queue; the pick counts the beat leaving this cycle
+  assign r_pop  = rvalid && rready;
+  assign r_take = r_any && ((rq_count + 2'(r_inflight) - 2'(r_pop)) < 2'(QUEUE_DEPTH));
+
+  // Forward copy pick
+  always_comb begin
+    fwd_sel = '0;
+    for (int t = ROB_DEPTH - 1; t >= 0; t--) begin
+      fwd_cand[t] = (state[t] == RS_FWD) && src_ready[fwd_src[t]];
+      if (fwd_cand[t]) fwd_sel = ROB_IDX_W'(t);
+    end
+  end
+  assign fwd_any = |fwd_cand;
+  assign fwd_launch = fwd_any && fwd_port_free && ((fb_count + 2'(fwd_inflight)) < 2'(QUEUE_DEPTH));
+  assign fwd_launch_slot = fwd_src[fwd_sel];
+
+  // RAM write port: decoded lines first, then forward copies
+  assign dec_write = dec_valid && !dec.tag[TAG_W-1];
+  assign fb_write = !dec_write && (fb_count != 2'd0);
+  assign direct_write = !dec_write && (fb_count == 2'd0) && fwd_inflight;
+  assign fb_push = fwd_inflight && !direct_write;
+  assign copy_done = fb_write || direct_write;
+  assign copy_tag = fb_write ? fb_tag[fb_rd_ptr] : fwd_inflight_tag;
+
+  always_comb begin
+    ram_wr_en   = dec_write || copy_done;
+    ram_wr_addr = dec.tag[ROB_IDX_W-1:0];
+    ram_wr_data = dec.data;
+    if (!dec_write) begin
+      ram_wr_addr = copy_tag;
+      ram_wr_data = fb_write ? fb_data[fb_rd_ptr] : wq_rd_data;
+    end
+  end
+
+  oxl_ram_1r1w #(
+      .DEPTH(ROB_DEPTH),
+      .WIDTH(LINE_W)
+  ) u_ram (
+      .clk    (clk),
+      .rd_en  (r_take && !slot_zero[r_sel]),
+      .rd_addr(r_sel),
+      .rd_data(ram_rd_data),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .wr_mask({LINE_W{1'b1}})
+  );
+
+  // Slot state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < ROB_DEPTH; t++) begin
+        state[t] <= RS_FREE;
+      end
+      pending  <= '0;
+      linked   <= '0;
+      head     <= '0;
+      has_next <= '0;
+    end else begin
+      if (split_take) begin
+        state[free_idx]     <= RS_ALLOC;
+        requester[free_idx] <= split_req;
+      end
+
+      if (s1_valid) begin
+        slot_id[s1_tag]   <= s1_id;
+        slot_line[s1_tag] <= s1_line;
+        slot_last[s1_tag] <= s1_last;
+        slot_resp[s1_tag] <= s1_resp;
+        slot_zero[s1_tag] <= (s1_resp != RESP_OKAY);
+        fwd_src[s1_tag]   <= s1_fwd_slot;
+        linked[s1_tag]    <= 1'b1;
+        head[s1_tag]      <= !tail_any;
+        if (tail_any) begin
+          has_next[tail_idx]  <= 1'b1;
+          next_slot[tail_idx] <= s1_tag;
+        end
+        if (s1_resp != RESP_OKAY) begin
+          state[s1_tag] <= RS_READY;
+        end else if (s1_fwd) begin
+          state[s1_tag] <= RS_FWD;
+        end else begin
+          state[s1_tag]   <= RS_WAIT;
+          pending[s1_tag] <= 1'b1;
+        end
+      end
+
+      if (rd_issue) pending[rd_issue_tag] <= 1'b0;
+
+      if (dec_write) begin
+        state[dec.tag[ROB_IDX_W-1:0]]     <= RS_READY;
+        slot_resp[dec.tag[ROB_IDX_W-1:0]] <= (dec.status == LS_POISONED) ? RESP_SLVERR : RESP_OKAY;
+      end
+
+      // reads whose slot dropped its write after an uncorrectable merge
+      for (int t = 0; t < ROB_DEPTH; t++) begin
+        if ((state[t] == RS_FWD) && src_poison[fwd_src[t]]) begin
+          state[t]     <= RS_READY;
+          slot_resp[t] <= RESP_SLVERR;
+          slot_zero[t] <= 1'b1;
+        end
+      end
+
+      if (fwd_launch) state[fwd_sel] <= RS_COPY;
+      if (copy_done) state[copy_tag] <= RS_READY;
+
+      if (r_take) begin
+        state[r_sel]    <= RS_FREE;
+        linked[r_sel]   <= 1'b0;
+        head[r_sel]     <= 1'b0;
+        has_next[r_sel] <= 1'b0;
+        if (has_next[r_sel]) head[next_slot[r_sel]] <= 1'b1;
+      end
+    end
+  end
+
+  // Requester and total occupancy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_req <= '0;
+      used     <= '0;
+    end else begin
+      for (int r = 0; r < REQUESTERS; r++) begin
+        used_req[r] <= used_req[r] + (ROB_IDX_W + 1)'(split_take && (split_req == REQ_W'(r))) -
+                       (ROB_IDX_W + 1)'(r_take && (requester[r_sel] == REQ_W'(r)));
+      end
+      used <= used + (ROB_IDX_W + 1)'(split_take) - (ROB_IDX_W + 1)'(r_take);
+    end
+  end
+
+  // R pipeline: RAM read, then the queue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_ptr      <= '0;
+      r_inflight <= 1'b0;
+      rq_count   <= '0;
+      rq_wr_ptr  <= 1'b0;
+      rq_rd_ptr  <= 1'b0;
+    end else begin
+      r_inflight <= r_take;
+      if (r_take) r_ptr <= r_sel + 1'b1;
+      if (r_inflight) begin
+        rq_meta[rq_wr_ptr] <= r_inflight_meta;
+        rq_data[rq_wr_ptr] <= r_inflight_meta.zero ? '0 : ram_rd_data;
+        rq_wr_ptr          <= !rq_wr_ptr;
+      end
+      if (r_pop) rq_rd_ptr <= !rq_rd_ptr;
+      rq_count <= rq_count + 2'(r_inflight) - 2'(r_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      r_inflight_meta <= '{
+          id: slot_id[r_sel],
+          resp: slot_resp[r_sel],
+          last: slot_last[r_sel],
+          zero: slot_zero[r_sel]
+      };
+    end
+  end
+
+  assign rvalid = (rq_count != 2'd0);
+  assign rid    = rq_meta[rq_rd_ptr].id;
+  assign rresp  = rq_meta[rq_rd_ptr].resp;
+  assign rlast  = rq_meta[rq_rd_ptr].last;
+  assign rdata  = rq_data[rq_rd_ptr];
+
+  // Forward copy buffer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_inflight <= 1'b0;
+      fb_count     <= '0;
+      fb_wr_ptr    <= 1'b0;
+      fb_rd_ptr    <= 1'b0;
+    end else begin
+      fwd_inflight <= fwd_launch;
+      if (fb_push) fb_wr_ptr <= !fb_wr_ptr;
+      if (fb_write) fb_rd_ptr <= !fb_rd_ptr;
+      fb_count <= fb_count + 2'(fb_push) - 2'(fb_write);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwd_launch) fwd_inflight_tag <= fwd_sel;
+    if (fb_push) begin
+      fb_tag[fb_wr_ptr]  <= fwd_inflight_tag;
+      fb_data[fb_wr_ptr] <= wq_rd_data;
+    end
+  end
+
+  // Lookups for write-after-read and line reports
+  always_comb begin
+    for (int t = 0; t < ROB_DEPTH; t++) begin
+      war_match[t] = pending[t] && (slot_line[t] == war_line);
+    end
+  end
+  assign dec_line = slot_line[dec.tag[ROB_IDX_W-1:0]];
+
+  logic unused_dec;
+  assign unused_dec = ^{dec.rank, dec.lost, dec.dev_mask};
+
+endmodule
