@@ -306,6 +306,10 @@ CL after its RD or CWL after its WR.
 
 An auto-precharge takes place at the later of the column command's own PRE
 bound (tRTP after a RD, CWL + 4 + tWR after a WR) and tRAS after the ACT.
+It is a precharge like any other, so it must also meet every other PRE rule
+of its bank. For example a RD with auto-precharge that follows a WR to the
+same row is legal only if its precharge time is at least CWL + 4 + tWR after
+that WR.
 ACT is issued only to a closed bank, RD and WR only to an open bank, PRE only
 to an open bank, and REFab, REFsb, RFM and DRFM only when every bank they
 cover is closed.
@@ -368,12 +372,36 @@ Refresh
 -------
 
 Each rank owes one refresh per tREFI, counted from the rise of
-``phy_init_done``. In all-bank mode (``CTRL.REF_SAME_BANK`` = 0) one REFab
+``phy_init_done``. The first refresh falls due tREFI after the rise, and a
+refresh command issued in the cycle in which a refresh falls due counts
+before it. A controller reset restarts the count. In all-bank mode (``CTRL.REF_SAME_BANK`` = 0) one REFab
 pays one owed refresh. In same-bank mode one owed refresh is paid by four
-REFsb, one to each bank set, issued in set order 0 to 3. A rank owes at most
+REFsb, one to each bank set, issued in set order 0 to 3, so the refreshes
+owed are those due minus the smallest count of REFsb over the four sets. A
+REFab pays one refresh in either mode. A rank owes at most
 ``REF_CFG.POSTPONE`` + 1 refreshes at any time, so no refresh is postponed
 more than ``POSTPONE`` intervals. This holds during write drains, timing
 commits and any traffic.
+
+Row-hammer accounting
+---------------------
+
+The testbench judges hammer management with the following accounting, and
+the controller must keep every count below the DRFM threshold under any
+traffic. Every ACT of row ``r`` adds one to the victim count of rows
+``r - 1`` and ``r + 1`` of its bank (rows 0 and 65535 have one neighbour).
+A victim count returns to zero when its row is refreshed:
+
+- The k-th REFab of a rank (k counted from 0) refreshes rows
+  ``8 * (k mod 8192)`` to ``8 * (k mod 8192) + 7`` of every bank of the rank.
+  The k-th REFsb of a bank set refreshes the same rows in the eight banks of
+  the set. REFab and REFsb are counted separately.
+- A DRFM of row ``r`` refreshes rows ``r - 1`` and ``r + 1`` of its bank.
+- An RFM refreshes, in every bank of its set, the two neighbours of the row
+  with the most ACTs since that bank's last RFM (the lower row wins a tie),
+  and clears those ACT counts.
+
+An ACT is not taken to refresh its own row, which is the stricter reading.
 
 Ordering contract
 -----------------
@@ -402,6 +430,249 @@ burst at once. A write line is ordered in the cycle its W beat is accepted.
      - B responses return in AW order
    * - scrub write-back and a host write to one line
      - the host write is never overwritten by older data
+
+Ordering model
+--------------
+
+The host and the scheduler keep the ordering contract with a small protocol
+on tags: forward counts, merge states, WR locks, write-after-read bits and
+held W beats. We checked that protocol with two Murphi models before the host
+RTL was written. ``make model`` generates each checker with rumur, compiles it
+with ``-O2 -mcx16`` and explores every reachable state. It runs outside CI.
+
+The message model (``model/ordering_msg.m``) takes one event per step: AR
+accept, split (tag or forward), W accept or hold, scrub accept, forward copy,
+merge return, choose, issue, reject, read return, drop and free. Issue
+broadcasts reach the host in the step they happen, and read returns arrive
+later in RD order. A message that arrives in a state that does not expect it
+is an error, for example a return for a tag with no RD issued or a WR
+broadcast for a slot that is not locked.
+
+The pipeline model (``model/ordering_pipe.m``) advances the host and the
+scheduler one controller cycle per step. Each cycle the inputs are chosen
+freely: an AR, a W beat, whether the splitter serves the burst, a scrub
+request or a DRAM fault, which column candidate is sampled, whether the
+finalist issues, and whether a waiting forward copy gets the RAM ports. Its
+timing is below (cycle ``k`` is the cycle of the first event in a row).
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - timing
+   * - W handshake, compare against every slot, hold decision, strobes
+     - ``k``
+   * - W beat RAM write
+     - ``k + 1``, later while a merge fill holds the write port (the W
+       channel stalls meanwhile)
+   * - slot not eligible for WR because of that beat
+     - ``k`` (combinationally from the compare) until its RAM write
+   * - AR handshake, ordering of every line of the burst
+     - ``k``
+   * - splitter, one line per cycle, forward compare at tag allocation
+     - from ``k + 1``
+   * - descriptor in the scheduler queue
+     - one cycle after the request
+   * - WR sampled with ``eligible``, finalist, broadcast or reject
+     - ``k``, ``k + 1``, ``k + 2``
+   * - ``locked``
+     - ``k + 1`` and ``k + 2``
+   * - WR data fetch, DRAM write, slot free
+     - ``k + 2``
+   * - RD sampled, finalist, broadcast (DRAM read), return
+     - ``k``, ``k + 1``, ``k + 2``, ``k + 3``
+   * - forward copy
+     - any cycle after the slot's merge has resolved, when no WR fetch uses
+       the write-queue read port, no read return writes the reorder buffer
+       and no beat to the slot is in flight
+
+A compare in the cycle of a WR broadcast treats the slot as freed, so a read
+then goes to DRAM (its RD follows the WR) and a W beat takes a new slot.
+The read latency is cut to one cycle, because only the order of returns
+matters here.
+
+Both models check the properties below. A model passes only when the checker
+reports no error and has proved the liveness property for every state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - meaning
+   * - read data
+     - a read returns the data of the last write to its line ordered in an
+       earlier cycle (in the pipeline model, old or new data for a write in
+       the same cycle), or is poisoned, and poison only if the DRAM line was
+       uncorrectable at some time while the read was outstanding
+   * - acknowledged write kept
+     - once everything has drained, every byte whose last write got OKAY
+       holds that write in DRAM
+   * - response waits on a live slot
+     - no write waits for its B response on a slot that has been freed
+   * - unmerged bytes
+     - no WR carries bytes that were neither written nor merged
+   * - RAM ports
+     - in the pipeline model, no WR fetch or forward copy reads a slot in
+       the cycle a beat writes it
+   * - drains
+     - from every reachable state, a state with every queue, slot, tag and
+       burst empty can be reached, so nothing hangs
+
+Sizes and run times are given below, as measured by ``make model`` on a
+shared machine under load. The times do not include generating and
+compiling the checker. Every write, scrub and fault goes to one line ``L``. A second line
+only exists as the first line of a two-line read burst, which is the
+smallest case of an untagged burst range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - write slots
+     - read tags
+     - writes
+     - read lines
+     - scrubs
+     - DRAM faults
+     - states
+     - time
+   * - message
+     - 2
+     - 2
+     - 2
+     - 2
+     - 1
+     - 1
+     - 459,441
+     - 14 s
+   * - pipeline
+     - 2
+     - 1
+     - 2
+     - 2
+     - 1
+     - 1
+     - 1,003,521
+     - 109 s
+
+The models leave out bursts longer than two lines, more than two writes or
+slots, and the splitter's round-robin order and per-requester cap (the
+splitter may serve or wait in any cycle). They do not check per-ID R order
+or B order. They have no bank mapping, page policy, timing rules, refresh or
+write-drain mode, so the scheduler may pick any queued candidate in any
+cycle. The pipeline model has one read tag, so a slot has at most one
+waiting forward (with two tags its liveness proof ran past five minutes). ECC is reduced to clean, corrected or uncorrectable per
+read, and an uncorrectable line stays so until a WR rewrites it. Reset and
+the timing commit are not modelled.
+
+Each rule is also checked for teeth. ``make model`` runs every weakened copy
+listed in ``model/weakened.txt`` (deliberate test bugs, applied to a copy in
+the build folder and never to the models) and passes only if the checker
+reports the expected error for each. Two copies are known not to be caught
+at these sizes, so ``make model`` fails on them: dropping the "beat in
+flight" term of ``eligible`` (``pipe_eligible_beat_in_flight``) and dropping
+its compare-cycle term (``pipe_compare_keeps_eligible``). With every write
+on one line, a merge fill never delays a beat to an eligible slot, so the
+beat always lands one cycle after its compare and before the WR data fetch,
+which comes two cycles after the sample. Both terms matter once a fill of
+another line's slot delays the beat. They stay in the table as known
+issues, and ``wr_lock_coalesce`` must also run with merge fills of a second
+line in the cycles after the compare.
+
+Decisions
+~~~~~~~~~
+
+The architecture is silent on the cases below. The models use these rules,
+and the RTL must follow them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - rule
+   * - a read meets a slot whose WR is chosen but not yet issued
+     - it forwards from the slot. If the WR then issues while the forward
+       count is not zero, the slot leaves every compare at once but is freed
+       only when its last forward has copied
+   * - a read arrives while a scrub slot of its line waits for its merge
+     - it forwards from the scrub slot and takes the merge's data and
+       status, so it is poisoned if the merge is uncorrectable. A clean scrub
+       slot is cancelled after the copy
+   * - a scrub request meets a live slot of its line
+     - it is absorbed without a new slot, because that slot either rewrites
+       the whole line with a fresh codeword or is dropped on an
+       uncorrectable merge, where scrub would not write back either
+   * - a scrub request whose line is in the untagged range of a burst
+     - it is held until those lines have tags, like a W beat
+   * - a W beat or a read meets a cancelled slot
+     - a cancelled slot is left out of every compare. The W beat takes a new
+       slot, and the read goes to DRAM
+   * - the write-after-read compare
+     - it looks at AXI reads whose RD has not issued. Merge reads belong to
+       the slot itself, and forwarded reads are left out
+   * - a forward copy and a W beat in flight to the same slot
+     - the copy waits for the beat's RAM write
+   * - a W beat and a merge fill want the write-queue RAM write port
+     - the fill wins and the beat waits a cycle, with WREADY low
+
+Scenarios
+~~~~~~~~~
+
+Every counterexample the models found, against the rules above or against a
+deliberately weakened copy (``model/weakened.txt``), is a scenario below. The
+testbench turns each into a test of the same name. ``L`` is one line,
+``A`` and ``B`` are its two halves, and "the read" is a one-line read of
+``L`` unless stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - expected
+   * - ``scrub_untagged_burst``
+     - AR of two lines ending at ``L``. A scrub request for ``L`` arrives
+       in the cycle the splitter tags ``L``. Then a full write to ``L``,
+       with its WR free to issue first
+     - the read of ``L`` returns the old data, the write gets OKAY and ``L``
+       holds the write
+   * - ``forward_during_wr_issue``
+     - partial write to ``A`` whose merge completes. Its WR is chosen, a read
+       of ``L`` forwards in the next cycle and its copy is held off by read
+       returns and WR fetches until after the WR broadcast
+     - the read returns the write's bytes in ``A`` and the old ``B``
+   * - ``forward_write_hold``
+     - full write to ``L``, then an AR of two lines ending at ``L``, then a
+       partial write to ``B`` presented before the forward copy
+     - the read returns the first write. The partial write is held until
+       the copy and then lands in ``L``
+   * - ``merge_uncorr_forward``
+     - partial write to ``B``, a read of ``L``, then ``L`` made uncorrectable
+       in DRAM before the merge read
+     - the read returns SLVERR, the write gets BRESP SLVERR and ``L`` keeps
+       its old contents
+   * - ``scrub_coalesce_write``
+     - scrub request for a clean ``L``, then a partial write to ``B`` before
+       the scrub's merge read returns
+     - the write gets OKAY and ``L`` holds it with the old ``A``
+   * - ``merge_uncorr_full``
+     - partial write to ``L``, then a full write to ``L`` before the merge
+       read, with ``L`` made uncorrectable
+     - both writes get OKAY and ``L`` holds the full write
+   * - ``forward_slot_freed``
+     - a write to ``L``, then an AR of two lines ending at ``L``, timed so
+       that the write's WR broadcast falls in the cycle the splitter tags
+       ``L``
+     - the read goes to DRAM after the WR and returns the write's data
+   * - ``war_untagged_burst``
+     - AR of ``L`` (or of a burst ending at ``L``), then a full write to
+       ``L`` presented before the splitter has tagged ``L``
+     - the read returns the old data
+   * - ``wr_lock_coalesce``
+     - full write to ``L`` whose WR is chosen in the cycle a partial write to
+       ``A`` is presented
+     - the second write is held until the WR broadcast, then takes a new
+       slot, and ``L`` ends with the second write over the first
 
 Bursts
 ------
@@ -449,8 +720,156 @@ failed read burst ``len + 1`` R beats return with data 0 and the error.
 Error correction
 ----------------
 
-Written by the ECC designers: field polynomial, code generator, symbol order
-of each codeword, syndrome convention, correction limits and line check.
+Every line is protected by four Reed-Solomon RS(20,16) codewords over
+GF(2^8). The field polynomial is x^8 + x^4 + x^3 + x^2 + 1 (octal 435, a
+degree-8 entry of Table A-1 in Appendix A of the pseudorandom code generation
+thesis), and the primitive element is alpha = x. Codeword ``c`` (0 to 3) is
+built from beats ``2c`` and ``2c+1``. Every device gives one symbol per beat,
+so a failed device costs each codeword two symbols.
+
+A codeword is the polynomial c(x) = c_19 x^19 + ... + c_1 x + c_0. Its
+symbols sit on the PHY as follows, where ``o`` = 19 - ``p``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - power ``p``
+     - beat
+     - device
+     - content
+   * - 19 to 12
+     - ``2c``
+     - ``o`` (0 to 7)
+     - line byte ``16c + o``
+   * - 11 to 4
+     - ``2c+1``
+     - ``o - 8`` (0 to 7)
+     - line byte ``16c + o``
+   * - 3
+     - ``2c``
+     - 8
+     - check symbol
+   * - 2
+     - ``2c``
+     - 9
+     - check symbol
+   * - 1
+     - ``2c+1``
+     - 8
+     - check symbol
+   * - 0
+     - ``2c+1``
+     - 9
+     - check symbol
+
+The code is systematic. The check symbols are the remainder of the data part
+divided by the generator g(x) = (x + 1)(x + alpha)(x + alpha^2)(x + alpha^3) =
+x^4 + 0x0F x^3 + 0x36 x^2 + 0x78 x + 0x40, so every codeword is a multiple of
+g(x). Read from power 19 down to 0, a codeword is the byte string that the
+reedsolo package produces with ``nsym`` = 4, ``fcr`` = 0, generator 2 and
+prime 0x11D. For example, line bytes 0 to 15 equal to 0x00 to 0x0F give the
+check symbols 0x33 (beat 0, device 8), 0xC4 (beat 0, device 9), 0x93 (beat 1,
+device 8) and 0x64 (beat 1, device 9).
+
+The syndromes of a received codeword r(x) are S_j = r(alpha^j) for j = 0 to 3.
+A line whose sixteen syndromes are all zero is clean.
+
+Correction
+~~~~~~~~~~
+
+Each codeword is decoded to the nearest codeword within a fixed distance, and
+fails otherwise. Without a marked device the decoder corrects up to two
+symbol errors per codeword. When the line's rank has a marked device, the two
+symbols of that device are erasures, and the decoder corrects them plus at
+most one further symbol error. Within these limits the result is unique, so
+any bounded-distance Reed-Solomon decoder gives the same codeword results.
+
+The mark is sampled in the cycle the line enters the decoder (``ret_valid``),
+from ``mark_valid`` and ``mark_dev`` of the line's rank, and it applies to all
+four codewords of that line. A change of the mark affects only lines that
+enter later. A ``mark_dev`` value of 10 to 15 counts as no mark.
+
+The corrections of the four codewords then go through the line check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mark of the line's rank
+     - the line is accepted when
+   * - none
+     - every corrected symbol lies in one device, or no codeword has more than one corrected symbol
+   * - device ``m``
+     - every corrected symbol outside device ``m`` lies in one other device, the same device in all four codewords
+
+For example, with no mark, errors in device 3 of every beat are accepted, and
+so are single errors in devices 1, 4, 4 and 7 of codewords 0 to 3. Two errors
+in devices 1 and 4 of codeword 0 are not. With device 2 marked, device 2 plus
+one error in device 6 of codewords 0 and 3 is accepted, and device 2 plus one
+error in device 6 of codeword 0 and in device 5 of codeword 1 is not.
+
+The outcome of a line is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - status
+     - data
+     - dev_mask
+     - lost
+   * - ``ret.lost`` set on entry
+     - POISONED
+     - 0
+     - 0
+     - 1
+   * - all syndromes zero
+     - CLEAN
+     - the line as read
+     - 0
+     - 0
+   * - every codeword decoded and the line check accepts
+     - CORRECTED
+     - the corrected line
+     - devices with a changed symbol
+     - 0
+   * - a codeword fails or the line check rejects
+     - POISONED
+     - the line as read, with the corrections of the codewords that decoded
+     - devices changed in those codewords
+     - 0
+
+Bit ``d`` of ``dev_mask`` is set when at least one symbol of device ``d``,
+check symbols included, was changed. An erased symbol that turns out to be
+right is not counted. The data and mask of a poisoned line are for diagnosis
+only and must not be used as line contents.
+
+Decoder timing
+~~~~~~~~~~~~~~
+
+The encoder takes ``enc_valid`` and ``enc_data`` in cycle ``i`` and drives
+``phy_wr_valid`` and the 640-bit word in cycle ``i + 1``. The decoder takes one
+line per cycle on both paths and never stalls. Every ``ret_valid`` gives
+exactly one ``dec_valid``, and lines leave in the order they entered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - ``ret_valid``
+     - ``dec_valid``
+   * - fast
+     - cycle ``k``
+     - cycle ``k + 2``
+   * - correction
+     - cycle ``k``
+     - cycle ``k + 8``
+
+A clean line takes the fast path unless a line that entered in cycles
+``k - 6`` to ``k - 1`` took the correction path. Then it follows that line
+through the correction path, so that it cannot overtake it. Every other line,
+lost lines excepted, takes the correction path. A lost line counts as clean.
+A line whose ``dec_valid`` would fall in or after a cycle with ``rst_n`` low
+is dropped.
 
 Registers
 ---------
@@ -458,9 +877,10 @@ Registers
 Registers are 32 bits wide at word offsets in a 4 KB APB window. Accesses
 take no wait state. An access to an offset not listed below, or not word
 aligned, gets PSLVERR. Fields not listed read as 0 and ignore writes.
-``pstrb`` is honoured on RW registers. Access types are RW (read and
-write), RO (read only, writes ignored), W1C (write one to clear) and WO
-(write only, reads 0).
+``pstrb`` is honoured on RW and W1C registers, so a byte whose strobe is
+low keeps its value. WO registers act on any write whatever its strobes.
+Access types are RW (read and write), RO (read only, writes ignored), W1C
+(write one to clear) and WO (write only, reads 0).
 
 .. list-table::
    :header-rows: 1
@@ -532,19 +952,19 @@ write), RO (read only, writes ignored), W1C (write one to clear) and WO
    * - 0x050
      - PATROL_INTERVAL
      - RW
-     - 23:0 cycles between patrol lines, reset 4096
+     - 23:0 cycles between patrol lines, reset 4096 (0 and 1 both mean every cycle)
    * - 0x054
      - BUCKET_CFG
      - RW
-     - 7:0 BUCKET_THRESHOLD 16
+     - 7:0 BUCKET_THRESHOLD 16 (0 turns marking and second-device detection off)
    * - 0x058
      - BUCKET_LEAK
      - RW
-     - 23:0 cycles per leak step, reset 65536
+     - 23:0 cycles per leak step, reset 65536 (0 and 1 both mean every cycle)
    * - 0x05C
      - MARK
      - RW
-     - write: 0 SET, 1 CLEAR, 4 RANK, 11:8 DEVICE; read: 0 R0_VALID, 7:4 R0_DEVICE, 8 R1_VALID, 15:12 R1_DEVICE
+     - write: 0 SET, 1 CLEAR, 4 RANK, 11:8 DEVICE; read: 0 R0_VALID, 7:4 R0_DEVICE, 8 R1_VALID, 15:12 R1_DEVICE (device reads 0 while not valid)
    * - 0x060
      - REC_STATUS
      - RO
@@ -616,7 +1036,7 @@ write), RO (read only, writes ignored), W1C (write one to clear) and WO
    * - 0x0B0
      - CNT_CLEAR
      - WO
-     - any write clears every counter above
+     - any write clears every counter above and REC_STATUS.DROP_COUNT
    * - 0x0B4
      - PATROL_LINE
      - RO
@@ -721,3 +1141,90 @@ Error records have the kinds of the ``ev_kind_e`` codes: 1 AXI_SLVERR,
 7 PHY_STRAY, 8 PHY_LOST, 9 SECOND_DEV, 10 DEV_MARKED. The record FIFO holds
 16 records. Its address is the AXI byte address of the line (the burst start
 address for AXI errors, 0 for PHY_STRAY).
+
+Records are written for these events:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - record kind
+     - counter
+     - interrupt
+   * - corrected line (AXI read, merge read or scrub read)
+     - CORRECTED, with the devices corrected
+     - CNT_CORRECTED
+     - ``IRQ_CORRECTED``
+   * - uncorrectable AXI read
+     - UNCORR_READ
+     - CNT_UNCORR
+     - ``IRQ_UNCORR_READ``
+   * - uncorrectable scrub read
+     - UNCORR_SCRUB
+     - CNT_UNCORR
+     - ``IRQ_SCRUB_FAIL``
+   * - uncorrectable merge read
+     - UNCORR_MERGE
+     - CNT_UNCORR
+     - ``IRQ_MERGE_FAIL``
+   * - AXI request error (one per burst)
+     - AXI_SLVERR or AXI_DECERR
+     - CNT_AXI_ERR
+     - ``IRQ_AXI_SLVERR`` or ``IRQ_AXI_DECERR``
+   * - stray or missing read-data valid
+     - PHY_STRAY or PHY_LOST
+     - CNT_PHY_ERR
+     - ``IRQ_PHY_ERR``
+   * - device marked by its bucket
+     - DEV_MARKED, with the device
+     - none
+     - ``IRQ_DEV_MARKED``
+   * - second failing device in a marked rank
+     - SECOND_DEV, with the devices
+     - none
+     - ``IRQ_SECOND_DEV``
+
+A read whose valid is missing is recorded and counted only as PHY_LOST. An
+uncorrectable merge read is recorded even when its write goes ahead because
+its strobes have become full.
+
+Several records can arrive in one cycle, and every one is kept while the
+FIFO has room, in the order of the table above. A record that finds the FIFO
+full is dropped and counted in DROP_COUNT, and it sets OVERFLOW and
+``IRQ_REC_OVERFLOW``. A write to REC_POP when the FIFO is empty only clears
+OVERFLOW. ``IRQ_SEED_ZERO`` is set when either SEED_A_ZERO or SEED_B_ZERO
+rises.
+
+Writing the shadow set while COMMIT reads 1 is not allowed, because the copy
+can happen in any cycle of the commit. Writing COMMIT while it reads 1 has
+no further effect.
+
+Scrub and marking
+~~~~~~~~~~~~~~~~~
+
+Every corrected AXI read whose corrections are not all in the marked device
+of its rank queues its line for a demand scrub (when DEMAND_ENABLE is set).
+The queue holds 8 lines. A line that finds it full is dropped and counted in
+CNT_DEMAND_DROP, and the patrol reaches it later. The patrol starts at line
+0 after reset and asks for the next line, in line order and wrapping after
+line 2^29 - 1, once per PATROL_INTERVAL cycles while PATROL_ENABLE is set.
+Demand lines go ahead of the patrol. At most one patrol line is owed at a
+time, so a patrol that the host holds off for many intervals does not catch
+up with a burst of lines afterwards. A scrub line whose corrections are not
+all in the marked device is written back and counted in CNT_SCRUB_WRITE.
+
+Each of the twenty devices (ten per rank) has an 8-bit bucket. It rises by
+one for every corrected line with a correction in that device, saturating at
+255, and every bucket above 0 falls by one every BUCKET_LEAK cycles (a rise
+and a leak in one cycle cancel). A device crosses when its bucket rises to
+BUCKET_THRESHOLD. In a rank with no mark and with AUTO_MARK_ENABLE set, the
+lowest-numbered device that crosses is marked (DEV_MARKED). Any other device
+that crosses on the same line, and any device other than the marked one that
+crosses in a marked rank, gives one SECOND_DEV record with those devices in
+its mask. The mark takes effect three cycles after the report of the line
+that crossed, and lines already past the decoder input keep their mode.
+
+A MARK write acts when ``pstrb[0]`` is set. SET marks DEVICE in RANK,
+replacing any mark there, and is ignored for a DEVICE above 9. CLEAR removes
+the mark of RANK and empties its ten buckets. When both are set, SET wins
+unless it is ignored. Software marks raise no record or interrupt.
