@@ -1,0 +1,1204 @@
+// Behavioral DDR5 channel and PHY for the top-level testbench. It stores every line per device,
+// returns reads at the programmed latency and checks each slot command against the timing rules.
+//
+// Row-hammer oracle rules:
+//   Every ACT of row r in a bank adds one to the victim count of rows r-1 and r+1 of that bank
+//   (rows outside 0 to 65535 do not exist, so row 0 and row 65535 have one neighbour).
+//   A victim count returns to zero when its row is refreshed, which happens in three ways:
+//   1. Periodic refresh. The k-th REFab of a rank (k = 0, 1, ... counted from time 0 and kept
+//      through resets) refreshes rows 8*(k mod 8192) to 8*(k mod 8192)+7 of all 32 banks of the
+//      rank. The k-th REFsb of a bank set, counted per rank and set, refreshes the same rows in
+//      the eight banks of that set. REFab and REFsb keep separate counters.
+//   2. DRFM of row r refreshes rows r-1 and r+1 of its bank.
+//   3. RFM. In every bank of its set, the aggressor is the row with the most ACTs since that
+//      bank's last RFM (the lowest row number wins a tie, and a bank without ACTs has none).
+//      Rows aggressor-1 and aggressor+1 are refreshed and the bank's ACT counts since RFM clear.
+//   max_victim_count is the largest victim count reached at any time in the run.
+//   victims_over_threshold counts every step of a victim count from n to n+1, where n is set by
+//   set_hammer_threshold(n). A threshold of 0 turns that count off.
+
+// The posedge process is behavioral bookkeeping and updates its state with blocking assignments,
+// and only the two outputs are nonblocking. State is initialized at its declaration so that
+// testbench calls at time 0 already see the defaults. The API takes 32-bit integers and uses only
+// their low bits. The channel class is part of the model and lives in its file.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off UNUSEDSIGNAL */
+module oxl_dram_model
+  import oxl_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  phy_init_done,
+    input  logic                  phy_cmd0_valid,
+    input  logic [           3:0] phy_cmd0_cmd,
+    input  logic [    RANK_W-1:0] phy_cmd0_rank,
+    input  logic [    BANK_W-1:0] phy_cmd0_bank,
+    input  logic [     ROW_W-1:0] phy_cmd0_row,
+    input  logic [     COL_W-1:0] phy_cmd0_col,
+    input  logic                  phy_cmd0_ap,
+    input  logic [   PHASE_W-1:0] phy_cmd0_phase,
+    input  logic                  phy_cmd1_valid,
+    input  logic [           3:0] phy_cmd1_cmd,
+    input  logic [    RANK_W-1:0] phy_cmd1_rank,
+    input  logic [    BANK_W-1:0] phy_cmd1_bank,
+    input  logic [     ROW_W-1:0] phy_cmd1_row,
+    input  logic [     COL_W-1:0] phy_cmd1_col,
+    input  logic                  phy_cmd1_ap,
+    input  logic [   PHASE_W-1:0] phy_cmd1_phase,
+    input  logic                  phy_wr_valid,
+    input  logic [PHY_DATA_W-1:0] phy_wr_data,
+    output logic                  phy_rd_valid,
+    output logic [PHY_DATA_W-1:0] phy_rd_data
+);
+
+  localparam int unsigned BANK_SETS = BANKS_PER_GROUP;
+  localparam int unsigned FAW_DEPTH = 4;
+  localparam int unsigned ROWS = 1 << ROW_W;
+  localparam int unsigned REF_ROWS = 8;
+  localparam int unsigned REF_GROUPS = ROWS / REF_ROWS;
+  localparam int unsigned DEV_WORD_W = BEATS * SYM_W;
+  localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
+
+  typedef logic [LINE_ADDR_W-1:0] line_key_t;
+  typedef logic [DEV_WORD_W-1:0] dev_word_t;
+  typedef logic [PHY_DATA_W-1:0] line_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [3:0]         cmd;
+    logic [RANK_W-1:0]  rank;
+    logic [BANK_W-1:0]  bank;
+    logic [ROW_W-1:0]   row;
+    logic [COL_W-1:0]   col;
+    logic               ap;
+    logic [PHASE_W-1:0] phase;
+  } slot_t;
+
+  typedef struct packed {
+    int unsigned violations;
+    int unsigned commands;
+    int unsigned act;
+    int unsigned rd;
+    int unsigned wr;
+    int unsigned pre;
+    int unsigned refab;
+    int unsigned refsb;
+    int unsigned rfm;
+    int unsigned drfm;
+    int unsigned bus_nck;
+    int unsigned max_victim;
+    int unsigned over_threshold;
+  } stats_t;
+
+  // One observed command. For an auto-precharge the record is the column command itself with
+  // implied set and t moved to the precharge time.
+  typedef struct packed {
+    logic               valid;
+    logic               implied;
+    cmd_e               cmd;
+    logic [RANK_W-1:0]  rank;
+    logic [BANK_W-1:0]  bank;
+    logic [ROW_W-1:0]   row;
+    logic [COL_W-1:0]   col;
+    logic               ap;
+    logic               slot;
+    logic [PHASE_W-1:0] phase;
+    longint             cycle;
+    longint             t;
+  } rec_t;
+
+  typedef struct packed {
+    longint    due;
+    longint    snap_at;
+    line_key_t key;
+    logic      rank;
+    logic      have;
+    line_t     data;
+  } rd_entry_t;
+
+  typedef struct packed {
+    longint    due;
+    line_key_t key;
+    rec_t      wr;
+  } wr_entry_t;
+
+  class oxl_dram_channel;
+
+    // Pins of the current cycle
+    bit init_done = 1'b0;
+    bit wr_valid = 1'b0;
+    line_t wr_data = '0;
+
+    // Counters and results
+    int unsigned violations = 0;
+    int unsigned cnt_commands = 0;
+    int unsigned cnt_act = 0;
+    int unsigned cnt_rd = 0;
+    int unsigned cnt_wr = 0;
+    int unsigned cnt_pre = 0;
+    int unsigned cnt_refab = 0;
+    int unsigned cnt_refsb = 0;
+    int unsigned cnt_rfm = 0;
+    int unsigned cnt_drfm = 0;
+    int unsigned cnt_bus_nck = 0;
+    int unsigned max_victim_count = 0;
+    int unsigned victims_over_threshold = 0;
+    int unsigned violation_count[string];
+    string last_violation = "";
+
+    // Configuration
+    timing_t tim_active = TIMING_DEFAULT;
+    timing_t tim_next = TIMING_DEFAULT;
+    timing_t tim = TIMING_DEFAULT;
+    bit timing_changing = 1'b0;
+    int unsigned rd_latency = 16;
+    bit ref_enable = 1'b1;
+    bit ref_same_bank = 1'b0;
+    int unsigned ref_postpone = 4;
+    int unsigned hammer_threshold = 0;
+
+    // Fault injection
+    bit dead[RANKS][DEVICES];
+    bit stray_pending = 1'b0;
+    bit drop_pending = 1'b0;
+    logic [31:0] lfsr = 32'h1;
+
+    // Storage, one 64-bit word per device and line
+    dev_word_t mem[DEVICES][line_key_t];
+
+    // Bank and rank state
+    longint cycle = 0;
+    bit bank_open[RANKS][BANKS_PER_RANK];
+    logic [ROW_W-1:0] open_row[RANKS][BANKS_PER_RANK];
+    rec_t last_act[RANKS][BANKS_PER_RANK];
+    rec_t last_pre[RANKS][BANKS_PER_RANK];
+    rec_t last_rd[RANKS][BANKS_PER_RANK];
+    rec_t last_wr[RANKS][BANKS_PER_RANK];
+    rec_t last_drfm[RANKS][BANKS_PER_RANK];
+    rec_t group_act[RANKS][BANK_GROUPS];
+    rec_t group_rd[RANKS][BANK_GROUPS];
+    rec_t group_wr[RANKS][BANK_GROUPS];
+    rec_t faw_ring[RANKS][FAW_DEPTH];
+    int unsigned faw_ptr[RANKS];
+    rec_t last_refab[RANKS];
+    rec_t last_refsb_any[RANKS];
+    rec_t last_refsb[RANKS][BANK_SETS];
+    rec_t last_rfm[RANKS][BANK_SETS];
+    rec_t last_rd_any;
+    rec_t last_bus;
+    rec_t burst_cmd[RANKS];
+    longint burst_start[RANKS];
+    longint burst_end[RANKS];
+
+    // Data in flight
+    rd_entry_t rd_queue[$];
+    wr_entry_t wr_queue[$];
+
+    // Refresh bound
+    bit ref_started = 1'b0;
+    longint ref_next_tick = 0;
+    int unsigned ref_ticks = 0;
+    int unsigned paid_all[RANKS];
+    int unsigned paid_set[RANKS][BANK_SETS];
+    int unsigned refsb_next[RANKS];
+
+    // Hammer oracle state
+    int unsigned victim[RANKS*BANKS_PER_RANK][int unsigned];
+    int unsigned rfm_acts[RANKS*BANKS_PER_RANK][int unsigned];
+    int unsigned refab_index[RANKS];
+    int unsigned refsb_index[RANKS][BANK_SETS];
+
+    // Testbench API
+
+    function timing_t timing_max(timing_t a, timing_t b);
+      timing_t m;
+      m.cl        = (a.cl > b.cl) ? a.cl : b.cl;
+      m.cwl       = (a.cwl > b.cwl) ? a.cwl : b.cwl;
+      m.rcd       = (a.rcd > b.rcd) ? a.rcd : b.rcd;
+      m.rp        = (a.rp > b.rp) ? a.rp : b.rp;
+      m.ras       = (a.ras > b.ras) ? a.ras : b.ras;
+      m.rc        = (a.rc > b.rc) ? a.rc : b.rc;
+      m.rrd_s     = (a.rrd_s > b.rrd_s) ? a.rrd_s : b.rrd_s;
+      m.rrd_l     = (a.rrd_l > b.rrd_l) ? a.rrd_l : b.rrd_l;
+      m.ccd_s     = (a.ccd_s > b.ccd_s) ? a.ccd_s : b.ccd_s;
+      m.ccd_l     = (a.ccd_l > b.ccd_l) ? a.ccd_l : b.ccd_l;
+      m.faw       = (a.faw > b.faw) ? a.faw : b.faw;
+      m.wtr_s     = (a.wtr_s > b.wtr_s) ? a.wtr_s : b.wtr_s;
+      m.wtr_l     = (a.wtr_l > b.wtr_l) ? a.wtr_l : b.wtr_l;
+      m.rtp       = (a.rtp > b.rtp) ? a.rtp : b.rtp;
+      m.wr        = (a.wr > b.wr) ? a.wr : b.wr;
+      m.rtw       = (a.rtw > b.rtw) ? a.rtw : b.rtw;
+      m.rank_turn = (a.rank_turn > b.rank_turn) ? a.rank_turn : b.rank_turn;
+      m.rfc       = (a.rfc > b.rfc) ? a.rfc : b.rfc;
+      m.rfcsb     = (a.rfcsb > b.rfcsb) ? a.rfcsb : b.rfcsb;
+      m.rfm       = (a.rfm > b.rfm) ? a.rfm : b.rfm;
+      m.drfm      = (a.drfm > b.drfm) ? a.drfm : b.drfm;
+      m.refi      = (a.refi > b.refi) ? a.refi : b.refi;
+      return m;
+    endfunction
+
+    function void set_timing(timing_t t);
+      tim_active = t;
+      tim = timing_changing ? timing_max(tim_active, tim_next) : tim_active;
+    endfunction
+
+    // Between begin and end every rule takes the larger of the old and new value. That includes
+    // CL and CWL, so bursts are placed at the larger latency for the data bus checks.
+    function void begin_timing_change(timing_t t);
+      tim_next = t;
+      timing_changing = 1'b1;
+      tim = timing_max(tim_active, tim_next);
+    endfunction
+
+    function void end_timing_change();
+      if (timing_changing) tim_active = tim_next;
+      timing_changing = 1'b0;
+      tim = tim_active;
+    endfunction
+
+    function void set_rd_latency(int unsigned cycles);
+      int unsigned least;
+      least = (int'(tim.cl) + BURST_NCK + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
+      if (cycles < least) begin
+        $display("%%Warning: DRAM model: read latency %0d is below ceil((CL + 4) / 4) = %0d",
+                 cycles, least);
+      end
+      if (cycles == 0) begin
+        $display("%%Warning: DRAM model: read latency 0 cannot be served, using 1");
+        cycles = 1;
+      end
+      rd_latency = cycles;
+    endfunction
+
+    // Enabling refresh after it was off restarts the count at the next cycle with phy_init_done.
+    function void set_refresh(bit enable, bit same_bank, int unsigned postpone);
+      if (enable && !ref_enable) ref_started = 1'b0;
+      ref_enable = enable;
+      ref_same_bank = same_bank;
+      ref_postpone = postpone;
+    endfunction
+
+    function void set_hammer_threshold(int unsigned n);
+      hammer_threshold = n;
+    endfunction
+
+    function void set_dead_device(int unsigned rank, int unsigned dev, bit is_dead);
+      dead[rank][dev] = is_dead;
+    endfunction
+
+    function void inject_stray_valid();
+      stray_pending = 1'b1;
+    endfunction
+
+    function void drop_next_return();
+      drop_pending = 1'b1;
+    endfunction
+
+    function line_key_t line_key(int unsigned rank, int unsigned bank, int unsigned row,
+                                 int unsigned col);
+      line_key_t key;
+      key = {rank[RANK_W-1:0], bank[BANK_W-1:0], row[ROW_W-1:0], col[COL_W-1:0]};
+      return key;
+    endfunction
+
+    function void store_line(line_key_t key, line_t data);
+      for (int d = 0; d < DEVICES; d++) begin
+        dev_word_t word;
+        for (int b = 0; b < BEATS; b++) word[b*SYM_W+:SYM_W] = data[b*BEAT_W+d*SYM_W+:SYM_W];
+        mem[d][key] = word;
+      end
+    endfunction
+
+    function line_t stored_line(line_key_t key);
+      line_t data;
+      data = '0;
+      for (int d = 0; d < DEVICES; d++) begin
+        if (mem[d].exists(key)) begin
+          for (int b = 0; b < BEATS; b++)
+          data[b*BEAT_W+d*SYM_W+:SYM_W] = mem[d][key][b*SYM_W+:SYM_W];
+        end
+      end
+      return data;
+    endfunction
+
+    function void poke(int unsigned rank, int unsigned bank, int unsigned row, int unsigned col,
+                       line_t raw);
+      store_line(line_key(rank, bank, row, col), raw);
+    endfunction
+
+    function line_t peek(int unsigned rank, int unsigned bank, int unsigned row, int unsigned col);
+      return stored_line(line_key(rank, bank, row, col));
+    endfunction
+
+    function void corrupt_symbols(int unsigned rank, int unsigned bank, int unsigned row,
+                                  int unsigned col, line_t xor_mask);
+      line_key_t key;
+      key = line_key(rank, bank, row, col);
+      store_line(key, stored_line(key) ^ xor_mask);
+    endfunction
+
+    function void final_report();
+      $display("DRAM model: %0d commands, %0d violations", cnt_commands, violations);
+      $display(
+          "DRAM model: ACT %0d, RD %0d, WR %0d, PRE %0d, REFab %0d, REFsb %0d, RFM %0d, DRFM %0d, data bus busy %0d nCK",
+          cnt_act, cnt_rd, cnt_wr, cnt_pre, cnt_refab, cnt_refsb, cnt_rfm, cnt_drfm, cnt_bus_nck);
+      $display("DRAM model: hammer threshold %0d, max victim count %0d, victims over threshold %0d",
+               hammer_threshold, max_victim_count, victims_over_threshold);
+      foreach (violation_count[rule]) begin
+        $display("DRAM model: %0d violations of %s", violation_count[rule], rule);
+      end
+    endfunction
+
+    // Pseudo-random bytes
+
+    function logic [7:0] lfsr_byte();
+      for (int i = 0; i < 8; i++) lfsr = (lfsr >> 1) ^ (lfsr[0] ? LFSR_TAPS : 32'h0);
+      return lfsr[7:0];
+    endfunction
+
+    function line_t junk_line();
+      line_t data;
+      for (int i = 0; i < PHY_DATA_W / 8; i++) data[i*8+:8] = lfsr_byte();
+      return data;
+    endfunction
+
+    function line_t read_line(line_key_t key, int unsigned rank);
+      line_t data;
+      data = stored_line(key);
+      for (int d = 0; d < DEVICES; d++) begin
+        if (dead[rank][d]) begin
+          for (int b = 0; b < BEATS; b++) data[b*BEAT_W+d*SYM_W+:SYM_W] = lfsr_byte();
+        end
+      end
+      return data;
+    endfunction
+
+    // Reporting
+
+    function string cmd_name(cmd_e c);
+      case (c)
+        CMD_NOP:   return "NOP";
+        CMD_ACT:   return "ACT";
+        CMD_RD:    return "RD";
+        CMD_WR:    return "WR";
+        CMD_PRE:   return "PRE";
+        CMD_REFAB: return "REFab";
+        CMD_REFSB: return "REFsb";
+        CMD_RFM:   return "RFM";
+        CMD_DRFM:  return "DRFM";
+        default:   return $sformatf("code %0d", c);
+      endcase
+    endfunction
+
+    function string describe(rec_t r);
+      string fields;
+      if (!r.valid) return "no earlier command";
+      case (r.cmd)
+        CMD_ACT, CMD_DRFM: fields = $sformatf(" r%0d b%0d row 0x%04h", r.rank, r.bank, r.row);
+        CMD_RD, CMD_WR: begin
+          fields = $sformatf(" r%0d b%0d col %0d", r.rank, r.bank, r.col);
+          if (r.ap) fields = {fields, " ap"};
+        end
+        CMD_PRE: fields = $sformatf(" r%0d b%0d", r.rank, r.bank);
+        CMD_REFSB, CMD_RFM: fields = $sformatf(" r%0d set %0d", r.rank, r.bank[BA_W-1:0]);
+        default: fields = $sformatf(" r%0d", r.rank);
+      endcase
+      if (r.implied) begin
+        return $sformatf(
+            "auto-precharge of %s%s (cycle %0d phase %0d) at nCK %0d",
+            cmd_name(
+                r.cmd
+            ),
+            fields,
+            r.cycle,
+            r.phase,
+            r.t
+        );
+      end
+      return $sformatf(
+          "%s%s in slot %0d at cycle %0d phase %0d (nCK %0d)",
+          cmd_name(
+              r.cmd
+          ),
+          fields,
+          r.slot,
+          r.cycle,
+          r.phase,
+          r.t
+      );
+    endfunction
+
+    function void flag(string rule, string what);
+      violations++;
+      last_violation = rule;
+      if (violation_count.exists(rule)) violation_count[rule]++;
+      else violation_count[rule] = 1;
+      $display("%%Error: DRAM model cycle %0d (time %0t): %s: %s", cycle, $time, rule, what);
+    endfunction
+
+    function void violation(string rule, rec_t now, rec_t prior, string detail);
+      flag(rule, $sformatf("%s after %s%s", describe(now), describe(prior), detail));
+    endfunction
+
+    function void need_gap(string rule, rec_t now, rec_t prior, int gap);
+      if (prior.valid && (now.t - prior.t < longint'(gap))) begin
+        violation(rule, now, prior, $sformatf(", %0d nCK apart, minimum %0d", now.t - prior.t, gap
+                  ));
+      end
+    endfunction
+
+    // Channel reset. A controller reset re-initializes the channel as the PHY would: every bank is
+    // closed, the timing history and data in flight are dropped, and the refresh count restarts.
+    // Memory contents, statistics and hammer counts are kept.
+    function void reset_channel();
+      rec_t empty;
+      empty = '0;
+      for (int r = 0; r < RANKS; r++) begin
+        for (int b = 0; b < BANKS_PER_RANK; b++) begin
+          bank_open[r][b] = 1'b0;
+          open_row[r][b]  = '0;
+          last_act[r][b]  = empty;
+          last_pre[r][b]  = empty;
+          last_rd[r][b]   = empty;
+          last_wr[r][b]   = empty;
+          last_drfm[r][b] = empty;
+        end
+        for (int g = 0; g < BANK_GROUPS; g++) begin
+          group_act[r][g] = empty;
+          group_rd[r][g]  = empty;
+          group_wr[r][g]  = empty;
+        end
+        for (int i = 0; i < FAW_DEPTH; i++) faw_ring[r][i] = empty;
+        for (int s = 0; s < BANK_SETS; s++) begin
+          last_refsb[r][s] = empty;
+          last_rfm[r][s]   = empty;
+          paid_set[r][s]   = 0;
+        end
+        faw_ptr[r] = 0;
+        last_refab[r] = empty;
+        last_refsb_any[r] = empty;
+        burst_cmd[r] = empty;
+        burst_start[r] = 0;
+        burst_end[r] = 0;
+        paid_all[r] = 0;
+        refsb_next[r] = 0;
+      end
+      last_rd_any = empty;
+      last_bus = empty;
+      rd_queue.delete();
+      wr_queue.delete();
+      ref_started = 1'b0;
+      ref_ticks   = 0;
+    endfunction
+
+    function new();
+      for (int r = 0; r < RANKS; r++) begin
+        for (int d = 0; d < DEVICES; d++) dead[r][d] = 1'b0;
+        for (int s = 0; s < BANK_SETS; s++) refsb_index[r][s] = 0;
+        refab_index[r] = 0;
+      end
+      reset_channel();
+    endfunction
+
+    // Hammer oracle
+
+    function void victim_clear(int unsigned index, longint row);
+      if (row >= 0 && row < longint'(ROWS)) victim[index].delete(int'(row));
+    endfunction
+
+    function void hammer_act(int unsigned rank, int unsigned bank, int unsigned row);
+      int unsigned index;
+      index = rank * BANKS_PER_RANK + bank;
+      for (int side = -1; side <= 1; side += 2) begin
+        longint v;
+        v = longint'(row) + longint'(side);
+        if (v >= 0 && v < longint'(ROWS)) begin
+          int unsigned count;
+          count = victim[index].exists(int'(v)) ? victim[index][int'(v)] + 1 : 1;
+          victim[index][int'(v)] = count;
+          if (count > max_victim_count) max_victim_count = count;
+          if (hammer_threshold != 0 && count == hammer_threshold + 1) victims_over_threshold++;
+        end
+      end
+      if (rfm_acts[index].exists(row)) rfm_acts[index][row]++;
+      else rfm_acts[index][row] = 1;
+    endfunction
+
+    function void hammer_periodic(int unsigned rank, int unsigned bank, int unsigned k);
+      int unsigned index;
+      int unsigned base;
+      index = rank * BANKS_PER_RANK + bank;
+      base  = REF_ROWS * (k % REF_GROUPS);
+      for (int i = 0; i < REF_ROWS; i++) victim_clear(index, longint'(base) + longint'(i));
+    endfunction
+
+    function void hammer_rfm(int unsigned rank, int unsigned bank);
+      int unsigned index;
+      int unsigned best_count;
+      int unsigned best_row;
+      index = rank * BANKS_PER_RANK + bank;
+      best_count = 0;
+      best_row = 0;
+      foreach (rfm_acts[index][row]) begin
+        if (rfm_acts[index][row] > best_count) begin
+          best_count = rfm_acts[index][row];
+          best_row   = row;
+        end
+      end
+      if (best_count != 0) begin
+        victim_clear(index, longint'(best_row) - 1);
+        victim_clear(index, longint'(best_row) + 1);
+      end
+      rfm_acts[index].delete();
+    endfunction
+
+    // Command checks
+
+    function int unsigned group_of(logic [BANK_W-1:0] bank);
+      return int'(bank[BANK_W-1:BA_W]);
+    endfunction
+
+    function int unsigned set_of(logic [BANK_W-1:0] bank);
+      return int'(bank[BA_W-1:0]);
+    endfunction
+
+    function bit covers(rec_t c, int unsigned bank);
+      case (c.cmd)
+        CMD_REFAB: return 1'b1;
+        CMD_REFSB, CMD_RFM: return (bank % BANKS_PER_GROUP) == set_of(c.bank);
+        default: return bank == int'(c.bank);
+      endcase
+    endfunction
+
+    // Checks shared by explicit and auto-precharge. The column command that carries the
+    // auto-precharge is already in last_rd or last_wr, and its own bound holds by construction.
+    function void check_pre(rec_t p, string suffix);
+      int unsigned r;
+      int unsigned b;
+      r = 32'(p.rank);
+      b = 32'(p.bank);
+      need_gap({"tRAS", suffix}, p, last_act[r][b], int'(tim.ras));
+      need_gap({"tRTP", suffix}, p, last_rd[r][b], int'(tim.rtp));
+      need_gap({"tWR", suffix}, p, last_wr[r][b], int'(tim.cwl) + BURST_NCK + int'(tim.wr));
+    endfunction
+
+    function void do_act(rec_t c);
+      int unsigned r;
+      int unsigned b;
+      int unsigned g;
+      int unsigned s;
+      r = 32'(c.rank);
+      b = 32'(c.bank);
+      g = group_of(c.bank);
+      s = set_of(c.bank);
+
+      if (bank_open[r][b]) violation("ACT to open bank", c, last_act[r][b], "");
+      need_gap("tRC", c, last_act[r][b], int'(tim.rc));
+      need_gap("tRP", c, last_pre[r][b], int'(tim.rp));
+      for (int unsigned other = 0; other < BANK_GROUPS; other++) begin
+        if (other == g) need_gap("tRRD_L", c, group_act[r][other], int'(tim.rrd_l));
+        else need_gap("tRRD_S", c, group_act[r][other], int'(tim.rrd_s));
+      end
+      need_gap("tFAW", c, faw_ring[r][faw_ptr[r]], int'(tim.faw));
+      need_gap("tRFCsb", c, last_refsb[r][s], int'(tim.rfcsb));
+      need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
+      need_gap("tDRFM", c, last_drfm[r][b], int'(tim.drfm));
+
+      bank_open[r][b] = 1'b1;
+      open_row[r][b] = c.row;
+      last_act[r][b] = c;
+      group_act[r][g] = c;
+      faw_ring[r][faw_ptr[r]] = c;
+      faw_ptr[r] = (faw_ptr[r] + 1) % FAW_DEPTH;
+      hammer_act(r, b, 32'(c.row));
+    endfunction
+
+    function void do_column(rec_t c);
+      int unsigned r;
+      int unsigned b;
+      int unsigned g;
+      bit is_read;
+      longint start;
+      longint finish;
+      line_key_t key;
+      r = 32'(c.rank);
+      b = 32'(c.bank);
+      g = group_of(c.bank);
+      is_read = (c.cmd == CMD_RD);
+
+      if (!bank_open[r][b]) begin
+        violation(is_read ? "RD to closed bank" : "WR to closed bank", c, last_pre[r][b], "");
+      end
+      need_gap("tRCD", c, last_act[r][b], int'(tim.rcd));
+      for (int unsigned other = 0; other < BANK_GROUPS; other++) begin
+        if (is_read) begin
+          if (other == g) begin
+            need_gap("tCCD_L", c, group_rd[r][other], int'(tim.ccd_l));
+            need_gap("tWTR_L", c, group_wr[r][other], int'(tim.cwl) + BURST_NCK + int'(tim.wtr_l));
+          end else begin
+            need_gap("tCCD_S", c, group_rd[r][other], int'(tim.ccd_s));
+            need_gap("tWTR_S", c, group_wr[r][other], int'(tim.cwl) + BURST_NCK + int'(tim.wtr_s));
+          end
+        end else begin
+          if (other == g) need_gap("tCCD_L", c, group_wr[r][other], int'(tim.ccd_l));
+          else need_gap("tCCD_S", c, group_wr[r][other], int'(tim.ccd_s));
+        end
+      end
+      if (!is_read) need_gap("tRTW", c, last_rd_any, int'(tim.rtw));
+
+      // Data bus
+      start  = c.t + (is_read ? longint'(tim.cl) : longint'(tim.cwl));
+      finish = start + longint'(BURST_NCK);
+      for (int unsigned other = 0; other < RANKS; other++) begin
+        longint turn;
+        turn = (other == r) ? 0 : longint'(tim.rank_turn);
+        if (burst_cmd[other].valid &&
+            !(start >= burst_end[other] + turn || finish + turn <= burst_start[other])) begin
+          violation((other == r) ? "data bus overlap" : "tRANK", c, burst_cmd[other], $sformatf(
+                    ", bursts at nCK %0d and %0d", start, burst_start[other]));
+        end
+      end
+      if (!burst_cmd[r].valid || start > burst_start[r]) begin
+        burst_cmd[r]   = c;
+        burst_start[r] = start;
+        burst_end[r]   = finish;
+      end
+      cnt_bus_nck += BURST_NCK;
+
+      if (is_read) begin
+        last_rd[r][b] = c;
+        group_rd[r][g] = c;
+        last_rd_any = c;
+      end else begin
+        last_wr[r][b]  = c;
+        group_wr[r][g] = c;
+      end
+
+      // Auto-precharge
+      if (c.ap) begin
+        rec_t   p;
+        longint own;
+        longint ras;
+        own = c.t + (is_read ? longint'(tim.rtp) : longint'(tim.cwl) + longint'(BURST_NCK) + longint'(tim.wr));
+        ras = last_act[r][b].valid ? last_act[r][b].t + longint'(tim.ras) : own;
+        p = c;
+        p.implied = 1'b1;
+        p.t = (own > ras) ? own : ras;
+        check_pre(p, " (auto-precharge)");
+        bank_open[r][b] = 1'b0;
+        last_pre[r][b]  = p;
+      end
+
+      // Data
+      key = line_key(r, b, 32'(open_row[r][b]), 32'(c.col));
+      if (is_read) begin
+        rd_entry_t e;
+        e.due = c.cycle + longint'(rd_latency);
+        e.snap_at = c.cycle + longint'(WRDATA_DELAY);
+        if (e.snap_at > e.due - 1) e.snap_at = e.due - 1;
+        e.key  = key;
+        e.rank = c.rank;
+        e.have = 1'b0;
+        e.data = '0;
+        rd_queue.push_back(e);
+      end else begin
+        wr_entry_t e;
+        e.due = c.cycle + longint'(WRDATA_DELAY);
+        e.key = key;
+        e.wr  = c;
+        wr_queue.push_back(e);
+      end
+    endfunction
+
+    function void do_pre(rec_t c);
+      if (!bank_open[c.rank][c.bank]) begin
+        violation("PRE to closed bank", c, last_pre[c.rank][c.bank], "");
+      end
+      check_pre(c, "");
+      bank_open[c.rank][c.bank] = 1'b0;
+      last_pre[c.rank][c.bank]  = c;
+    endfunction
+
+    function void do_refresh(rec_t c);
+      int unsigned r;
+      int unsigned s;
+      r = 32'(c.rank);
+      s = set_of(c.bank);
+
+      for (int unsigned b = 0; b < BANKS_PER_RANK; b++) begin
+        if (covers(c, b)) begin
+          if (bank_open[r][b]) begin
+            violation($sformatf("%s with open bank", cmd_name(c.cmd)), c, last_act[r][b], "");
+          end
+          need_gap("tRP", c, last_pre[r][b], int'(tim.rp));
+          need_gap("tDRFM", c, last_drfm[r][b], int'(tim.drfm));
+        end
+      end
+
+      case (c.cmd)
+        CMD_REFAB: begin
+          need_gap("tRFCsb", c, last_refsb_any[r], int'(tim.rfcsb));
+          for (int unsigned set = 0; set < BANK_SETS; set++) begin
+            need_gap("tRFM", c, last_rfm[r][set], int'(tim.rfm));
+          end
+          last_refab[r] = c;
+          paid_all[r]++;
+          for (int unsigned set = 0; set < BANK_SETS; set++) paid_set[r][set]++;
+          for (int unsigned b = 0; b < BANKS_PER_RANK; b++) hammer_periodic(r, b, refab_index[r]);
+          refab_index[r]++;
+        end
+        CMD_REFSB: begin
+          need_gap("tRFCsb", c, last_refsb_any[r], int'(tim.rfcsb));
+          need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
+          if (s != refsb_next[r]) begin
+            violation("REFsb order", c, last_refsb_any[r], $sformatf(
+                      ", set %0d expected", refsb_next[r]));
+          end
+          refsb_next[r] = (s + 1) % BANK_SETS;
+          last_refsb[r][s] = c;
+          last_refsb_any[r] = c;
+          paid_set[r][s]++;
+          for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
+            hammer_periodic(r, g * BANKS_PER_GROUP + s, refsb_index[r][s]);
+          end
+          refsb_index[r][s]++;
+        end
+        CMD_RFM: begin
+          need_gap("tRFCsb", c, last_refsb[r][s], int'(tim.rfcsb));
+          need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
+          last_rfm[r][s] = c;
+          for (int unsigned g = 0; g < BANK_GROUPS; g++) hammer_rfm(r, g * BANKS_PER_GROUP + s);
+        end
+        default: begin
+          need_gap("tRFCsb", c, last_refsb[r][s], int'(tim.rfcsb));
+          need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
+          last_drfm[r][c.bank] = c;
+          victim_clear(r * BANKS_PER_RANK + 32'(c.bank), longint'(c.row) - 1);
+          victim_clear(r * BANKS_PER_RANK + 32'(c.bank), longint'(c.row) + 1);
+        end
+      endcase
+    endfunction
+
+    function void do_command(rec_t c);
+      bit row_cmd;
+      bit known;
+      known   = 1'b1;
+      row_cmd = 1'b0;
+      case (c.cmd)
+        CMD_ACT, CMD_PRE, CMD_REFAB, CMD_REFSB, CMD_RFM, CMD_DRFM: row_cmd = 1'b1;
+        CMD_RD, CMD_WR: row_cmd = 1'b0;
+        default: known = 1'b0;
+      endcase
+
+      // Slot and code
+      if (!known) begin
+        violation((c.cmd == CMD_NOP) ? "NOP with valid" : "unknown command code", c, last_bus, "");
+        return;
+      end
+      if (c.slot == 1'b0 && !row_cmd) violation("column command in slot 0", c, last_bus, "");
+      if (c.slot == 1'b1 && row_cmd) violation("row command in slot 1", c, last_bus, "");
+      if (!init_done) violation("command before phy_init_done", c, last_bus, "");
+
+      // Command bus and all-bank refresh
+      need_gap("command bus", c, last_bus, CMD_BUS_NCK);
+      last_bus = c;
+      need_gap("tRFC", c, last_refab[c.rank], int'(tim.rfc));
+
+      cnt_commands++;
+      case (c.cmd)
+        CMD_ACT: begin
+          cnt_act++;
+          do_act(c);
+        end
+        CMD_RD: begin
+          cnt_rd++;
+          do_column(c);
+        end
+        CMD_WR: begin
+          cnt_wr++;
+          do_column(c);
+        end
+        CMD_PRE: begin
+          cnt_pre++;
+          do_pre(c);
+        end
+        CMD_REFAB: begin
+          cnt_refab++;
+          do_refresh(c);
+        end
+        CMD_REFSB: begin
+          cnt_refsb++;
+          do_refresh(c);
+        end
+        CMD_RFM: begin
+          cnt_rfm++;
+          do_refresh(c);
+        end
+        default: begin
+          cnt_drfm++;
+          do_refresh(c);
+        end
+      endcase
+    endfunction
+
+    // Write data
+
+    function void check_write_data();
+      bit due;
+      due = (wr_queue.size() != 0) && (wr_queue[0].due == cycle);
+      if (wr_valid && due) begin
+        store_line(wr_queue[0].key, wr_data);
+        void'(wr_queue.pop_front());
+      end else if (wr_valid) begin
+        flag("write data stray", $sformatf(
+             "phy_wr_valid with no WR %0d cycles earlier", WRDATA_DELAY));
+      end else if (due) begin
+        flag("write data missing", $sformatf("no phy_wr_valid for %s", describe(wr_queue[0].wr)));
+        void'(wr_queue.pop_front());
+      end
+    endfunction
+
+    // Refresh bound. Ticks fall at nCK t0 + k * tREFI, and the commands of the tick's own cycle
+    // are counted prior it.
+    function void start_refresh();
+      if (ref_enable && !ref_started && init_done) begin
+        ref_started = 1'b1;
+        ref_ticks = 0;
+        ref_next_tick = cycle * NCK_PER_CYCLE + longint'(tim.refi);
+        for (int r = 0; r < RANKS; r++) begin
+          paid_all[r] = 0;
+          for (int s = 0; s < BANK_SETS; s++) paid_set[r][s] = 0;
+        end
+      end
+    endfunction
+
+    function void check_refresh();
+      if (!ref_enable || !ref_started) return;
+      while (ref_next_tick < (cycle + 1) * NCK_PER_CYCLE) begin
+        ref_ticks++;
+        for (int r = 0; r < RANKS; r++) begin
+          int unsigned paid;
+          longint owed;
+          paid = paid_all[r];
+          if (ref_same_bank) begin
+            paid = paid_set[r][0];
+            for (int s = 1; s < BANK_SETS; s++) if (paid_set[r][s] < paid) paid = paid_set[r][s];
+          end
+          owed = longint'(ref_ticks) - longint'(paid);
+          if (owed > longint'(ref_postpone) + 1) begin
+            flag("refresh bound", $sformatf(
+                 "rank %0d owes %0d refreshes at tick %0d (nCK %0d), bound POSTPONE + 1 = %0d",
+                 r,
+                 owed,
+                 ref_ticks,
+                 ref_next_tick,
+                 ref_postpone + 1
+                 ));
+          end
+        end
+        ref_next_tick += (tim.refi == 0) ? 1 : longint'(tim.refi);
+      end
+    endfunction
+
+    // Read return
+
+    function void snapshot_reads();
+      foreach (rd_queue[i]) begin
+        if (!rd_queue[i].have && rd_queue[i].snap_at <= cycle) begin
+          rd_queue[i].data = read_line(rd_queue[i].key, 32'(rd_queue[i].rank));
+          rd_queue[i].have = 1'b1;
+        end
+      end
+    endfunction
+
+    function stats_t stats();
+      stats_t s;
+      s.violations = violations;
+      s.commands = cnt_commands;
+      s.act = cnt_act;
+      s.rd = cnt_rd;
+      s.wr = cnt_wr;
+      s.pre = cnt_pre;
+      s.refab = cnt_refab;
+      s.refsb = cnt_refsb;
+      s.rfm = cnt_rfm;
+      s.drfm = cnt_drfm;
+      s.bus_nck = cnt_bus_nck;
+      s.max_victim = max_victim_count;
+      s.over_threshold = victims_over_threshold;
+      return s;
+    endfunction
+
+    function int unsigned rule_count(string rule);
+      return violation_count.exists(rule) ? violation_count[rule] : 0;
+    endfunction
+
+    function int unsigned victim_count(int unsigned rank, int unsigned bank, int unsigned row);
+      int unsigned index;
+      index = rank * BANKS_PER_RANK + bank;
+      return victim[index].exists(row) ? victim[index][row] : 0;
+    endfunction
+
+    function dev_word_t device_word(line_key_t key, int unsigned dev);
+      return mem[dev].exists(key) ? mem[dev][key] : '0;
+    endfunction
+
+    // Cycle
+
+    function rec_t slot_rec(slot_t pins, bit slot);
+      rec_t c;
+      c.valid   = 1'b1;
+      c.implied = 1'b0;
+      c.slot    = slot;
+      c.cmd     = cmd_e'(pins.cmd);
+      c.rank    = pins.rank;
+      c.bank    = pins.bank;
+      c.row     = pins.row;
+      c.col     = pins.col;
+      c.ap      = pins.ap;
+      c.phase   = pins.phase;
+      c.cycle   = cycle;
+      c.t       = cycle * NCK_PER_CYCLE + longint'(c.phase);
+      return c;
+    endfunction
+
+    function void clock(logic reset_n, logic init, slot_t slot0, slot_t slot1, logic write_valid,
+                        line_t write_data, output logic read_valid, output line_t read_data);
+      lfsr = (lfsr >> 1) ^ (lfsr[0] ? LFSR_TAPS : 32'h0);
+      init_done  = (init === 1'b1);
+      wr_valid   = (write_valid === 1'b1);
+      wr_data    = write_data;
+      read_valid = 1'b0;
+      read_data  = {(PHY_DATA_W / 32) {lfsr}};
+
+      if ($isunknown({reset_n, init, slot0.valid, slot1.valid, write_valid})) begin
+        flag("unknown control input", $sformatf(
+             "rst_n %b phy_init_done %b phy_cmd0_valid %b phy_cmd1_valid %b phy_wr_valid %b",
+             reset_n,
+             init,
+             slot0.valid,
+             slot1.valid,
+             write_valid
+             ));
+      end
+
+      if (reset_n !== 1'b1) begin
+        if (slot0.valid === 1'b1 || slot1.valid === 1'b1 || write_valid === 1'b1) begin
+          flag("valid during reset", $sformatf(
+               "phy_cmd0_valid %b phy_cmd1_valid %b phy_wr_valid %b",
+               slot0.valid,
+               slot1.valid,
+               write_valid
+               ));
+        end
+        reset_channel();
+      end else begin
+        rec_t first;
+        rec_t second;
+        bit   have_first;
+        bit   have_second;
+
+        start_refresh();
+
+        // Commands in DRAM clock order
+        have_first  = (slot0.valid === 1'b1);
+        have_second = (slot1.valid === 1'b1);
+        first       = slot_rec(slot0, 1'b0);
+        second      = slot_rec(slot1, 1'b1);
+        if (have_first && have_second && second.phase < first.phase) begin
+          do_command(second);
+          do_command(first);
+        end else begin
+          if (have_first) do_command(first);
+          if (have_second) do_command(second);
+        end
+
+        check_write_data();
+        snapshot_reads();
+        check_refresh();
+
+        // Return that falls due in the next cycle
+        while (rd_queue.size() != 0 && rd_queue[0].due <= cycle) begin
+          $display("%%Warning: DRAM model cycle %0d: read due in cycle %0d was never returned",
+                   cycle, rd_queue[0].due);
+          void'(rd_queue.pop_front());
+        end
+        if (rd_queue.size() != 0 && rd_queue[0].due == cycle + 1) begin
+          rd_entry_t e;
+          e = rd_queue.pop_front();
+          if (!e.have) e.data = read_line(e.key, 32'(e.rank));
+          if (drop_pending) begin
+            drop_pending = 1'b0;
+          end else begin
+            read_valid = 1'b1;
+            read_data  = e.data;
+          end
+        end else if (stray_pending) begin
+          stray_pending = 1'b0;
+          read_valid = 1'b1;
+          read_data = junk_line();
+        end
+      end
+
+      cycle++;
+    endfunction
+  endclass
+
+  // Every method of the channel is a real function in the simulator, because Verilator would
+  // otherwise inline each check at every call site and the model would take minutes to compile.
+  // Counters are copied out through stats(), since direct reads of class members right after a
+  // method call were seen to return stale values.
+  oxl_dram_channel channel = new();
+
+  int unsigned violations = 0;
+  int unsigned cnt_commands = 0;
+  int unsigned cnt_act = 0;
+  int unsigned cnt_rd = 0;
+  int unsigned cnt_wr = 0;
+  int unsigned cnt_pre = 0;
+  int unsigned cnt_refab = 0;
+  int unsigned cnt_refsb = 0;
+  int unsigned cnt_rfm = 0;
+  int unsigned cnt_drfm = 0;
+  int unsigned cnt_bus_nck = 0;
+  int unsigned max_victim_count = 0;
+  int unsigned victims_over_threshold = 0;
+
+  function automatic void sync();
+    stats_t s;
+    s = channel.stats();
+    violations = s.violations;
+    cnt_commands = s.commands;
+    cnt_act = s.act;
+    cnt_rd = s.rd;
+    cnt_wr = s.wr;
+    cnt_pre = s.pre;
+    cnt_refab = s.refab;
+    cnt_refsb = s.refsb;
+    cnt_rfm = s.rfm;
+    cnt_drfm = s.drfm;
+    cnt_bus_nck = s.bus_nck;
+    max_victim_count = s.max_victim;
+    victims_over_threshold = s.over_threshold;
+  endfunction
+
+  // Testbench API
+
+  function automatic void set_timing(timing_t t);
+    channel.set_timing(t);
+  endfunction
+
+  function automatic void begin_timing_change(timing_t t);
+    channel.begin_timing_change(t);
+  endfunction
+
+  function automatic void end_timing_change();
+    channel.end_timing_change();
+  endfunction
+
+  function automatic void set_rd_latency(int unsigned cycles);
+    channel.set_rd_latency(cycles);
+  endfunction
+
+  function automatic int unsigned rd_latency();
+    return channel.rd_latency;
+  endfunction
+
+  function automatic void set_refresh(bit enable, bit same_bank, int unsigned postpone);
+    channel.set_refresh(enable, same_bank, postpone);
+  endfunction
+
+  function automatic void set_hammer_threshold(int unsigned n);
+    channel.set_hammer_threshold(n);
+  endfunction
+
+  function automatic void set_dead_device(int unsigned rank, int unsigned dev, bit is_dead);
+    channel.set_dead_device(rank, dev, is_dead);
+  endfunction
+
+  function automatic void inject_stray_valid();
+    channel.inject_stray_valid();
+  endfunction
+
+  function automatic void drop_next_return();
+    channel.drop_next_return();
+  endfunction
+
+  function automatic void poke(int unsigned rank, int unsigned bank, int unsigned row,
+                               int unsigned col, line_t raw);
+    channel.poke(rank, bank, row, col, raw);
+  endfunction
+
+  function automatic line_t peek(int unsigned rank, int unsigned bank, int unsigned row,
+                                 int unsigned col);
+    return channel.peek(rank, bank, row, col);
+  endfunction
+
+  function automatic void corrupt_symbols(int unsigned rank, int unsigned bank, int unsigned row,
+                                          int unsigned col, line_t xor_mask);
+    channel.corrupt_symbols(rank, bank, row, col, xor_mask);
+  endfunction
+
+  function automatic logic [DEV_WORD_W-1:0] peek_device(
+      int unsigned rank, int unsigned bank, int unsigned row, int unsigned col, int unsigned dev);
+    return channel.device_word(channel.line_key(rank, bank, row, col), dev);
+  endfunction
+
+  function automatic int unsigned rule_count(string rule);
+    return channel.rule_count(rule);
+  endfunction
+
+  function automatic string last_violation();
+    return channel.last_violation;
+  endfunction
+
+  function automatic int unsigned victim_count(int unsigned rank, int unsigned bank,
+                                               int unsigned row);
+    return channel.victim_count(rank, bank, row);
+  endfunction
+
+  function automatic void final_report();
+    channel.final_report();
+  endfunction
+
+  // Channel
+
+  initial begin
+    phy_rd_valid = 1'b0;
+    phy_rd_data  = '0;
+  end
+
+  always @(posedge clk) begin
+    logic  read_valid;
+    line_t read_data;
+    channel.clock(rst_n, phy_init_done, {
+                  phy_cmd0_valid,
+                  phy_cmd0_cmd,
+                  phy_cmd0_rank,
+                  phy_cmd0_bank,
+                  phy_cmd0_row,
+                  phy_cmd0_col,
+                  phy_cmd0_ap,
+                  phy_cmd0_phase
+                  }, {
+                  phy_cmd1_valid,
+                  phy_cmd1_cmd,
+                  phy_cmd1_rank,
+                  phy_cmd1_bank,
+                  phy_cmd1_row,
+                  phy_cmd1_col,
+                  phy_cmd1_ap,
+                  phy_cmd1_phase
+                  }, phy_wr_valid, phy_wr_data, read_valid, read_data);
+    phy_rd_valid <= read_valid;
+    phy_rd_data  <= read_data;
+    sync();
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on PROCASSINIT */
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on BLKSEQ */
