@@ -19,7 +19,7 @@ interface oxl_cfg_if;
                input sched_st, input refresh_st, input scrub_st);
   modport host(input cfg, input pulse, output host_st);
   modport map(input cfg);
-  modport sched(input cfg, input tim, input commit_req, output quiet, output sched_st);
+  modport sched(input cfg, input tim, input pulse, input commit_req, output quiet, output sched_st);
   modport timing(input cfg, input tim);
   modport refresh(input cfg, input tim, input pulse, input commit_req, output refresh_st);
   modport ecc(input cfg);
