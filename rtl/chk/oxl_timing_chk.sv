@@ -1,0 +1,305 @@
+// Checks for the timing unit
+module oxl_timing_chk
+  import oxl_pkg::*;
+#(
+    parameter  int unsigned RANKS_P           = RANKS,
+    parameter  int unsigned BANK_GROUPS_P     = BANK_GROUPS,
+    parameter  int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
+    localparam int unsigned BANKS_PER_RANK_P  = BANK_GROUPS_P * BANKS_PER_GROUP_P,
+    localparam int unsigned BANKS_P           = RANKS_P * BANKS_PER_RANK_P
+) (
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic                                                   phy_init_done,
+    input cand_t   [RANKS_P-1:0][    FIN_PER_RANK-1:0]            fin,
+    input logic    [RANKS_P-1:0][    FIN_PER_RANK-1:0]            issued,
+    input logic    [RANKS_P-1:0][    FIN_PER_RANK-1:0]            rejected,
+    input issue_t  [  SLOTS-1:0]                                  slot,
+    input timing_t                                                tim,
+    input logic    [RANKS_P-1:0][BANKS_PER_RANK_P-1:0][SLOTS-1:0] bank_hit
+);
+
+  localparam int unsigned TIME_W = 32;
+  localparam int unsigned SET_BITS = (BANKS_PER_GROUP_P > 1) ? $clog2(BANKS_PER_GROUP_P) : 0;
+
+  typedef logic [TIME_W-1:0] nck_t;
+
+  // Finalist results
+  cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] fin_q;
+  logic                                  started_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fin_q     <= '0;
+      started_q <= 1'b0;
+    end else begin
+      fin_q     <= fin;
+      started_q <= 1'b1;
+    end
+  end
+
+  for (genvar r = 0; r < RANKS_P; r++) begin : g_result
+    for (genvar k = 0; k < FIN_PER_RANK; k++) begin : g_fin
+      localparam int unsigned S = (k == FIN_COL) ? 1 : 0;
+
+      a_one_result :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          started_q |-> (fin_q[r][k].valid ? (issued[r][k] ^ rejected[r][k]) :
+                                             !(issued[r][k] || rejected[r][k])))
+      else $error("finalist %0d/%0d: issued %0b rejected %0b", r, k, issued[r][k], rejected[r][k]);
+
+      a_issued_on_broadcast :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          issued[r][k] |-> slot[S].valid && slot[S].cmd == fin_q[r][k].cmd &&
+                           32'(slot[S].rank) == r && slot[S].bank == fin_q[r][k].bank &&
+                           slot[S].tag == fin_q[r][k].tag);
+    end
+  end
+
+  // Slot contents
+  a_row_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot[0].valid |-> slot[0].cmd inside {CMD_ACT, CMD_PRE, CMD_REFAB, CMD_REFSB, CMD_RFM,
+                                            CMD_DRFM});
+
+  a_col_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot[1].valid |-> slot[1].cmd inside {CMD_RD, CMD_WR});
+
+  // Nothing before phy_init_done
+  logic init_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_seen_q <= 1'b0;
+    else if (phy_init_done) init_seen_q <= 1'b1;
+  end
+
+  a_no_issue_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_seen_q |-> !slot[0].valid && !slot[1].valid);
+
+  // Command bus: 2 nCK between any two commands, also across the cycle edge
+  issue_t [SLOTS-1:0] slot_q;
+  logic               bus_pair_ok;
+  logic               bus_carry_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) slot_q <= '0;
+    else slot_q <= slot;
+  end
+
+  always_comb begin
+    int gap;
+    gap = int'(slot[0].phase) - int'(slot[1].phase);
+    bus_pair_ok = !(slot[0].valid && slot[1].valid) || gap >= int'(CMD_BUS_NCK) ||
+        -gap >= int'(CMD_BUS_NCK);
+    bus_carry_ok = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int p = 0; p < SLOTS; p++) begin
+        if (slot_q[p].valid && slot[s].valid && int'(slot[s].phase) + int'(NCK_PER_CYCLE) -
+            int'(slot_q[p].phase) < int'(CMD_BUS_NCK)) begin
+          bus_carry_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_bus_same_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_pair_ok);
+  a_bus_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_carry_ok);
+
+  // Counter sources are exclusive: no bank is touched by both slots at once
+  for (genvar r = 0; r < RANKS_P; r++) begin : g_hit_rank
+    for (genvar b = 0; b < BANKS_PER_RANK_P; b++) begin : g_hit_bank
+      a_hit_exclusive :
+      assert property (@(posedge clk) disable iff (!rst_n) !(&bank_hit[r][b]));
+    end
+  end
+
+  // Shadow bank state and command times in nCK
+  nck_t                                  now_q;
+  logic [BANKS_P-1:0]                    open_q;
+  logic [BANKS_P-1:0][        ROW_W-1:0] row_q;
+  nck_t [BANKS_P-1:0]                    act_time_q;
+  logic [BANKS_P-1:0]                    act_seen_q;
+  nck_t [BANKS_P-1:0]                    pre_time_q;
+  logic [BANKS_P-1:0]                    pre_seen_q;
+  nck_t [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_act_q;
+  logic [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_act_seen_q;
+  nck_t [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_rd_q;
+  logic [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_rd_seen_q;
+  nck_t [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_wr_q;
+  logic [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_wr_seen_q;
+  nck_t [RANKS_P-1:0][              3:0] faw_q;
+  logic [RANKS_P-1:0][              3:0] faw_seen_q;
+
+  function automatic int flat_bank(input logic [RANK_W-1:0] rank, input logic [BANK_W-1:0] bank);
+    return int'(rank) * BANKS_PER_RANK_P + int'(bank);
+  endfunction
+
+  function automatic int group_of(input logic [BANK_W-1:0] bank);
+    return int'(bank) >> SET_BITS;
+  endfunction
+
+  // Only the bank fields of a command and the checked parameters are read
+  logic unused;
+  assign unused = ^{tim};
+
+  function automatic logic since(input logic seen, input nck_t then, input nck_t at,
+                                 input int unsigned need);
+    return !seen || (at - then) >= nck_t'(need);
+  endfunction
+
+  logic state_ok;
+  logic rcd_ok;
+  logic rp_ok;
+  logic ras_ok;
+  logic rc_ok;
+  logic rrd_ok;
+  logic faw_ok;
+  logic ccd_ok;
+
+  always_comb begin
+    nck_t row_at;
+    nck_t col_at;
+    int   rb;
+    int   cb;
+    int   need;
+    need = 0;
+    row_at = now_q + nck_t'(slot[0].phase);
+    col_at = now_q + nck_t'(slot[1].phase);
+    rb = (slot[0].valid && slot[0].cmd != CMD_REFAB && 32'(slot[0].bank) < BANKS_PER_RANK_P) ?
+        flat_bank(slot[0].rank, slot[0].bank) : 0;
+    cb = (slot[1].valid && 32'(slot[1].bank) < BANKS_PER_RANK_P) ?
+        flat_bank(slot[1].rank, slot[1].bank) : 0;
+    state_ok = 1'b1;
+    rcd_ok = 1'b1;
+    rp_ok = 1'b1;
+    ras_ok = 1'b1;
+    rc_ok = 1'b1;
+    rrd_ok = 1'b1;
+    faw_ok = 1'b1;
+    ccd_ok = 1'b1;
+
+    if (slot[0].valid && slot[0].cmd == CMD_ACT) begin
+      if (open_q[rb]) state_ok = 1'b0;
+      rp_ok = since(pre_seen_q[rb], pre_time_q[rb], row_at, int'(tim.rp));
+      rc_ok = since(act_seen_q[rb], act_time_q[rb], row_at, int'(tim.rc));
+      for (int g = 0; g < BANK_GROUPS_P; g++) begin
+        need = (g == group_of(slot[0].bank)) ? int'(tim.rrd_l) : int'(tim.rrd_s);
+        if (!since(
+                group_act_seen_q[slot[0].rank][g], group_act_q[slot[0].rank][g], row_at, need
+            )) begin
+          rrd_ok = 1'b0;
+        end
+      end
+      faw_ok = since(faw_seen_q[slot[0].rank][3], faw_q[slot[0].rank][3], row_at, int'(tim.faw));
+    end
+    if (slot[0].valid && slot[0].cmd == CMD_PRE) begin
+      if (!open_q[rb]) state_ok = 1'b0;
+      ras_ok = since(act_seen_q[rb], act_time_q[rb], row_at, int'(tim.ras));
+    end
+    if (slot[1].valid) begin
+      if (!open_q[cb] || row_q[cb] != slot[1].row) state_ok = 1'b0;
+      rcd_ok = since(act_seen_q[cb], act_time_q[cb], col_at, int'(tim.rcd));
+      need   = 0;
+      for (int g = 0; g < BANK_GROUPS_P; g++) begin
+        need = (g == group_of(slot[1].bank)) ? int'(tim.ccd_l) : int'(tim.ccd_s);
+        if (slot[1].cmd == CMD_RD && !since(
+                group_rd_seen_q[slot[1].rank][g], group_rd_q[slot[1].rank][g], col_at, need
+            )) begin
+          ccd_ok = 1'b0;
+        end
+        if (slot[1].cmd == CMD_WR && !since(
+                group_wr_seen_q[slot[1].rank][g], group_wr_q[slot[1].rank][g], col_at, need
+            )) begin
+          ccd_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_q            <= '0;
+      open_q           <= '0;
+      row_q            <= '0;
+      act_time_q       <= '0;
+      act_seen_q       <= '0;
+      pre_time_q       <= '0;
+      pre_seen_q       <= '0;
+      group_act_q      <= '0;
+      group_act_seen_q <= '0;
+      group_rd_q       <= '0;
+      group_rd_seen_q  <= '0;
+      group_wr_q       <= '0;
+      group_wr_seen_q  <= '0;
+      faw_q            <= '0;
+      faw_seen_q       <= '0;
+    end else begin
+      now_q <= now_q + nck_t'(NCK_PER_CYCLE);
+      if (slot[0].valid && slot[0].cmd == CMD_ACT) begin
+        open_q[flat_bank(slot[0].rank, slot[0].bank)] <= 1'b1;
+        row_q[flat_bank(slot[0].rank, slot[0].bank)] <= slot[0].row;
+        act_time_q[flat_bank(slot[0].rank, slot[0].bank)] <= now_q + nck_t'(slot[0].phase);
+        act_seen_q[flat_bank(slot[0].rank, slot[0].bank)] <= 1'b1;
+        group_act_q[slot[0].rank][group_of(slot[0].bank)] <= now_q + nck_t'(slot[0].phase);
+        group_act_seen_q[slot[0].rank][group_of(slot[0].bank)] <= 1'b1;
+        faw_q[slot[0].rank] <= {faw_q[slot[0].rank][2:0], now_q + nck_t'(slot[0].phase)};
+        faw_seen_q[slot[0].rank] <= {faw_seen_q[slot[0].rank][2:0], 1'b1};
+      end
+      if (slot[0].valid && slot[0].cmd == CMD_PRE) begin
+        open_q[flat_bank(slot[0].rank, slot[0].bank)] <= 1'b0;
+        pre_time_q[flat_bank(slot[0].rank, slot[0].bank)] <= now_q + nck_t'(slot[0].phase);
+        pre_seen_q[flat_bank(slot[0].rank, slot[0].bank)] <= 1'b1;
+      end
+      if (slot[1].valid) begin
+        if (slot[1].ap) open_q[flat_bank(slot[1].rank, slot[1].bank)] <= 1'b0;
+        if (slot[1].cmd == CMD_RD) begin
+          group_rd_q[slot[1].rank][group_of(slot[1].bank)] <= now_q + nck_t'(slot[1].phase);
+          group_rd_seen_q[slot[1].rank][group_of(slot[1].bank)] <= 1'b1;
+        end else begin
+          group_wr_q[slot[1].rank][group_of(slot[1].bank)] <= now_q + nck_t'(slot[1].phase);
+          group_wr_seen_q[slot[1].rank][group_of(slot[1].bank)] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The shadow does not time auto-precharges, so tRP is checked after an
+  // explicit PRE only. The smoke and top-level DRAM model check the rest.
+  a_bank_state :
+  assert property (@(posedge clk) disable iff (!rst_n) state_ok);
+  a_trcd :
+  assert property (@(posedge clk) disable iff (!rst_n) rcd_ok);
+  a_trp :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_ok);
+  a_tras :
+  assert property (@(posedge clk) disable iff (!rst_n) ras_ok);
+  a_trc :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_ok);
+  a_trrd :
+  assert property (@(posedge clk) disable iff (!rst_n) rrd_ok);
+  a_tfaw :
+  assert property (@(posedge clk) disable iff (!rst_n) faw_ok);
+  a_tccd :
+  assert property (@(posedge clk) disable iff (!rst_n) ccd_ok);
+
+endmodule
+
+bind oxl_timing oxl_timing_chk #(
+    .RANKS_P          (RANKS_P),
+    .BANK_GROUPS_P    (BANK_GROUPS_P),
+    .BANKS_PER_GROUP_P(BANKS_PER_GROUP_P)
+) u_timing_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .phy_init_done(phy_init_done),
+    .fin          (cand.fin),
+    .issued       (cand.issued),
+    .rejected     (cand.rejected),
+    .slot         (slot_q),
+    .tim          (t),
+    .bank_hit     (bank_hit)
+);

@@ -1,0 +1,514 @@
+// Timing unit: bank state, every DRAM timing rule, the two PHY command slots
+//
+// Counters in nCK for every rule are kept per bank, per bank group and per
+// rank. They hold all commands up to the previous broadcast, and the command
+// on the broadcast now is added through small phase masks, so the issue stage
+// of this cycle sees every command before the one it places. The issue stage
+// picks one finalist per slot at its earliest legal phase and registers it as
+// the next broadcast, which also drives the PHY command ports.
+module oxl_timing
+  import oxl_pkg::*;
+  import oxl_timing_pkg::*;
+#(
+    parameter  int unsigned RANKS_P           = RANKS,
+    parameter  int unsigned BANK_GROUPS_P     = BANK_GROUPS,
+    parameter  int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
+    localparam int unsigned BANKS_PER_RANK_P  = BANK_GROUPS_P * BANKS_PER_GROUP_P
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              phy_init_done,
+          oxl_cand_if.timing cand,
+          oxl_bank_if.timing bank,
+          oxl_issue_if.tx    issue,
+          oxl_cfg_if.timing  cfg
+);
+
+  localparam int unsigned IDX_W = (BANKS_PER_RANK_P > 1) ? $clog2(BANKS_PER_RANK_P) : 1;
+  localparam int unsigned SET_BITS = (BANKS_PER_GROUP_P > 1) ? $clog2(BANKS_PER_GROUP_P) : 0;
+  localparam logic [IDX_W-1:0] SET_MASK = IDX_W'(BANKS_PER_GROUP_P - 1);
+  localparam int unsigned FAW_DEPTH = 4;
+
+  // Derived separations
+  tconst_t tc;
+  tconst_t tc_d;
+  timing_t tim_q;
+  logic    tim_stable;
+  logic    init_q;
+
+  timing_t t;
+
+  assign t = cfg.tim;
+
+  always_comb begin
+    tval_t burst;
+    burst = tval_t'(BURST_NCK);
+    tc_d.rcd = tval_t'(t.rcd);
+    tc_d.rp = tval_t'(t.rp);
+    tc_d.ras = tval_t'(t.ras);
+    tc_d.act_act = tmax(tval_t'(t.rc), tval_t'(t.ras) + tval_t'(t.rp));
+    tc_d.act_ref = tval_t'(t.ras) + tval_t'(t.rp);
+    tc_d.rtp = tval_t'(t.rtp);
+    tc_d.rtp_rp = tval_t'(t.rtp) + tval_t'(t.rp);
+    tc_d.wr_pre = tval_t'(t.cwl) + burst + tval_t'(t.wr);
+    tc_d.wr_aprd = tsum_floor(tval_t'(t.cwl) + burst, tval_t'(t.wr), tval_t'(t.rtp));
+    tc_d.wr_rp = tval_t'(t.cwl) + burst + tval_t'(t.wr) + tval_t'(t.rp);
+    tc_d.rrd_s = tval_t'(t.rrd_s);
+    tc_d.rrd_l = tval_t'(t.rrd_l);
+    tc_d.faw = tval_t'(t.faw);
+    tc_d.ccd_s = tmax(tval_t'(t.ccd_s), burst);
+    tc_d.ccd_l = tmax(tval_t'(t.ccd_l), burst);
+    tc_d.other_rank = burst + tval_t'(t.rank_turn);
+    tc_d.rd_wr = tmax(tval_t'(t.rtw), tsum_floor(tval_t'(t.cl), burst, tval_t'(t.cwl)));
+    tc_d.rd_wr_other = tmax(
+        tval_t'(t.rtw), tsum_floor(tval_t'(t.cl) + burst, tval_t'(t.rank_turn), tval_t'(t.cwl)));
+    tc_d.wr_rd_s = tval_t'(t.cwl) + burst + tval_t'(t.wtr_s);
+    tc_d.wr_rd_l = tval_t'(t.cwl) + burst + tval_t'(t.wtr_l);
+    tc_d.wr_rd_other = tsum_floor(tval_t'(t.cwl) + burst, tval_t'(t.rank_turn), tval_t'(t.cl));
+    tc_d.rd_busy = tval_t'(t.cl) + burst + tval_t'(t.rank_turn);
+    tc_d.wr_busy = tval_t'(t.cwl) + burst + tval_t'(t.rank_turn);
+    tc_d.rfc = tval_t'(t.rfc);
+    tc_d.rfcsb = tval_t'(t.rfcsb);
+    tc_d.rfm = tval_t'(t.rfm);
+    tc_d.drfm = tval_t'(t.drfm);
+  end
+
+  // The derived set lags the active set by one cycle. Nothing issues in a
+  // cycle where the two differ, so no command is placed with a stale bound.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tc     <= '0;
+      tim_q  <= TIMING_DEFAULT;
+      init_q <= 1'b0;
+    end else begin
+      tc     <= tc_d;
+      tim_q  <= cfg.tim;
+      init_q <= phy_init_done;
+    end
+  end
+
+  assign tim_stable = (tim_q == cfg.tim);
+
+  // Current broadcast
+  issue_t [SLOTS-1:0] slot_q;
+  issue_t             row_cmd;
+  issue_t             col_cmd;
+
+  assign row_cmd = slot_q[0];
+  assign col_cmd = slot_q[1];
+
+  logic is_act;
+  logic is_pre;
+  logic is_refab;
+  logic is_refsb;
+  logic is_rfm;
+  logic is_drfm;
+  logic is_rd;
+  logic is_wr;
+  logic is_cas;
+
+  assign is_act   = row_cmd.valid && row_cmd.cmd == CMD_ACT;
+  assign is_pre   = row_cmd.valid && row_cmd.cmd == CMD_PRE;
+  assign is_refab = row_cmd.valid && row_cmd.cmd == CMD_REFAB;
+  assign is_refsb = row_cmd.valid && row_cmd.cmd == CMD_REFSB;
+  assign is_rfm   = row_cmd.valid && row_cmd.cmd == CMD_RFM;
+  assign is_drfm  = row_cmd.valid && row_cmd.cmd == CMD_DRFM;
+  assign is_rd    = col_cmd.valid && col_cmd.cmd == CMD_RD;
+  assign is_wr    = col_cmd.valid && col_cmd.cmd == CMD_WR;
+  assign is_cas   = is_rd || is_wr;
+
+  // Effects of the current broadcast, one per counter class
+  effect_t  [SLOTS-1:0] act_effect;
+  effect_t  [SLOTS-1:0] ref_effect;
+  effect_t  [SLOTS-1:0] pre_effect;
+  effect_t              cas_effect;
+  effect_t              aprd_effect;
+  effect_t              own_act_effect;
+  effect_t              own_rd_effect;
+  effect_t              own_wr_effect;
+  effect_t              near_act_effect;
+  effect_t              near_rd_effect;
+  effect_t              near_wr_effect;
+  effect_t              rank_any_effect;
+  effect_t              rank_refresh_effect;
+  effect_t              faw_effect;
+  effect_t              same_rd_effect;
+  effect_t              same_wr_effect;
+  effect_t              other_rd_effect;
+  effect_t              other_wr_effect;
+  effect_t              busy_effect;
+  ph_mask_t             bus_mask;
+
+  always_comb begin
+    tval_t row_act_t;
+    tval_t row_ref_t;
+    logic row_bank_cmd;
+    logic [PHASE_W-1:0] p0;
+    logic [PHASE_W-1:0] p1;
+    p0 = row_cmd.phase;
+    p1 = col_cmd.phase;
+    row_bank_cmd = is_act || is_pre || is_refsb || is_rfm || is_drfm;
+    unique case (1'b1)
+      is_act: begin
+        row_act_t = tc.act_act;
+        row_ref_t = tc.act_ref;
+      end
+      is_pre: begin
+        row_act_t = tc.rp;
+        row_ref_t = tc.rp;
+      end
+      is_refsb: begin
+        row_act_t = tc.rfcsb;
+        row_ref_t = tc.rfcsb;
+      end
+      is_rfm: begin
+        row_act_t = tc.rfm;
+        row_ref_t = tc.rfm;
+      end
+      default: begin
+        row_act_t = tc.drfm;
+        row_ref_t = tc.drfm;
+      end
+    endcase
+
+    act_effect[0] = make_effect(row_bank_cmd, row_act_t, p0);
+    ref_effect[0] = make_effect(row_bank_cmd, row_ref_t, p0);
+    pre_effect[0] = make_effect(is_act, tc.ras, p0);
+    cas_effect = make_effect(is_act, tc.rcd, p0);
+    own_act_effect = make_effect(is_act, tc.rrd_l, p0);
+    near_act_effect = make_effect(is_act, tc.rrd_s, p0);
+    faw_effect = make_effect(is_act, tc.faw, p0);
+    rank_any_effect = make_effect(is_refab, tc.rfc, p0);
+    rank_refresh_effect = make_effect(is_refsb, tc.rfcsb, p0);
+
+    act_effect[1] = make_effect(is_cas && col_cmd.ap, is_rd ? tc.rtp_rp : tc.wr_rp, p1);
+    ref_effect[1] = act_effect[1];
+    pre_effect[1] = make_effect(is_cas, is_rd ? tc.rtp : tc.wr_pre, p1);
+    aprd_effect = make_effect(is_wr, tc.wr_aprd, p1);
+    own_rd_effect = make_effect(is_cas, is_rd ? tc.ccd_l : tc.wr_rd_l, p1);
+    own_wr_effect = make_effect(is_wr, tc.ccd_l, p1);
+    near_rd_effect = make_effect(is_cas, is_rd ? tc.ccd_s : tc.wr_rd_s, p1);
+    near_wr_effect = make_effect(is_wr, tc.ccd_s, p1);
+    same_rd_effect = make_effect(1'b0, '0, p1);
+    same_wr_effect = make_effect(is_rd, tc.rd_wr, p1);
+    other_rd_effect = make_effect(is_cas, is_rd ? tc.other_rank : tc.wr_rd_other, p1);
+    other_wr_effect = make_effect(is_cas, is_rd ? tc.rd_wr_other : tc.other_rank, p1);
+    busy_effect = make_effect(is_cas, is_rd ? tc.rd_busy : tc.wr_busy, p1);
+
+    bus_mask = MASK_ALL;
+    if (row_cmd.valid) bus_mask = bus_mask & issue_mask(tval_t'(CMD_BUS_NCK), p0);
+    if (col_cmd.valid) bus_mask = bus_mask & issue_mask(tval_t'(CMD_BUS_NCK), p1);
+  end
+
+  // Per-bank state
+  logic     [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            open_now;
+  logic     [RANKS_P-1:0][BANKS_PER_RANK_P-1:0][ROW_W-1:0] row_now;
+  ph_mask_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            act_mask;
+  ph_mask_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            ref_mask;
+  ph_mask_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            cas_mask;
+  ph_mask_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            pre_mask;
+  ph_mask_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            aprd_mask;
+  logic     [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            bank_expired;
+  logic     [RANKS_P-1:0][BANKS_PER_RANK_P-1:0][SLOTS-1:0] bank_hit;
+
+  for (genvar r = 0; r < RANKS_P; r++) begin : g_rank_banks
+    for (genvar b = 0; b < BANKS_PER_RANK_P; b++) begin : g_bank
+      logic row_rank_hit;
+      logic row_single;
+      logic row_set;
+
+      assign row_rank_hit = row_cmd.valid && 32'(row_cmd.rank) == r;
+      assign row_single = (is_act || is_pre || is_drfm) && 32'(row_cmd.bank) == b;
+      assign row_set = (is_refsb || is_rfm) &&
+          (IDX_W'(row_cmd.bank) & SET_MASK) == (IDX_W'(b) & SET_MASK);
+      assign bank_hit[r][b][0] = row_rank_hit && (row_single || row_set);
+      assign bank_hit[r][b][1] = is_cas && 32'(col_cmd.rank) == r && 32'(col_cmd.bank) == b;
+
+      oxl_timing_bank u_bank (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .hit        (bank_hit[r][b]),
+          .row_open   (is_act),
+          .row_close  (is_pre),
+          .col_close  (col_cmd.ap),
+          .open_row   (row_cmd.row),
+          .act_effect (act_effect),
+          .ref_effect (ref_effect),
+          .pre_effect (pre_effect),
+          .cas_effect (cas_effect),
+          .aprd_effect(aprd_effect),
+          .open_now   (open_now[r][b]),
+          .row_now    (row_now[r][b]),
+          .act_mask   (act_mask[r][b]),
+          .ref_mask   (ref_mask[r][b]),
+          .cas_mask   (cas_mask[r][b]),
+          .pre_mask   (pre_mask[r][b]),
+          .aprd_mask  (aprd_mask[r][b]),
+          .expired    (bank_expired[r][b])
+      );
+    end
+  end
+
+  // Per bank group: tRRD, tCCD and tWTR. A command sets its own group to the
+  // _L bound and the other groups of its rank to the _S bound, which stays
+  // exact even for a set with an _S value above its _L value.
+  ph_mask_t [RANKS_P-1:0][BANK_GROUPS_P-1:0]      group_act_mask;
+  ph_mask_t [RANKS_P-1:0][BANK_GROUPS_P-1:0]      group_rd_mask;
+  ph_mask_t [RANKS_P-1:0][BANK_GROUPS_P-1:0]      group_wr_mask;
+  logic     [RANKS_P-1:0][BANK_GROUPS_P-1:0][2:0] group_expired;
+
+  for (genvar r = 0; r < RANKS_P; r++) begin : g_rank_groups
+    for (genvar g = 0; g < BANK_GROUPS_P; g++) begin : g_group
+      logic    act_hit;
+      logic    cas_hit;
+      effect_t act_effect_g;
+      effect_t rd_effect_g;
+      effect_t wr_effect_g;
+
+      assign act_hit = is_act && 32'(row_cmd.rank) == r;
+      assign cas_hit = is_cas && 32'(col_cmd.rank) == r;
+      assign act_effect_g = (32'(IDX_W'(row_cmd.bank) >> SET_BITS) == g) ? own_act_effect :
+          near_act_effect;
+      assign rd_effect_g = (32'(IDX_W'(col_cmd.bank) >> SET_BITS) == g) ? own_rd_effect :
+          near_rd_effect;
+      assign wr_effect_g = (32'(IDX_W'(col_cmd.bank) >> SET_BITS) == g) ? own_wr_effect :
+          near_wr_effect;
+
+      oxl_timing_cnt #(
+          .W(8)
+      ) u_act (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .hit    (act_hit),
+          .effect (act_effect_g),
+          .mask   (group_act_mask[r][g]),
+          .expired(group_expired[r][g][0])
+      );
+
+      oxl_timing_cnt #(
+          .W(10)
+      ) u_rd (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .hit    (cas_hit),
+          .effect (rd_effect_g),
+          .mask   (group_rd_mask[r][g]),
+          .expired(group_expired[r][g][1])
+      );
+
+      oxl_timing_cnt #(
+          .W(10)
+      ) u_wr (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .hit    (cas_hit),
+          .effect (wr_effect_g),
+          .mask   (group_wr_mask[r][g]),
+          .expired(group_expired[r][g][2])
+      );
+    end
+  end
+
+  // Per rank: tFAW, tRTW, the data bus toward the other rank, refresh
+  ph_mask_t [RANKS_P-1:0]      rank_act_mask;
+  ph_mask_t [RANKS_P-1:0]      rank_rd_mask;
+  ph_mask_t [RANKS_P-1:0]      rank_wr_mask;
+  ph_mask_t [RANKS_P-1:0]      rank_any_mask;
+  ph_mask_t [RANKS_P-1:0]      rank_refresh_mask;
+  logic     [RANKS_P-1:0][5:0] rank_expired;
+
+  for (genvar r = 0; r < RANKS_P; r++) begin : g_rank
+    logic     row_hit;
+    logic     same_rank;
+    effect_t  rd_effect;
+    effect_t  wr_effect;
+    ph_mask_t any_mask;
+    ph_mask_t faw_mask;
+    ph_mask_t busy_mask;
+    logic     unused_busy;
+    tval_t    faw_q       [FAW_DEPTH];
+
+    assign row_hit   = row_cmd.valid && 32'(row_cmd.rank) == r;
+    assign same_rank = 32'(col_cmd.rank) == r;
+    assign rd_effect = same_rank ? same_rd_effect : other_rd_effect;
+    assign wr_effect = same_rank ? same_wr_effect : other_wr_effect;
+
+    oxl_timing_cnt #(
+        .W(10)
+    ) u_rd (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .hit    (is_cas),
+        .effect (rd_effect),
+        .mask   (rank_rd_mask[r]),
+        .expired(rank_expired[r][0])
+    );
+
+    oxl_timing_cnt #(
+        .W(10)
+    ) u_wr (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .hit    (is_cas),
+        .effect (wr_effect),
+        .mask   (rank_wr_mask[r]),
+        .expired(rank_expired[r][1])
+    );
+
+    oxl_timing_cnt #(
+        .W(T_W)
+    ) u_any (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .hit    (row_hit),
+        .effect (rank_any_effect),
+        .mask   (any_mask),
+        .expired(rank_expired[r][2])
+    );
+
+    oxl_timing_cnt #(
+        .W(T_W)
+    ) u_refresh (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .hit    (row_hit),
+        .effect (rank_refresh_effect),
+        .mask   (rank_refresh_mask[r]),
+        .expired(rank_expired[r][3])
+    );
+
+    // Burst end, only for the idle report
+    oxl_timing_cnt #(
+        .W(10)
+    ) u_busy (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .hit    (is_cas),
+        .effect (busy_effect),
+        .mask   (busy_mask),
+        .expired(rank_expired[r][4])
+    );
+
+    // Four-deep tFAW window, newest first. The ACT on the broadcast now is
+    // not in the window yet, so the bound for the next cycle is the third
+    // entry when it is this rank's ACT and the fourth otherwise.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int i = 0; i < FAW_DEPTH; i++) faw_q[i] <= '0;
+      end else begin
+        for (int i = 0; i < FAW_DEPTH; i++) begin
+          faw_q[i] <= (faw_q[i] > tval_t'(NCK_PER_CYCLE)) ? faw_q[i] - tval_t'(NCK_PER_CYCLE) : '0;
+        end
+        if (row_hit && faw_effect.valid) begin
+          faw_q[0] <= faw_effect.offset;
+          for (int i = 1; i < FAW_DEPTH; i++) begin
+            faw_q[i] <= (faw_q[i-1] > tval_t'(NCK_PER_CYCLE)) ?
+                faw_q[i-1] - tval_t'(NCK_PER_CYCLE) : '0;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      rank_expired[r][5] = 1'b1;
+      for (int i = 0; i < FAW_DEPTH; i++) begin
+        if (faw_q[i] != '0) rank_expired[r][5] = 1'b0;
+      end
+    end
+
+    assign faw_mask = (row_hit && faw_effect.valid) ? count_mask(
+        faw_q[FAW_DEPTH-2]
+    ) : count_mask(
+        faw_q[FAW_DEPTH-1]
+    );
+    assign rank_act_mask[r] = faw_mask & any_mask;
+    assign rank_any_mask[r] = any_mask;
+    assign unused_busy = ^busy_mask;
+  end
+
+  // Issue stage
+  logic issue_enable;
+
+  assign issue_enable = init_q && tim_stable;
+
+  oxl_timing_issue #(
+      .RANKS_P          (RANKS_P),
+      .BANK_GROUPS_P    (BANK_GROUPS_P),
+      .BANKS_PER_GROUP_P(BANKS_PER_GROUP_P)
+  ) u_issue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enable           (issue_enable),
+      .fin              (cand.fin),
+      .open_now         (open_now),
+      .row_now          (row_now),
+      .act_mask         (act_mask),
+      .ref_mask         (ref_mask),
+      .cas_mask         (cas_mask),
+      .pre_mask         (pre_mask),
+      .aprd_mask        (aprd_mask),
+      .group_act_mask   (group_act_mask),
+      .group_rd_mask    (group_rd_mask),
+      .group_wr_mask    (group_wr_mask),
+      .rank_act_mask    (rank_act_mask),
+      .rank_rd_mask     (rank_rd_mask),
+      .rank_wr_mask     (rank_wr_mask),
+      .rank_any_mask    (rank_any_mask),
+      .rank_refresh_mask(rank_refresh_mask),
+      .bus_mask         (bus_mask[NCK_PER_CYCLE-1:0]),
+      .slot_q           (slot_q),
+      .issued_q         (cand.issued),
+      .rejected_q       (cand.rejected)
+  );
+
+  assign issue.slot = slot_q;
+
+  // Readiness toward the scheduler. Bit MASK_AHEAD of each mask tells whether
+  // the command may go in the cycle after next, which is the cycle the
+  // scheduler's next finalists will be placed in.
+  logic idle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank.open   <= '0;
+      bank.row    <= '0;
+      bank.act_ok <= '0;
+      bank.rd_ok  <= '0;
+      bank.wr_ok  <= '0;
+      bank.pre_ok <= '0;
+      idle_q      <= 1'b0;
+    end else begin
+      for (int r = 0; r < RANKS_P; r++) begin
+        for (int b = 0; b < BANKS_PER_RANK_P; b++) begin
+          int unsigned flat;
+          int unsigned g;
+          flat = r * BANKS_PER_RANK_P + b;
+          g = b >> SET_BITS;
+          bank.open[flat] <= open_now[r][b];
+          bank.row[flat] <= row_now[r][b];
+          bank.act_ok[flat] <= !open_now[r][b] && act_mask[r][b][MASK_AHEAD] &&
+              group_act_mask[r][g][MASK_AHEAD] && rank_act_mask[r][MASK_AHEAD];
+          bank.rd_ok[flat] <= open_now[r][b] && cas_mask[r][b][MASK_AHEAD] &&
+              group_rd_mask[r][g][MASK_AHEAD] && rank_rd_mask[r][MASK_AHEAD] &&
+              rank_any_mask[r][MASK_AHEAD];
+          bank.wr_ok[flat] <= open_now[r][b] && cas_mask[r][b][MASK_AHEAD] &&
+              group_wr_mask[r][g][MASK_AHEAD] && rank_wr_mask[r][MASK_AHEAD] &&
+              rank_any_mask[r][MASK_AHEAD];
+          bank.pre_ok[flat] <= open_now[r][b] && pre_mask[r][b][MASK_AHEAD] &&
+              rank_any_mask[r][MASK_AHEAD];
+        end
+      end
+      idle_q <= ~|open_now && &bank_expired && &group_expired && &rank_expired &&
+          !row_cmd.valid && !col_cmd.valid;
+    end
+  end
+
+  // The command chosen this cycle is on the broadcast when idle is read
+  assign bank.idle = idle_q && !slot_q[0].valid && !slot_q[1].valid;
+
+  // Fields this unit does not read
+  logic unused;
+  assign unused = ^{cfg.cfg, t.refi, row_cmd.col, row_cmd.ap, row_cmd.tag, col_cmd.row,
+                    col_cmd.col, col_cmd.tag, faw_effect.mask, bus_mask[MASK_AHEAD]};
+
+endmodule
