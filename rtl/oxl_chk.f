@@ -1,1 +1,9 @@
+rtl/chk/oxl_ecc_chk.sv
+rtl/chk/oxl_host_chk.sv
+rtl/chk/oxl_map_chk.sv
 rtl/chk/oxl_ram_1r1w_chk.sv
+rtl/chk/oxl_refresh_chk.sv
+rtl/chk/oxl_regs_chk.sv
+rtl/chk/oxl_sched_chk.sv
+rtl/chk/oxl_scrub_chk.sv
+rtl/chk/oxl_timing_chk.sv

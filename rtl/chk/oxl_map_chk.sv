@@ -1,0 +1,64 @@
+// Checks for the address map
+module oxl_map_chk
+  import oxl_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            req_rd_valid,
+    input line_req_t       req_rd,
+    input logic            req_wr_valid,
+    input line_req_t       req_wr,
+    input logic            desc_rd_valid,
+    input desc_t           desc_rd,
+    input logic            desc_wr_valid,
+    input desc_t           desc_wr,
+    input logic      [2:0] req_id_lsb
+);
+
+  // Reference map, written from the table rather than from the RTL function
+  function automatic logic fields_ok(input line_req_t request, input desc_t mapped,
+                                     input logic [2:0] id_lsb);
+    logic [ROW_W-1:0] row;
+    logic [REQ_W-1:0] requester;
+    row = request.line[LINE_ADDR_W-1:LINE_ADDR_W-ROW_W];
+    for (int i = 0; i < REQ_W; i++) begin
+      requester[i] = (int'(id_lsb) + i < AXI_ID_W) ? request.axi_id[int'(id_lsb)+i] : 1'b0;
+    end
+    return mapped.tag == request.tag && mapped.kind == request.kind &&
+        mapped.requester == requester && mapped.col == request.line[COL_W-1:0] &&
+        mapped.row == row && mapped.rank == (request.line[COL_W] ^ row[0]) &&
+        mapped.bank[BANK_W-1:BA_W] == (request.line[COL_W+3:COL_W+1] ^ row[3:1]) &&
+        mapped.bank[BA_W-1:0] == (request.line[COL_W+5:COL_W+4] ^ row[5:4]);
+  endfunction
+
+  a_rd_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 desc_rd_valid == $past(req_rd_valid));
+
+  a_wr_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 desc_wr_valid == $past(req_wr_valid));
+
+  a_rd_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 desc_rd_valid |-> fields_ok(
+      $past(req_rd), desc_rd, $past(req_id_lsb)
+  ));
+
+  a_wr_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 desc_wr_valid |-> fields_ok(
+      $past(req_wr), desc_wr, $past(req_id_lsb)
+  ));
+
+endmodule
+
+bind oxl_map oxl_map_chk u_map_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_rd_valid (req.rd_valid),
+    .req_rd       (req.rd),
+    .req_wr_valid (req.wr_valid),
+    .req_wr       (req.wr),
+    .desc_rd_valid(desc.rd_valid),
+    .desc_rd      (desc.rd),
+    .desc_wr_valid(desc.wr_valid),
+    .desc_wr      (desc.wr),
+    .req_id_lsb   (cfg.cfg.req_id_lsb)
+);

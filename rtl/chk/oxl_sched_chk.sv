@@ -1,0 +1,472 @@
+// Checks for the scheduler
+module oxl_sched_chk
+  import oxl_pkg::*;
+  import oxl_sched_pkg::*;
+#(
+    parameter int unsigned RANKS_P = RANKS,
+    parameter int unsigned BANK_GROUPS_P = BANK_GROUPS,
+    parameter int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
+    parameter int unsigned MAX_WAIT = 100000,
+    parameter int unsigned BL_SERVE_BOUND = 4096,
+    localparam int unsigned RANK_BANKS = BANK_GROUPS_P * BANKS_PER_GROUP_P,
+    localparam int unsigned NUM_BANKS = RANKS_P * RANK_BANKS,
+    localparam int unsigned POOL = 2 ** TAG_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Only tag, kind and requester of a descriptor are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                  rd_valid,
+    input desc_t                 rd,
+    input logic                  wr_valid,
+    input desc_t                 wr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic  [NUM_BANKS-1:0] rd_enq_bank,
+    input logic  [NUM_BANKS-1:0] wr_enq_bank,
+
+    input issue_t [    SLOTS-1:0] slot,
+    input logic   [NUM_BANKS-1:0] col_issue_hit,
+    input head_t  [NUM_BANKS-1:0] rd_head,
+    input head_t  [NUM_BANKS-1:0] wr_head,
+
+    input cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] fin,
+    input logic  [RANKS_P-1:0][FIN_PER_RANK-1:0] issued,
+    input logic  [RANKS_P-1:0][FIN_PER_RANK-1:0] rejected,
+
+    input logic [ WQ_DEPTH-1:0] eligible,
+    input logic [ WQ_DEPTH-1:0] cancel,
+    input logic [ WQ_DEPTH-1:0] locked,
+    input logic                 drop_valid,
+    input logic [ WQ_IDX_W-1:0] drop_slot,
+    input logic [NUM_BANKS-1:0] drop_bank,
+
+    input logic [NUM_BANKS-1:0]            open,
+    input logic [NUM_BANKS-1:0][ROW_W-1:0] open_row,
+    input logic [NUM_BANKS-1:0]            bank_open,
+    input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row,
+
+    input logic                  commit_req,
+    input logic                  quiet,
+    input logic [REQUESTERS-1:0] blacklist,
+    input logic [          15:0] bl_interval
+);
+
+  localparam int unsigned QUEUES = 2 * NUM_BANKS;
+  localparam int unsigned SEQ_W = 16;
+  localparam int unsigned QUEUE_W = $clog2(QUEUES);
+
+  // Tag bookkeeping
+  logic [POOL-1:0] queued;
+  logic [POOL-1:0][QUEUE_W-1:0] tag_queue;
+  logic [POOL-1:0][SEQ_W-1:0] tag_seq;
+  logic [POOL-1:0][REQ_W-1:0] tag_requester;
+  logic [POOL-1:0][31:0] tag_wait;
+  logic [QUEUES-1:0][SEQ_W-1:0] push_count;
+  logic [QUEUES-1:0][SEQ_W-1:0] pop_count;
+
+  function automatic int unsigned onehot_index(input logic [NUM_BANKS-1:0] onehot);
+    int unsigned index;
+    index = 0;
+    for (int b = 0; b < NUM_BANKS; b++) if (onehot[b]) index = b;
+    return index;
+  endfunction
+
+  logic cas_pop;
+  logic [TAG_W-1:0] cas_tag;
+  int unsigned cas_queue;
+  int unsigned drop_queue;
+  logic [TAG_W-1:0] drop_tag;
+  int unsigned rd_queue;
+  int unsigned wr_queue;
+
+  assign cas_pop = slot[1].valid && (slot[1].cmd == CMD_RD || slot[1].cmd == CMD_WR);
+  assign cas_tag = slot[1].tag;
+  assign cas_queue = onehot_index(col_issue_hit) + (slot[1].cmd == CMD_WR ? NUM_BANKS : 0);
+  assign drop_queue = onehot_index(drop_bank) + NUM_BANKS;
+  assign drop_tag = WQ_TAG_BASE + TAG_W'(drop_slot);
+  assign rd_queue = onehot_index(rd_enq_bank);
+  assign wr_queue = onehot_index(wr_enq_bank) + NUM_BANKS;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+      push_count <= '0;
+      pop_count <= '0;
+      tag_wait <= '0;
+    end else begin
+      for (int t = 0; t < POOL; t++) tag_wait[t] <= queued[t] ? tag_wait[t] + 1 : 0;
+      if (cas_pop) begin
+        queued[cas_tag] <= 1'b0;
+        pop_count[cas_queue] <= pop_count[cas_queue] + 1'b1;
+      end
+      if (drop_valid) begin
+        queued[drop_tag] <= 1'b0;
+        pop_count[drop_queue] <= pop_count[drop_queue] + 1'b1;
+      end
+      if (rd_valid) begin
+        queued[rd.tag] <= 1'b1;
+        tag_queue[rd.tag] <= QUEUE_W'(rd_queue);
+        tag_seq[rd.tag] <= push_count[rd_queue];
+        tag_requester[rd.tag] <= rd.requester;
+        push_count[rd_queue] <= push_count[rd_queue] + 1'b1;
+      end
+      if (wr_valid) begin
+        queued[wr.tag] <= 1'b1;
+        tag_queue[wr.tag] <= QUEUE_W'(wr_queue);
+        tag_seq[wr.tag] <= push_count[wr_queue];
+        tag_requester[wr.tag] <= wr.requester;
+        push_count[wr_queue] <= push_count[wr_queue] + 1'b1;
+      end
+    end
+  end
+
+  // Enqueue
+  a_rd_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> !queued[rd.tag])
+  else $error("read tag %0d enqueued while queued", rd.tag);
+
+  a_wr_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !queued[wr.tag])
+  else $error("write tag %0d enqueued while queued", wr.tag);
+
+  a_rd_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid |-> (rd.kind == KIND_READ && rd.tag < MERGE_TAG_BASE) ||
+                   (rd.kind == KIND_MERGE && rd.tag >= MERGE_TAG_BASE && rd.tag < WQ_TAG_BASE));
+
+  a_wr_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid |-> wr.kind == KIND_WRITE && wr.tag >= WQ_TAG_BASE);
+
+  a_rd_bank_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $onehot(rd_enq_bank));
+
+  a_wr_bank_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> $onehot(wr_enq_bank));
+
+  // Dequeue in FIFO order, each tag exactly once
+  logic cas_head_ok;
+  logic drop_head_ok;
+
+  always_comb begin
+    int unsigned b;
+    b = onehot_index(col_issue_hit);
+    if (slot[1].cmd == CMD_WR) begin
+      cas_head_ok = wr_head[b].valid && wr_head[b].tag == cas_tag;
+    end else begin
+      cas_head_ok = rd_head[b].valid && rd_head[b].tag == cas_tag;
+    end
+    b = onehot_index(drop_bank);
+    drop_head_ok = wr_head[b].valid && wr_head[b].tag == drop_tag;
+  end
+
+  a_cas_bank_known :
+  assert property (@(posedge clk) disable iff (!rst_n) cas_pop |-> $onehot(col_issue_hit));
+
+  a_cas_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) cas_pop |-> queued[cas_tag])
+  else $error("CAS for tag %0d that is not queued", cas_tag);
+
+  a_cas_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n) cas_pop |-> cas_head_ok)
+  else $error("CAS for tag %0d that is not its queue head", cas_tag);
+
+  a_cas_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cas_pop |-> tag_queue[cas_tag] == QUEUE_W'(cas_queue) && tag_seq[cas_tag] == pop_count[cas_queue])
+  else $error("CAS for tag %0d out of FIFO order", cas_tag);
+
+  a_drop_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> queued[drop_tag]);
+
+  a_drop_is_head :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> drop_head_ok);
+
+  a_drop_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid |-> tag_seq[drop_tag] == pop_count[drop_queue]);
+
+  logic [WQ_DEPTH-1:0] cancel_last;
+
+  always_ff @(posedge clk) cancel_last <= cancel;
+
+  a_drop_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 drop_valid |-> cancel_last[drop_slot]);
+
+  a_drop_not_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid && cas_pop |-> cas_tag != drop_tag);
+
+  // Link integrity: a head is valid exactly when its queue holds entries
+  logic heads_ok;
+
+  always_comb begin
+    heads_ok = 1'b1;
+    for (int q = 0; q < QUEUES; q++) begin
+      logic valid;
+      logic [TAG_W-1:0] tag;
+      valid = (q < NUM_BANKS) ? rd_head[q].valid : wr_head[q-NUM_BANKS].valid;
+      tag   = (q < NUM_BANKS) ? rd_head[q].tag : wr_head[q-NUM_BANKS].tag;
+      if (valid != (push_count[q] != pop_count[q])) heads_ok = 1'b0;
+      if (valid && !(queued[tag] && tag_queue[tag] == QUEUE_W'(q) &&
+                     tag_seq[tag] == pop_count[q])) begin
+        heads_ok = 1'b0;
+      end
+    end
+  end
+
+  a_heads :
+  assert property (@(posedge clk) disable iff (!rst_n) heads_ok)
+  else $error("queue head does not match the enqueue order");
+
+  logic wait_ok;
+
+  always_comb begin
+    wait_ok = 1'b1;
+    for (int t = 0; t < POOL; t++) if (tag_wait[t] >= MAX_WAIT) wait_ok = 1'b0;
+  end
+
+  a_no_request_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_ok)
+  else $error("a request has waited %0d cycles", MAX_WAIT);
+
+  // Finalists
+  logic [NUM_BANKS-1:0] fin_banks;
+  logic [NUM_BANKS-1:0] fin_banks_last;
+  logic fin_unique;
+  logic fin_cas_queued;
+  logic fin_alt_group;
+
+  always_comb begin
+    fin_banks = '0;
+    fin_unique = 1'b1;
+    fin_cas_queued = 1'b1;
+    fin_alt_group = 1'b1;
+    for (int r = 0; r < RANKS_P; r++) begin
+      for (int f = 0; f < FIN_PER_RANK; f++) begin
+        if (fin[r][f].valid && !is_maint_cmd(fin[r][f].cmd)) begin
+          for (int i = 0; i < RANK_BANKS; i++) begin
+            if (fin[r][f].bank == {BG_W'(i / BANKS_PER_GROUP_P), BA_W'(i % BANKS_PER_GROUP_P)}) begin
+              if (fin_banks[r*RANK_BANKS+i]) fin_unique = 1'b0;
+              fin_banks[r*RANK_BANKS+i] = 1'b1;
+            end
+          end
+        end
+        if (fin[r][f].valid && is_cas_cmd(fin[r][f].cmd) && !queued[fin[r][f].tag]) begin
+          fin_cas_queued = 1'b0;
+        end
+      end
+      if (fin[r][FIN_ROW].valid && fin[r][FIN_ALT].valid && !is_maint_cmd(
+              fin[r][FIN_ROW].cmd
+          ) && fin[r][FIN_ROW].bank[BANK_W-1:BA_W] == fin[r][FIN_ALT].bank[BANK_W-1:BA_W]) begin
+        fin_alt_group = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fin_banks_last <= '0;
+    else fin_banks_last <= fin_banks;
+  end
+
+  a_fin_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_unique);
+
+  a_fin_not_masked :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(fin_banks & fin_banks_last)))
+  else $error("finalist offered while its bank waits for a result");
+
+  a_fin_cas_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_cas_queued)
+  else $error("CAS finalist for a tag that is not queued");
+
+  a_fin_alt_group :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_alt_group);
+
+  for (genvar r = 0; r < RANKS_P; r++) begin : g_rank
+    for (genvar f = 0; f < FIN_PER_RANK; f++) begin : g_fin
+      a_resolved_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ##1 (issued[r][f] || rejected[r][f]) == $past(
+          fin[r][f].valid
+      ) && !(issued[r][f] && rejected[r][f]))
+      else $error("finalist %0d of rank %0d not resolved exactly once", f, r);
+
+      if (f != FIN_ROW) begin : g_not_row
+        a_maint_row_only :
+        assert property (@(posedge clk) disable iff (!rst_n) !(fin[r][f].valid && is_maint_cmd(
+            fin[r][f].cmd
+        )));
+      end
+
+      a_fin_slot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fin[r][f].valid |-> (f == FIN_COL) == is_cas_cmd(
+          fin[r][f].cmd
+      ));
+
+      a_fin_rank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fin[r][f].valid |-> fin[r][f].rank == RANK_W'(r));
+    end
+  end
+
+  // Write slot locks
+  for (genvar s = 0; s < WQ_DEPTH; s++) begin : g_slot
+    a_wr_sampled_eligible :
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 fin_has_wr(
+        fin, s
+    ) |-> $past(
+        eligible[s] && !cancel[s]
+    ))
+    else $error("WR of slot %0d presented after its eligible dropped", s);
+
+    a_wr_locked :
+    assert property (@(posedge clk) disable iff (!rst_n) fin_has_wr(
+        fin, WQ_IDX_W'(s)
+    ) |-> locked[s]);
+
+    a_wr_issue_locked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ##1 slot[1].valid && slot[1].cmd == CMD_WR && slot[1].tag == WQ_TAG_BASE + TAG_W'(s) |->
+        locked[s] && $past(
+        locked[s]
+    ));
+  end
+
+  function automatic logic fin_has_wr(input cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] finalists,
+                                      input logic [WQ_IDX_W-1:0] wr_slot);
+    logic found;
+    found = 1'b0;
+    for (int r = 0; r < RANKS_P; r++) begin
+      if (finalists[r][FIN_COL].valid && finalists[r][FIN_COL].cmd == CMD_WR &&
+          finalists[r][FIN_COL].tag == WQ_TAG_BASE + TAG_W'(wr_slot)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Bank state copy
+  // Our copy comes from the issue broadcast and timing's may lag by two
+  // cycles, so an open row must show in bank_if from its third cycle on.
+  logic [NUM_BANKS-1:0][1:0] open_for;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_for <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        open_for[b] <= !open[b] ? 2'd0 : (&open_for[b]) ? open_for[b] : open_for[b] + 2'd1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_open_agrees :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        open[b] && open_for[b] == 2'd3 |-> bank_open[b] && bank_row[b] == open_row[b])
+    else $error("bank %0d open in the scheduler but not in bank_if", b);
+  end
+
+  // Timing commit
+  logic any_fin;
+
+  always_comb begin
+    any_fin = 1'b0;
+    for (int r = 0; r < RANKS_P; r++) begin
+      for (int f = 0; f < FIN_PER_RANK; f++) any_fin |= fin[r][f].valid;
+    end
+  end
+
+  a_quiet_in_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 quiet |-> commit_req || $past(
+      commit_req
+  ));
+
+  a_quiet_no_fin :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !any_fin);
+
+  a_quiet_no_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiet && commit_req |-> !slot[0].valid && !slot[1].valid);
+
+  // Blacklist
+  // A listed requester must leave the list within one interval, and a
+  // requester that alone has requests queued must get a column grant within
+  // BL_SERVE_BOUND cycles even while listed.
+  logic [REQUESTERS-1:0][16:0] listed_for;
+  logic [REQUESTERS-1:0][31:0] alone_for;
+  logic [REQUESTERS-1:0] has_queued;
+
+  always_comb begin
+    has_queued = '0;
+    for (int t = 0; t < POOL; t++) if (queued[t]) has_queued[tag_requester[t]] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      listed_for <= '0;
+      alone_for  <= '0;
+    end else begin
+      for (int q = 0; q < REQUESTERS; q++) begin
+        listed_for[q] <= blacklist[q] ? listed_for[q] + 1'b1 : '0;
+        if (blacklist[q] && has_queued == REQUESTERS'(1 << q) &&
+            !(cas_pop && tag_requester[cas_tag] == REQ_W'(q))) begin
+          alone_for[q] <= alone_for[q] + 1;
+        end else begin
+          alone_for[q] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < REQUESTERS; q++) begin : g_requester
+    a_bl_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        listed_for[q] <= {1'b0, bl_interval} + 17'd2)
+    else $error("requester %0d blacklisted past one interval", q);
+
+    a_bl_served :
+    assert property (@(posedge clk) disable iff (!rst_n) alone_for[q] < BL_SERVE_BOUND)
+    else $error("blacklisted requester %0d not served within %0d cycles", q, BL_SERVE_BOUND);
+  end
+
+endmodule
+
+bind oxl_sched oxl_sched_chk #(
+    .RANKS_P          (RANKS_P),
+    .BANK_GROUPS_P    (BANK_GROUPS_P),
+    .BANKS_PER_GROUP_P(BANKS_PER_GROUP_P)
+) u_sched_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rd_valid     (desc.rd_valid),
+    .rd           (desc.rd),
+    .wr_valid     (desc.wr_valid),
+    .wr           (desc.wr),
+    .rd_enq_bank  (rd_enq_bank),
+    .wr_enq_bank  (wr_enq_bank),
+    .slot         (issue.slot),
+    .col_issue_hit(col_issue_hit),
+    .rd_head      (rd_head),
+    .wr_head      (wr_head),
+    .fin          (fin),
+    .issued       (cand.issued),
+    .rejected     (cand.rejected),
+    .eligible     (wq.eligible),
+    .cancel       (wq.cancel),
+    .locked       (locked),
+    .drop_valid   (drop_valid_q),
+    .drop_slot    (drop_slot_q),
+    .drop_bank    (drop_bank_q),
+    .open         (open),
+    .open_row     (open_row),
+    .bank_open    (bank.open),
+    .bank_row     (bank.row),
+    .commit_req   (cfg.commit_req),
+    .quiet        (quiet_q),
+    .blacklist    (blacklist_active),
+    .bl_interval  (cfg.cfg.bl_interval)
+);

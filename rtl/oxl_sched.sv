@@ -1,0 +1,443 @@
+// Request scheduler
+//
+// Descriptors wait in per-bank read and write queues. Each bank offers one
+// candidate a cycle from the head of its active queue, and a registered
+// two-step tree per rank turns those into the finalists that timing picks
+// from. We keep our own copy of the bank states from the issue broadcast,
+// mask a bank while its finalist is out, and drop every copy of a bank's
+// candidate still in the tree once a command to that bank issues.
+module oxl_sched
+  import oxl_pkg::*;
+  import oxl_sched_pkg::*;
+#(
+    parameter int unsigned RANKS_P = RANKS,
+    parameter int unsigned BANK_GROUPS_P = BANK_GROUPS,
+    parameter int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
+    localparam int unsigned RANK_BANKS = BANK_GROUPS_P * BANKS_PER_GROUP_P,
+    localparam int unsigned NUM_BANKS = RANKS_P * RANK_BANKS
+) (
+    input logic              clk,
+    input logic              rst_n,
+          oxl_desc_if.sched  desc,
+          oxl_wq_if.sched    wq,
+          oxl_maint_if.sched maint,
+          oxl_bank_if.sched  bank,
+          oxl_cand_if.sched  cand,
+          oxl_issue_if.rx    issue,
+          oxl_cfg_if.sched   cfg
+);
+
+  // Field match of a flat bank index
+  function automatic logic bank_match(input logic [RANK_W-1:0] rank_field,
+                                      input logic [BANK_W-1:0] bank_field, input int unsigned flat);
+    int unsigned local_bank;
+    local_bank = flat % RANK_BANKS;
+    return rank_field == RANK_W'(flat / RANK_BANKS) &&
+        bank_field == {BG_W'(local_bank / BANKS_PER_GROUP_P), BA_W'(local_bank % BANKS_PER_GROUP_P)};
+  endfunction
+
+  // Issue broadcast
+  logic [NUM_BANKS-1:0] row_issue_hit;
+  logic [NUM_BANKS-1:0] col_issue_hit;
+  logic [NUM_BANKS-1:0] kill;
+  logic [RANKS_P-1:0] maint_issued;
+  logic drop_valid_q;
+  logic [NUM_BANKS-1:0] drop_bank_q;
+  logic cas_issued;
+  logic wr_issued;
+
+  assign cas_issued = issue.slot[1].valid && is_cas_cmd(issue.slot[1].cmd);
+  assign wr_issued  = issue.slot[1].valid && issue.slot[1].cmd == CMD_WR;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      row_issue_hit[b] = issue.slot[0].valid && is_row_cmd(issue.slot[0].cmd) &&
+          bank_match(issue.slot[0].rank, issue.slot[0].bank, b);
+      col_issue_hit[b] = cas_issued && bank_match(issue.slot[1].rank, issue.slot[1].bank, b);
+      // A drop reloads the write head without a broadcast, and its slot can
+      // be reused at once, so copies of the old head must die here as well.
+      kill[b] = row_issue_hit[b] || col_issue_hit[b] || (drop_valid_q && drop_bank_q[b]);
+    end
+    for (int r = 0; r < RANKS_P; r++) begin
+      maint_issued[r] = issue.slot[0].valid && is_maint_cmd(issue.slot[0].cmd) &&
+          issue.slot[0].rank == RANK_W'(r);
+    end
+  end
+
+  // Bank states
+  logic [NUM_BANKS-1:0] open;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] open_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= '0;
+      open_row <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (row_issue_hit[b] && issue.slot[0].cmd == CMD_ACT) begin
+          open[b] <= 1'b1;
+          open_row[b] <= issue.slot[0].row;
+        end else if (row_issue_hit[b] || (col_issue_hit[b] && issue.slot[1].ap)) begin
+          open[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Queues
+  logic  [NUM_BANKS-1:0] rd_enq_bank;
+  logic  [NUM_BANKS-1:0] wr_enq_bank;
+  logic  [ WQ_IDX_W-1:0] drop_slot_q;
+  head_t [NUM_BANKS-1:0] rd_head;
+  head_t [NUM_BANKS-1:0] wr_head;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rd_enq_bank[b] = bank_match(desc.rd.rank, desc.rd.bank, b);
+      wr_enq_bank[b] = bank_match(desc.wr.rank, desc.wr.bank, b);
+    end
+  end
+
+  oxl_sched_queue #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_enq_valid  (desc.rd_valid),
+      .rd_enq_bank   (rd_enq_bank),
+      .rd_enq        (desc.rd),
+      .wr_enq_valid  (desc.wr_valid),
+      .wr_enq_bank   (wr_enq_bank),
+      .wr_enq        (desc.wr),
+      .cas_pop_valid (cas_issued),
+      .cas_pop_write (wr_issued),
+      .cas_pop_bank  (col_issue_hit),
+      .drop_pop_valid(drop_valid_q),
+      .drop_pop_bank (drop_bank_q),
+      .rd_head       (rd_head),
+      .wr_head       (wr_head)
+  );
+
+  // Write slot state
+  // Candidates are formed from last cycle's eligible and cancel. The rank
+  // step samples them again as they arrive, because the host may drop
+  // eligible combinationally in the cycle a W beat hits the slot.
+  logic [WQ_DEPTH-1:0] wr_allowed_q;
+  logic [WQ_DEPTH-1:0] wr_allowed_now;
+
+  assign wr_allowed_now = wq.eligible & ~wq.cancel;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_allowed_q <= '0;
+    end else begin
+      wr_allowed_q <= wr_allowed_now;
+    end
+  end
+
+  // Maintenance cover
+  logic [NUM_BANKS-1:0] maint_cover;
+  logic [NUM_BANKS-1:0] maint_pending;
+  logic [NUM_BANKS-1:0] maint_urgent;
+  logic [  RANKS_P-1:0] maint_live;
+  logic [  RANKS_P-1:0] maint_hot;
+
+  always_comb begin
+    for (int r = 0; r < RANKS_P; r++) begin
+      maint_live[r] = maint.req[r].level != MAINT_IDLE && is_maint_cmd(maint.req[r].cmd);
+      maint_hot[r]  = maint_live[r] && maint.req[r].level == MAINT_URGENT;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      case (maint.req[b/RANK_BANKS].cmd)
+        CMD_REFSB, CMD_RFM: begin
+          maint_cover[b] = maint.req[b/RANK_BANKS].bank[BA_W-1:0] == BA_W'(b % BANKS_PER_GROUP_P);
+        end
+        CMD_DRFM: begin
+          maint_cover[b] = bank_match(RANK_W'(b / RANK_BANKS), maint.req[b/RANK_BANKS].bank, b);
+        end
+        default: maint_cover[b] = 1'b1;
+      endcase
+      maint_pending[b] = maint_live[b/RANK_BANKS] && maint_cover[b];
+      maint_urgent[b]  = maint_hot[b/RANK_BANKS] && maint_cover[b];
+    end
+  end
+
+  // Mode and blacklist
+  logic drain;
+  logic [REQUESTERS-1:0] blacklist;
+  logic [REQUESTERS-1:0] blacklist_active;
+  logic [15:0] blacklist_count;
+  logic grant_valid;
+  logic [REQ_W-1:0] grant_requester;
+
+  assign blacklist_active = cfg.cfg.bl_enable ? blacklist : '0;
+
+  always_comb begin
+    grant_requester = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (col_issue_hit[b]) begin
+        grant_requester |= wr_issued ? wr_head[b].requester : rd_head[b].requester;
+      end
+    end
+  end
+
+  assign grant_valid = cas_issued;
+
+  oxl_sched_bl u_bl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .grant_valid    (grant_valid),
+      .grant_requester(grant_requester),
+      .enable         (cfg.cfg.bl_enable),
+      .threshold      (cfg.cfg.bl_threshold),
+      .interval       (cfg.cfg.bl_interval),
+      .count_clear    (cfg.pulse.cnt_clear),
+      .blacklist      (blacklist),
+      .blacklist_count(blacklist_count)
+  );
+
+  // Bank candidates
+  bank_cand_t [NUM_BANKS-1:0] bank_cand;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    oxl_sched_cand u_cand (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .rd_head      (rd_head[b]),
+        .wr_head      (wr_head[b]),
+        .wr_allowed   (wr_allowed_q[wr_head[b].tag[WQ_IDX_W-1:0]]),
+        .open         (open[b]),
+        .open_row     (open_row[b]),
+        .act_ok       (bank.act_ok[b]),
+        .rd_ok        (bank.rd_ok[b]),
+        .wr_ok        (bank.wr_ok[b]),
+        .pre_ok       (bank.pre_ok[b]),
+        .drain        (drain),
+        .blacklist    (blacklist_active),
+        .maint_pending(maint_pending[b]),
+        .maint_urgent (maint_urgent[b]),
+        .act_block    (maint.act_block[b]),
+        .quiesce      (cfg.commit_req),
+        .kill         (kill[b]),
+        .cand_q       (bank_cand[b])
+    );
+  end
+
+  // Maintenance finalists
+  cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] fin;
+  logic [NUM_BANKS-1:0] pres;
+  logic [RANKS_P-1:0] maint_valid;
+  cand_t [RANKS_P-1:0] maint_cand;
+  logic hold;
+
+  always_comb begin
+    for (int r = 0; r < RANKS_P; r++) begin
+      logic banks_free;
+      banks_free = 1'b1;
+      for (int b = r * RANK_BANKS; b < (r + 1) * RANK_BANKS; b++) begin
+        if (maint_cover[b] && (open[b] || pres[b] || kill[b])) banks_free = 1'b0;
+      end
+      maint_valid[r] = maint_live[r] && (maint_hot[r] || !cfg.commit_req) && banks_free &&
+          !(fin[r][FIN_ROW].valid && is_maint_cmd(fin[r][FIN_ROW].cmd)) && !maint_issued[r];
+      maint_cand[r] = '{
+          valid: 1'b1,
+          prio: maint_hot[r] ? PRIO_MAINT_URGENT : PRIO_MAINT_PENDING,
+          cmd: maint.req[r].cmd,
+          rank: RANK_W'(r),
+          bank: maint.req[r].bank,
+          row: maint.req[r].row,
+          col: '0,
+          ap: 1'b0,
+          tag: '0
+      };
+    end
+  end
+
+  // Rank arbitration
+  for (genvar r = 0; r < RANKS_P; r++) begin : g_rank
+    logic [RANK_BANKS-1:0] act_allowed;
+
+    always_comb begin
+      for (int i = 0; i < RANK_BANKS; i++) begin
+        act_allowed[i] = !maint.act_block[r*RANK_BANKS+i] && !maint_pending[r*RANK_BANKS+i] &&
+            !cfg.commit_req;
+      end
+    end
+
+    oxl_sched_arb #(
+        .BANK_GROUPS_P    (BANK_GROUPS_P),
+        .BANKS_PER_GROUP_P(BANKS_PER_GROUP_P),
+        .RANK_INDEX       (r)
+    ) u_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .cand       (bank_cand[r*RANK_BANKS+:RANK_BANKS]),
+        .kill       (kill[r*RANK_BANKS+:RANK_BANKS]),
+        .act_allowed(act_allowed),
+        .cas_allowed(!cfg.commit_req),
+        .wr_allowed (wr_allowed_now),
+        .maint_valid(maint_valid[r]),
+        .maint      (maint_cand[r]),
+        .hold       (hold),
+        .fin        (fin[r]),
+        .pres       (pres[r*RANK_BANKS+:RANK_BANKS])
+    );
+  end
+
+  assign cand.fin = fin;
+
+  // Write locks
+  cand_t [ RANKS_P-1:0] col_fin_last;
+  logic  [WQ_DEPTH-1:0] locked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_fin_last <= '0;
+    end else begin
+      for (int r = 0; r < RANKS_P; r++) col_fin_last[r] <= fin[r][FIN_COL];
+    end
+  end
+
+  // A slot stays locked while its WR is a finalist and through the cycle of
+  // its result, so the host holds W beats until the issue or reject is seen.
+  always_comb begin
+    locked = '0;
+    for (int r = 0; r < RANKS_P; r++) begin
+      if (fin[r][FIN_COL].valid && fin[r][FIN_COL].cmd == CMD_WR) begin
+        locked[fin[r][FIN_COL].tag[WQ_IDX_W-1:0]] = 1'b1;
+      end
+      if (col_fin_last[r].valid && col_fin_last[r].cmd == CMD_WR) begin
+        locked[col_fin_last[r].tag[WQ_IDX_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  assign wq.locked = locked;
+
+  // Cancelled heads
+  logic [NUM_BANKS-1:0] drop_want;
+  logic [NUM_BANKS-1:0] drop_pick;
+  logic [ WQ_IDX_W-1:0] drop_slot;
+
+  always_comb begin
+    drop_pick = '0;
+    drop_slot = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      drop_want[b] = wr_head[b].valid && wq.cancel[wr_head[b].tag[WQ_IDX_W-1:0]] &&
+          !locked[wr_head[b].tag[WQ_IDX_W-1:0]] && !(drop_valid_q && drop_bank_q[b]);
+    end
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (drop_want[b]) begin
+        drop_pick = '0;
+        drop_pick[b] = 1'b1;
+        drop_slot = wr_head[b].tag[WQ_IDX_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_valid_q <= 1'b0;
+      drop_bank_q  <= '0;
+      drop_slot_q  <= '0;
+    end else begin
+      drop_valid_q <= |drop_want;
+      drop_bank_q  <= drop_pick;
+      drop_slot_q  <= drop_slot;
+    end
+  end
+
+  assign wq.drop_valid = drop_valid_q;
+  assign wq.drop_slot  = drop_slot_q;
+
+  // Write drain mode
+  logic [5:0] writes_queued;
+  logic write_aged;
+  logic [15:0] drain_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_queued <= '0;
+      write_aged <= 1'b0;
+      drain <= 1'b0;
+      drain_count <= '0;
+    end else begin
+      writes_queued <= writes_queued + 6'(desc.wr_valid) - 6'(wr_issued) - 6'(drop_valid_q);
+
+      write_aged <= 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (wr_head[b].valid && wr_head[b].age >= cfg.cfg.wr_age_limit) write_aged <= 1'b1;
+      end
+
+      if (!drain) begin
+        if (writes_queued >= cfg.cfg.wq_high || write_aged) drain <= 1'b1;
+      end else if (writes_queued <= cfg.cfg.wq_low && !write_aged) begin
+        drain <= 1'b0;
+      end
+
+      if (cfg.pulse.cnt_clear) begin
+        drain_count <= '0;
+      end else if (!drain && (writes_queued >= cfg.cfg.wq_high || write_aged) &&
+                   !(&drain_count)) begin
+        drain_count <= drain_count + 16'd1;
+      end
+    end
+  end
+
+  // Timing commit
+  // The settle window covers the staleness of bank_if: quiet is raised only
+  // after three cycles with every bank closed, nothing presented or issued
+  // and the timing unit idle.
+  logic any_fin;
+  logic any_fin_last;
+  logic settle;
+  logic [1:0] settle_cycles;
+  logic quiet_q;
+  logic quiet_next;
+  cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] fin_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fin_last <= '0;
+    end else begin
+      fin_last <= fin;
+    end
+  end
+
+  always_comb begin
+    any_fin = 1'b0;
+    any_fin_last = 1'b0;
+    for (int r = 0; r < RANKS_P; r++) begin
+      for (int f = 0; f < FIN_PER_RANK; f++) begin
+        any_fin |= fin[r][f].valid;
+        any_fin_last |= fin_last[r][f].valid;
+      end
+    end
+  end
+
+  assign settle = cfg.commit_req && !(|open) && !any_fin && !any_fin_last && !issue.slot[0].valid &&
+      !issue.slot[1].valid && bank.idle;
+  assign quiet_next = cfg.commit_req && (quiet_q || (settle && settle_cycles == 2'd2));
+  assign hold = quiet_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_cycles <= '0;
+      quiet_q <= 1'b0;
+    end else begin
+      settle_cycles <= !settle ? 2'd0 : (&settle_cycles) ? settle_cycles : settle_cycles + 2'd1;
+      quiet_q <= quiet_next;
+    end
+  end
+
+  assign cfg.quiet = quiet_q;
+
+  // Status
+  assign cfg.sched_st = '{
+          drain_mode: drain,
+          blacklist: blacklist_active,
+          drain_count: drain_count,
+          bl_count: blacklist_count
+      };
+
+endmodule
