@@ -11,7 +11,7 @@ TB_F := dv/tb.f
 RESULTS := $(BUILD)/test/results.txt
 
 TB_BIN := $(BUILD)/tb/Voxl_tb
-TB_SRC := $(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null) $(wildcard dv/tests/*.svh)
+TB_SRC := $(filter-out +%,$(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null)) $(wildcard dv/tests/*.svh)
 
 .PHONY: ci lint elab test test-top test-scripts model synth clean
 

@@ -83,7 +83,8 @@ Ports
      - 1
      - PHY initialization and training complete
 
-While ``rst_n`` is low every valid output is low. The controller issues no
+Reset is synchronous, so every valid output is low after each clock edge
+that samples ``rst_n`` low, and stays low until an edge samples it high. The controller issues no
 command until ``phy_init_done`` is high, and its refresh timers start in the
 cycle it rises. ``phy_init_done`` must stay high once raised.
 

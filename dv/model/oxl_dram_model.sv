@@ -153,6 +153,7 @@ module oxl_dram_model
     timing_t tim_next = TIMING_DEFAULT;
     timing_t tim = TIMING_DEFAULT;
     bit timing_changing = 1'b0;
+    bit reset_seen = 1'b0;
     int unsigned rd_latency = 16;
     bit ref_enable = 1'b1;
     bit ref_same_bank = 1'b0;
@@ -239,17 +240,46 @@ module oxl_dram_model
       return m;
     endfunction
 
-    function void set_timing(timing_t t);
-      tim_active = t;
-      tim = timing_changing ? timing_max(tim_active, tim_next) : tim_active;
+    function timing_t timing_min(timing_t a, timing_t b);
+      timing_t m;
+      m.cl        = (a.cl < b.cl) ? a.cl : b.cl;
+      m.cwl       = (a.cwl < b.cwl) ? a.cwl : b.cwl;
+      m.rcd       = (a.rcd < b.rcd) ? a.rcd : b.rcd;
+      m.rp        = (a.rp < b.rp) ? a.rp : b.rp;
+      m.ras       = (a.ras < b.ras) ? a.ras : b.ras;
+      m.rc        = (a.rc < b.rc) ? a.rc : b.rc;
+      m.rrd_s     = (a.rrd_s < b.rrd_s) ? a.rrd_s : b.rrd_s;
+      m.rrd_l     = (a.rrd_l < b.rrd_l) ? a.rrd_l : b.rrd_l;
+      m.ccd_s     = (a.ccd_s < b.ccd_s) ? a.ccd_s : b.ccd_s;
+      m.ccd_l     = (a.ccd_l < b.ccd_l) ? a.ccd_l : b.ccd_l;
+      m.faw       = (a.faw < b.faw) ? a.faw : b.faw;
+      m.wtr_s     = (a.wtr_s < b.wtr_s) ? a.wtr_s : b.wtr_s;
+      m.wtr_l     = (a.wtr_l < b.wtr_l) ? a.wtr_l : b.wtr_l;
+      m.rtp       = (a.rtp < b.rtp) ? a.rtp : b.rtp;
+      m.wr        = (a.wr < b.wr) ? a.wr : b.wr;
+      m.rtw       = (a.rtw < b.rtw) ? a.rtw : b.rtw;
+      m.rank_turn = (a.rank_turn < b.rank_turn) ? a.rank_turn : b.rank_turn;
+      m.rfc       = (a.rfc < b.rfc) ? a.rfc : b.rfc;
+      m.rfcsb     = (a.rfcsb < b.rfcsb) ? a.rfcsb : b.rfcsb;
+      m.rfm       = (a.rfm < b.rfm) ? a.rfm : b.rfm;
+      m.drfm      = (a.drfm < b.drfm) ? a.drfm : b.drfm;
+      m.refi      = (a.refi < b.refi) ? a.refi : b.refi;
+      return m;
     endfunction
 
-    // Between begin and end every rule takes the larger of the old and new value. That includes
-    // CL and CWL, so bursts are placed at the larger latency for the data bus checks.
+    function void set_timing(timing_t t);
+      tim_active = t;
+      tim = timing_changing ? timing_min(tim_active, tim_next) : tim_active;
+    endfunction
+
+    // Between begin and end every rule takes the smaller of the old and new value, because the
+    // model cannot see the cycle in which the controller swaps its set. Commands before the swap
+    // keep the old rules and commands after it the new ones, so the window checks less, never
+    // falsely.
     function void begin_timing_change(timing_t t);
       tim_next = t;
       timing_changing = 1'b1;
-      tim = timing_max(tim_active, tim_next);
+      tim = timing_min(tim_active, tim_next);
     endfunction
 
     function void end_timing_change();
@@ -984,8 +1014,10 @@ module oxl_dram_model
              ));
       end
 
+      // The first edge that samples rst_n low still sees the outputs registered before it, so
+      // valids there are the controller's last commands and are not flagged.
       if (reset_n !== 1'b1) begin
-        if (slot0.valid === 1'b1 || slot1.valid === 1'b1 || write_valid === 1'b1) begin
+        if (reset_seen && (slot0.valid === 1'b1 || slot1.valid === 1'b1 || write_valid === 1'b1)) begin
           flag("valid during reset", $sformatf(
                "phy_cmd0_valid %b phy_cmd1_valid %b phy_wr_valid %b",
                slot0.valid,
@@ -994,11 +1026,14 @@ module oxl_dram_model
                ));
         end
         reset_channel();
+        reset_seen = 1'b1;
       end else begin
         rec_t first;
         rec_t second;
         bit   have_first;
         bit   have_second;
+
+        reset_seen = 1'b0;
 
         start_refresh();
 

@@ -1,0 +1,764 @@
+// Oxlip-DMC top-level testbench; delays are in the default unit of 1 ps
+
+module oxl_tb;
+  import oxl_pkg::*;
+  import oxl_tb_pkg::*;
+  import oxl_ref_pkg::*;
+
+  localparam int unsigned HALF_PERIOD_PS = 833;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic phy_init_done = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #(HALF_PERIOD_PS) clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // AXI
+  logic [AXI_ID_W-1:0] s_axi_awid;
+  logic [AXI_ADDR_W-1:0] s_axi_awaddr;
+  logic [7:0] s_axi_awlen;
+  logic [2:0] s_axi_awsize;
+  logic [1:0] s_axi_awburst;
+  logic s_axi_awlock;
+  logic [3:0] s_axi_awcache;
+  logic [2:0] s_axi_awprot;
+  logic [3:0] s_axi_awqos;
+  logic s_axi_awvalid;
+  logic s_axi_awready;
+  logic [AXI_DATA_W-1:0] s_axi_wdata;
+  logic [AXI_STRB_W-1:0] s_axi_wstrb;
+  logic s_axi_wlast;
+  logic s_axi_wvalid;
+  logic s_axi_wready;
+  logic [AXI_ID_W-1:0] s_axi_bid;
+  logic [1:0] s_axi_bresp;
+  logic s_axi_bvalid;
+  logic s_axi_bready;
+  logic [AXI_ID_W-1:0] s_axi_arid;
+  logic [AXI_ADDR_W-1:0] s_axi_araddr;
+  logic [7:0] s_axi_arlen;
+  logic [2:0] s_axi_arsize;
+  logic [1:0] s_axi_arburst;
+  logic s_axi_arlock;
+  logic [3:0] s_axi_arcache;
+  logic [2:0] s_axi_arprot;
+  logic [3:0] s_axi_arqos;
+  logic s_axi_arvalid;
+  logic s_axi_arready;
+  logic [AXI_ID_W-1:0] s_axi_rid;
+  logic [AXI_DATA_W-1:0] s_axi_rdata;
+  logic [1:0] s_axi_rresp;
+  logic s_axi_rlast;
+  logic s_axi_rvalid;
+  logic s_axi_rready;
+
+  // APB
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // PHY
+  logic phy_cmd0_valid;
+  logic [3:0] phy_cmd0_cmd;
+  logic [RANK_W-1:0] phy_cmd0_rank;
+  logic [BANK_W-1:0] phy_cmd0_bank;
+  logic [ROW_W-1:0] phy_cmd0_row;
+  logic [COL_W-1:0] phy_cmd0_col;
+  logic phy_cmd0_ap;
+  logic [PHASE_W-1:0] phy_cmd0_phase;
+  logic phy_cmd1_valid;
+  logic [3:0] phy_cmd1_cmd;
+  logic [RANK_W-1:0] phy_cmd1_rank;
+  logic [BANK_W-1:0] phy_cmd1_bank;
+  logic [ROW_W-1:0] phy_cmd1_row;
+  logic [COL_W-1:0] phy_cmd1_col;
+  logic phy_cmd1_ap;
+  logic [PHASE_W-1:0] phy_cmd1_phase;
+  logic phy_wr_valid;
+  logic [PHY_DATA_W-1:0] phy_wr_data;
+  logic phy_rd_valid;
+  logic [PHY_DATA_W-1:0] phy_rd_data;
+
+  oxl_top u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock(s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot(s_axi_awprot),
+      .s_axi_awqos(s_axi_awqos),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock(s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot(s_axi_arprot),
+      .s_axi_arqos(s_axi_arqos),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .phy_cmd0_valid(phy_cmd0_valid),
+      .phy_cmd0_cmd(phy_cmd0_cmd),
+      .phy_cmd0_rank(phy_cmd0_rank),
+      .phy_cmd0_bank(phy_cmd0_bank),
+      .phy_cmd0_row(phy_cmd0_row),
+      .phy_cmd0_col(phy_cmd0_col),
+      .phy_cmd0_ap(phy_cmd0_ap),
+      .phy_cmd0_phase(phy_cmd0_phase),
+      .phy_cmd1_valid(phy_cmd1_valid),
+      .phy_cmd1_cmd(phy_cmd1_cmd),
+      .phy_cmd1_rank(phy_cmd1_rank),
+      .phy_cmd1_bank(phy_cmd1_bank),
+      .phy_cmd1_row(phy_cmd1_row),
+      .phy_cmd1_col(phy_cmd1_col),
+      .phy_cmd1_ap(phy_cmd1_ap),
+      .phy_cmd1_phase(phy_cmd1_phase),
+      .phy_wr_valid(phy_wr_valid),
+      .phy_wr_data(phy_wr_data),
+      .phy_rd_valid(phy_rd_valid),
+      .phy_rd_data(phy_rd_data),
+      .phy_init_done(phy_init_done)
+  );
+
+  oxl_dram_model u_dram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phy_init_done(phy_init_done),
+      .phy_cmd0_valid(phy_cmd0_valid),
+      .phy_cmd0_cmd(phy_cmd0_cmd),
+      .phy_cmd0_rank(phy_cmd0_rank),
+      .phy_cmd0_bank(phy_cmd0_bank),
+      .phy_cmd0_row(phy_cmd0_row),
+      .phy_cmd0_col(phy_cmd0_col),
+      .phy_cmd0_ap(phy_cmd0_ap),
+      .phy_cmd0_phase(phy_cmd0_phase),
+      .phy_cmd1_valid(phy_cmd1_valid),
+      .phy_cmd1_cmd(phy_cmd1_cmd),
+      .phy_cmd1_rank(phy_cmd1_rank),
+      .phy_cmd1_bank(phy_cmd1_bank),
+      .phy_cmd1_row(phy_cmd1_row),
+      .phy_cmd1_col(phy_cmd1_col),
+      .phy_cmd1_ap(phy_cmd1_ap),
+      .phy_cmd1_phase(phy_cmd1_phase),
+      .phy_wr_valid(phy_wr_valid),
+      .phy_wr_data(phy_wr_data),
+      .phy_rd_valid(phy_rd_valid),
+      .phy_rd_data(phy_rd_data)
+  );
+
+  oxl_tb_axi u_axi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awid(s_axi_awid),
+      .awaddr(s_axi_awaddr),
+      .awlen(s_axi_awlen),
+      .awsize(s_axi_awsize),
+      .awburst(s_axi_awburst),
+      .awlock(s_axi_awlock),
+      .awcache(s_axi_awcache),
+      .awprot(s_axi_awprot),
+      .awqos(s_axi_awqos),
+      .awvalid(s_axi_awvalid),
+      .awready(s_axi_awready),
+      .wdata(s_axi_wdata),
+      .wstrb(s_axi_wstrb),
+      .wlast(s_axi_wlast),
+      .wvalid(s_axi_wvalid),
+      .wready(s_axi_wready),
+      .bid(s_axi_bid),
+      .bresp(s_axi_bresp),
+      .bvalid(s_axi_bvalid),
+      .bready(s_axi_bready),
+      .arid(s_axi_arid),
+      .araddr(s_axi_araddr),
+      .arlen(s_axi_arlen),
+      .arsize(s_axi_arsize),
+      .arburst(s_axi_arburst),
+      .arlock(s_axi_arlock),
+      .arcache(s_axi_arcache),
+      .arprot(s_axi_arprot),
+      .arqos(s_axi_arqos),
+      .arvalid(s_axi_arvalid),
+      .arready(s_axi_arready),
+      .rid(s_axi_rid),
+      .rdata(s_axi_rdata),
+      .rresp(s_axi_rresp),
+      .rlast(s_axi_rlast),
+      .rvalid(s_axi_rvalid),
+      .rready(s_axi_rready)
+  );
+
+  oxl_tb_apb u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  oxl_tb_scoreboard u_sb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .awid(s_axi_awid),
+      .awaddr(s_axi_awaddr),
+      .awlen(s_axi_awlen),
+      .awsize(s_axi_awsize),
+      .awburst(s_axi_awburst),
+      .awvalid(s_axi_awvalid),
+      .awready(s_axi_awready),
+      .wdata(s_axi_wdata),
+      .wstrb(s_axi_wstrb),
+      .wlast(s_axi_wlast),
+      .wvalid(s_axi_wvalid),
+      .wready(s_axi_wready),
+      .bid(s_axi_bid),
+      .bresp(s_axi_bresp),
+      .bvalid(s_axi_bvalid),
+      .bready(s_axi_bready),
+      .arid(s_axi_arid),
+      .araddr(s_axi_araddr),
+      .arlen(s_axi_arlen),
+      .arsize(s_axi_arsize),
+      .arburst(s_axi_arburst),
+      .arvalid(s_axi_arvalid),
+      .arready(s_axi_arready),
+      .rid(s_axi_rid),
+      .rdata(s_axi_rdata),
+      .rresp(s_axi_rresp),
+      .rlast(s_axi_rlast),
+      .rvalid(s_axi_rvalid),
+      .rready(s_axi_rready)
+  );
+
+  oxl_tb_phy_mon u_mon (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle),
+      .phy_cmd0_valid(phy_cmd0_valid),
+      .phy_cmd0_cmd(phy_cmd0_cmd),
+      .phy_cmd1_valid(phy_cmd1_valid),
+      .phy_cmd1_cmd(phy_cmd1_cmd),
+      .phy_cmd1_rank(phy_cmd1_rank),
+      .phy_cmd1_bank(phy_cmd1_bank),
+      .phy_cmd1_row(phy_cmd1_row),
+      .phy_cmd1_col(phy_cmd1_col),
+      .phy_cmd1_ap(phy_cmd1_ap),
+      .phy_rd_valid(phy_rd_valid),
+      .phy_wr_valid(phy_wr_valid)
+  );
+
+  // Run state
+  string           test_name;
+  int unsigned     seed;
+  longint unsigned watchdog_limit = 200_000;
+  oxl_ref_model    model;
+  timing_t         timing_active = TIMING_DEFAULT;
+  int unsigned     rd_latency = 16;
+  int unsigned     ref_postpone = 4;
+  bit              ref_same_bank = 0;
+  bit              ref_enable = 1;
+  bit              verdict_given = 0;
+  int unsigned     expected_poison = 0;
+
+  // Verdict, printed from one process so that the DRAM report is not copied into every caller
+  bit              verdict_fail = 0;
+  string           verdict_text;
+
+  task automatic fail(string reason);
+    if (verdict_given) return;
+    verdict_text  = reason;
+    verdict_fail  = 1;
+    verdict_given = 1;
+  endtask
+
+  task automatic pass();
+    if (verdict_given) return;
+    verdict_given = 1;
+  endtask
+
+  initial begin
+    wait (verdict_given);
+    $display("scoreboard: %0d R beats and %0d B responses checked, %0d SLVERR beats",
+             model.r_beats, model.b_count, model.slverr_beats);
+    u_dram.final_report();
+    if (verdict_fail) begin
+      $display("FAIL %s: %s", test_name, verdict_text);
+      $fatal(0, "test failed");
+    end
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+  // Cycle watchdog, scoreboard and DRAM rule monitors
+  always @(posedge clk) begin
+    if (cycle >= watchdog_limit)
+      fail($sformatf(
+           "cycle watchdog at %0d cycles, %0d reads and %0d writes outstanding",
+           cycle,
+           model.outstanding_reads(),
+           model.outstanding_writes()
+           ));
+    if (u_sb.errors != 0) fail(u_sb.first_error);
+    if (u_dram.violations != 0)
+      fail($sformatf("DRAM model reports %0d rule violations", u_dram.violations));
+    if (u_apb.wait_errors != 0) fail(u_apb.wait_error_text);
+  end
+
+  // Basic steps
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reg_write(logic [11:0] offset, logic [31:0] data);
+    u_apb.write(offset, data);
+  endtask
+
+  task automatic reg_read(logic [11:0] offset, output logic [31:0] data);
+    u_apb.read(offset, data);
+  endtask
+
+  task automatic reg_expect(logic [11:0] offset, logic [31:0] expected, logic [31:0] mask,
+                            string what);
+    logic [31:0] data;
+    u_apb.read(offset, data);
+    if ((data & mask) !== (expected & mask))
+      fail($sformatf(
+           "%s: offset 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h",
+           what,
+           offset,
+           data,
+           expected,
+           mask
+           ));
+  endtask
+
+  task automatic reg_field(logic [11:0] offset, int unsigned lsb, int unsigned width,
+                           output int unsigned value);
+    logic [31:0] data;
+    u_apb.read(offset, data);
+    value = (data >> lsb) & ((64'd1 << width) - 1);
+  endtask
+
+  // Reset with the PHY held in training; the model and the bench drop what was in flight
+  task automatic reset_dut(int unsigned cycles = 20);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    phy_init_done <= 1'b0;
+
+    // Drop the bench state one edge later, once the monitors see rst_n low
+    @(posedge clk);
+    #1;
+    u_axi.flush();
+    model.reset();
+    wait_cycles(cycles);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // Mirror the configuration into the DRAM model and release the PHY
+  task automatic init_phy();
+    u_dram.set_timing(timing_active);
+    u_dram.set_rd_latency(rd_latency);
+    u_dram.set_refresh(ref_enable, ref_same_bank, ref_postpone);
+    wait_cycles(4);
+    phy_init_done <= 1'b1;
+    wait_cycles(2);
+  endtask
+
+  task automatic start(bit init = 1);
+    reset_dut();
+    if (init) init_phy();
+  endtask
+
+  task automatic set_rd_latency(int unsigned cycles);
+    logic [31:0] host_cfg;
+    reg_read(REG_HOST_CFG, host_cfg);
+    host_cfg[HOST_CFG_RD_LATENCY+:6] = 6'(cycles);
+    reg_write(REG_HOST_CFG, host_cfg);
+    rd_latency = cycles;
+    u_dram.set_rd_latency(cycles);
+  endtask
+
+  task automatic set_refresh(bit enable, bit same_bank, int unsigned postpone);
+    logic [31:0] ctrl;
+    reg_read(REG_CTRL, ctrl);
+    ctrl[CTRL_REF_ENABLE] = enable;
+    ctrl[CTRL_REF_SAME_BANK] = same_bank;
+    reg_write(REG_CTRL, ctrl);
+    reg_write(REG_REF_CFG, postpone);
+    ref_enable = enable;
+    ref_same_bank = same_bank;
+    ref_postpone = postpone;
+    u_dram.set_refresh(enable, same_bank, postpone);
+  endtask
+
+  task automatic program_shadow(timing_t timing);
+    for (int unsigned i = 0; i < TIMING_REGS; i++)
+      reg_write(REG_T_BASE + 12'(4 * i), timing_word(timing, 12'(4 * i)));
+  endtask
+
+  // Shadow set, commit, and wait for COMMIT to read 0
+  bit commit_busy_seen;
+
+  task automatic commit_timing(timing_t timing, longint unsigned limit = 20_000);
+    logic [31:0] commit;
+    logic [31:0] status;
+    longint unsigned begin_cycle;
+    program_shadow(timing);
+    reg_write(REG_COMMIT, 32'h1);
+    begin_cycle = cycle;
+    $display("[%0d] COMMIT written", cycle);
+    reg_read(REG_STATUS, status);
+    commit_busy_seen = status[STATUS_COMMIT_BUSY];
+    do begin
+      reg_read(REG_COMMIT, commit);
+      if (cycle - begin_cycle > limit)
+        fail($sformatf("COMMIT still reads 1 after %0d cycles", limit));
+    end while (commit[0]);
+    $display("[%0d] COMMIT reads 0", cycle);
+
+    // The old set governs until the switch, which is seen here a few cycles late, and the new
+    // set from then on. A window checked against both sets would flag legal commands of a
+    // faster new set, so the DRAM model moves straight to the new set.
+    u_dram.begin_timing_change(timing);
+    u_dram.end_timing_change();
+    timing_active = timing;
+  endtask
+
+  // Every request handed to the BFM has its response
+  task automatic wait_quiet(longint unsigned limit = 50_000);
+    longint unsigned begin_cycle = cycle;
+    while (!u_axi.idle() || model.outstanding_reads() != 0 || model.outstanding_writes() != 0) begin
+      @(posedge clk);
+      if (cycle - begin_cycle > limit)
+        fail($sformatf(
+             "%0d reads and %0d writes still outstanding after %0d cycles",
+             model.outstanding_reads(),
+             model.outstanding_writes(),
+             limit
+             ));
+    end
+  endtask
+
+  // Wait until the controller reports idle, so that queued writes have reached the DRAM
+  task automatic wait_host_idle(longint unsigned limit = 20_000);
+    logic [31:0] status;
+    longint unsigned begin_cycle = cycle;
+    wait_quiet(limit);
+    do begin
+      reg_read(REG_STATUS, status);
+      if (cycle - begin_cycle > limit) fail("STATUS.HOST_IDLE stays low with no traffic");
+    end while (!status[STATUS_HOST_IDLE]);
+    wait_cycles(WRDATA_DELAY + 4);
+  endtask
+
+  // Every line with known data holds it in the DRAM devices
+  task automatic check_backdoor();
+    foreach (model.mem[line]) begin
+      data_t expected;
+      data_t stored;
+      dram_loc_t loc = line_to_loc(line);
+      if (!model.known(line, expected)) continue;
+      stored = raw_to_data(u_dram.peek(loc.rank, loc.bank, loc.row, loc.col));
+      if (stored != expected)
+        fail($sformatf(
+             "line 0x%07h holds other data in the DRAM model (bytes 0x%016h differ)",
+             line,
+             model.byte_diff(
+                 stored, expected
+             )
+             ));
+    end
+  endtask
+
+  task automatic finish_test();
+    wait_quiet();
+    wait_cycles(50);
+    if (u_sb.errors != 0) fail(u_sb.first_error);
+    if (u_dram.violations != 0)
+      fail($sformatf("DRAM model reports %0d rule violations", u_dram.violations));
+    if (model.poison_used != expected_poison)
+      fail($sformatf(
+           "%0d reads were poisoned by the injected PHY fault, expected %0d",
+           model.poison_used,
+           expected_poison
+           ));
+    pass();
+  endtask
+
+  // Error records and interrupts
+  typedef struct {
+    int unsigned kind;
+    int unsigned rank;
+    logic [DEVICES-1:0] dev_mask;
+    logic [AXI_ADDR_W-1:0] addr;
+  } record_t;
+
+  task automatic pop_records(ref record_t records[$], input int unsigned limit = 40);
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    records.delete();
+    for (int unsigned i = 0; i < limit; i++) begin
+      reg_read(REG_REC_STATUS, status);
+      if (!status[0]) break;
+      reg_read(REG_REC_INFO, info);
+      reg_read(REG_REC_ADDR_LO, addr_lo);
+      reg_read(REG_REC_ADDR_HI, addr_hi);
+      records.push_back('{info[3:0], info[4], info[25:16], {addr_hi[7:0], addr_lo}});
+      reg_write(REG_REC_POP, 32'h0);
+    end
+  endtask
+
+  function automatic int unsigned count_records(ref record_t records[$], input int unsigned kind,
+                                                input logic [AXI_ADDR_W-1:0] addr = '1);
+    int unsigned count = 0;
+    foreach (records[i])
+    if (records[i].kind == kind && (addr == '1 || records[i].addr == addr)) count++;
+    return count;
+  endfunction
+
+  task automatic expect_interrupt(int unsigned bit_index, string what);
+    logic [31:0] status;
+    reg_read(REG_INT_STATUS, status);
+    if (!status[bit_index])
+      fail($sformatf("%s: INT_STATUS bit %0d is clear (INT_STATUS 0x%03h)", what, bit_index, status
+           ));
+    if (irq !== 1'b1) fail($sformatf("%s: irq low with INT_STATUS 0x%03h", what, status));
+  endtask
+
+  task automatic clear_interrupts();
+    reg_write(REG_INT_STATUS, 32'h7FF);
+    wait_cycles(2);
+  endtask
+
+  // Request helpers
+  task automatic write_line(logic [7:0] id, line_t line, data_t data, strb_t strb = STRB_FULL);
+    u_axi.write_line(id, line, data, strb);
+  endtask
+
+  task automatic read_line(logic [7:0] id, line_t line);
+    u_axi.read(id, line_addr(line));
+  endtask
+
+  // Wait for the next W or AR handshake and return its cycle
+  task automatic wait_w_handshake(output longint unsigned at);
+    int unsigned count = u_sb.w_count;
+    while (u_sb.w_count == count) @(posedge clk);
+    at = u_sb.last_w_cycle;
+  endtask
+
+  task automatic wait_ar_handshake(output longint unsigned at);
+    int unsigned count = u_sb.ar_count;
+    while (u_sb.ar_count == count) @(posedge clk);
+    at = u_sb.last_ar_cycle;
+  endtask
+
+  // Keep the BFM queues short so that handshake times follow the controller
+  task automatic throttle(int unsigned backlog = 4);
+    while (u_axi.ar_backlog() > backlog || u_axi.aw_backlog() > backlog) @(posedge clk);
+  endtask
+
+  // Random traffic over a hot set of lines and the whole address space
+  typedef struct {
+    int unsigned operations;
+    int unsigned write_pct;
+    int unsigned partial_pct;
+    int unsigned wrap_pct;
+    int unsigned hot_pct;
+    int unsigned max_len;
+    int unsigned ids;
+    int unsigned backlog;
+    int unsigned lock_pct;
+  } traffic_t;
+
+  line_t hot_lines[$];
+
+  function automatic traffic_t default_traffic();
+    traffic_t traffic;
+    traffic.operations = 400;
+    traffic.write_pct = 50;
+    traffic.partial_pct = 25;
+    traffic.wrap_pct = 15;
+    traffic.hot_pct = 60;
+    traffic.max_len = 8;
+    traffic.ids = 16;
+    traffic.backlog = 4;
+    traffic.lock_pct = 0;
+    return traffic;
+  endfunction
+
+  function automatic void make_hot_set(int unsigned rows, int unsigned lines_per_row);
+    hot_lines.delete();
+    for (int unsigned r = 0; r < rows; r++) begin
+      line_t base = line_t'(rand32()) & ~line_t'(127);
+      for (int unsigned l = 0; l < lines_per_row; l++) hot_lines.push_back(base | line_t'(l * 3));
+    end
+  endfunction
+
+  function automatic line_t pick_line(int unsigned hot_pct);
+    if (hot_lines.size() != 0 && rand_pct(hot_pct)) return hot_lines[rand_below(hot_lines.size())];
+    return line_t'(rand32());
+  endfunction
+
+  task automatic random_request(traffic_t traffic);
+    line_t             line = pick_line(traffic.hot_pct);
+    logic        [7:0] id = 8'(rand_below(traffic.ids) * 5 + 1);
+    logic        [1:0] burst = BURST_INCR;
+    logic        [7:0] len;
+    logic              lock = rand_pct(traffic.lock_pct);
+    int unsigned       room = 63 - (line % 64);
+    if (rand_pct(traffic.wrap_pct)) begin
+      burst = BURST_WRAP;
+      case (rand_below(
+          4
+      ))
+        0: len = 8'd1;
+        1: len = 8'd3;
+        2: len = 8'd7;
+        default: len = 8'd15;
+      endcase
+    end else begin
+      len = 8'(rand_below(traffic.max_len));
+      if (len > room) len = 8'(room);
+    end
+    if (rand_pct(traffic.write_pct)) begin
+      data_t data_list[$];
+      strb_t strb_list[$];
+      for (int unsigned n = 0; n <= len; n++) begin
+        data_list.push_back(random_data());
+        strb_list.push_back(rand_pct(traffic.partial_pct) ? random_strb() : STRB_FULL);
+      end
+      u_axi.write(id, line_addr(line), len, burst, data_list, strb_list, SIZE_LINE, lock);
+    end else begin
+      u_axi.read(id, line_addr(line), len, burst, SIZE_LINE, lock);
+    end
+  endtask
+
+  task automatic random_traffic(traffic_t traffic);
+    for (int unsigned i = 0; i < traffic.operations; i++) begin
+      throttle(traffic.backlog);
+      random_request(traffic);
+      if (rand_pct(20)) wait_cycles(rand_below(8));
+    end
+  endtask
+
+  // Tests
+  `include "smoke_rw.svh"
+  `include "random_rw.svh"
+  `include "backpressure.svh"
+  `include "reset_under_traffic.svh"
+  `include "timing_commit.svh"
+  `include "refresh_during_drain.svh"
+  `include "axi_errors.svh"
+  `include "apb_regs.svh"
+  `include "uncorrectable_read.svh"
+  `include "ecc_single_device.svh"
+  `include "exclusive.svh"
+  `include "rowhit_no_duplicate.svh"
+  `include "forward_merge_pending.svh"
+  `include "merge_uncorr.svh"
+  `include "wr_lock_coalesce.svh"
+  `include "phy_valid.svh"
+  `include "war_untagged_burst.svh"
+  `include "ram_port_conflict.svh"
+  `include "ordering_scenarios.svh"
+  `include "perf.svh"
+  `include "splitter_fairness.svh"
+
+  initial begin
+    model = u_sb.model;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_rw";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    rand_seed(seed);
+    case (test_name)
+      "smoke_rw": test_smoke_rw();
+      "random_rw": test_random_rw();
+      "backpressure": test_backpressure();
+      "reset_under_traffic": test_reset_under_traffic();
+      "timing_commit": test_timing_commit();
+      "refresh_during_drain": test_refresh_during_drain();
+      "axi_errors": test_axi_errors();
+      "apb_regs": test_apb_regs();
+      "uncorrectable_read": test_uncorrectable_read();
+      "ecc_single_device": test_ecc_single_device();
+      "exclusive": test_exclusive();
+      "splitter_fairness": test_splitter_fairness();
+      "rowhit_no_duplicate": test_rowhit_no_duplicate();
+      "forward_merge_pending": test_forward_merge_pending();
+      "merge_uncorr_full": test_merge_uncorr(1);
+      "merge_uncorr_partial": test_merge_uncorr(0);
+      "wr_lock_coalesce": test_wr_lock_coalesce();
+      "phy_stray_valid": test_phy_stray_valid();
+      "phy_lost_valid": test_phy_lost_valid();
+      "war_untagged_burst": test_war_untagged_burst();
+      "ram_port_conflict": test_ram_port_conflict();
+      "forward_write_hold": test_forward_write_hold();
+      "forward_during_wr_issue": test_forward_during_wr_issue();
+      "forward_slot_freed": test_forward_slot_freed();
+      "merge_uncorr_forward": test_merge_uncorr_forward();
+      "scrub_coalesce_write": test_scrub_race(0);
+      "scrub_untagged_burst": test_scrub_race(1);
+      "perf_target1": test_perf_target1(0);
+      "perf_target1_refsb": test_perf_target1(1);
+      "perf_target2": test_perf_target2();
+      "perf_target3": test_perf_target3();
+      default: fail("unknown test");
+    endcase
+    finish_test();
+  end
+
+endmodule

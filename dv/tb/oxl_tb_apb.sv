@@ -1,0 +1,134 @@
+// APB4 master; one driver process serves a request queue so that callers stay small
+module oxl_tb_apb
+  import oxl_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    output logic                  psel,
+    output logic                  penable,
+    output logic                  pwrite,
+    output logic [APB_ADDR_W-1:0] paddr,
+    output logic [APB_DATA_W-1:0] pwdata,
+    output logic [           3:0] pstrb,
+    output logic [           2:0] pprot,
+    input  logic [APB_DATA_W-1:0] prdata,
+    input  logic                  pready,
+    input  logic                  pslverr
+);
+
+  typedef struct {
+    logic                  write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [31:0]           data;
+    logic [3:0]            strb;
+  } request_t;
+
+  request_t           requests        [$];
+  logic        [31:0] result_data     [int unsigned];
+  logic               result_error    [int unsigned];
+  int unsigned        issued;
+  int unsigned        completed;
+  int unsigned        wait_errors;
+  string              wait_error_text;
+
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_SETUP,
+    APB_ACCESS
+  } state_e;
+
+  state_e      state;
+  request_t    current;
+  int unsigned waited;
+
+  assign pprot = 3'd0;
+
+  // Setup, access, then one idle cycle between transfers
+  always @(posedge clk) begin
+    case (state)
+      APB_SETUP: begin
+        penable <= 1'b1;
+        state   <= APB_ACCESS;
+        waited = 0;
+      end
+      APB_ACCESS: begin
+        if (pready) begin
+          result_data[completed]  = prdata;
+          result_error[completed] = pslverr;
+          completed++;
+          psel <= 1'b0;
+          penable <= 1'b0;
+          state <= APB_IDLE;
+        end else begin
+          waited++;
+          if (waited == 1) begin
+            wait_errors++;
+            wait_error_text =
+                $sformatf("PREADY low in the access phase at offset 0x%03h", current.addr);
+          end
+        end
+      end
+      default: begin
+        if (rst_n && requests.size() != 0) begin
+          current = requests.pop_front();
+          psel <= 1'b1;
+          penable <= 1'b0;
+          pwrite <= current.write;
+          paddr <= current.addr;
+          pwdata <= current.write ? current.data : 32'd0;
+          pstrb <= current.write ? current.strb : 4'd0;
+          state <= APB_SETUP;
+        end else begin
+          psel <= 1'b0;
+          penable <= 1'b0;
+        end
+      end
+    endcase
+  end
+
+  initial begin
+    state = APB_IDLE;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+  end
+
+  task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                          input logic [31:0] data, input logic [3:0] strb,
+                          output logic [31:0] read_data, output logic error);
+    int unsigned ticket = issued++;
+    requests.push_back('{write, addr, data, strb});
+    while (completed <= ticket) @(posedge clk);
+    read_data = result_data[ticket];
+    error = result_error[ticket];
+    result_data.delete(ticket);
+    result_error.delete(ticket);
+  endtask
+
+  task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                       input logic [3:0] strb = 4'hF);
+    logic [31:0] unused;
+    logic error;
+    transfer(1'b1, addr, data, strb, unused, error);
+  endtask
+
+  task automatic write_err(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb, output logic error);
+    logic [31:0] unused;
+    transfer(1'b1, addr, data, strb, unused, error);
+  endtask
+
+  task automatic read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    logic error;
+    transfer(1'b0, addr, 32'd0, 4'd0, data, error);
+  endtask
+
+  task automatic read_err(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data,
+                          output logic error);
+    transfer(1'b0, addr, 32'd0, 4'd0, data, error);
+  endtask
+
+endmodule

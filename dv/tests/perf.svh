@@ -1,0 +1,165 @@
+// Throughput and latency targets
+
+// Uniform random single-line reads at full load over a steady window
+task automatic uniform_reads(int unsigned warmup, int unsigned window, output real lines_per_cycle);
+  bit          stop = 0;
+  int unsigned beats_at_start;
+  fork
+    begin
+      while (!stop) begin
+        while (u_axi.ar_backlog() > 8 && !stop) @(posedge clk);
+        if (!stop) read_line(8'(rand32()), line_t'(rand32()));
+      end
+    end
+    begin
+      wait_cycles(warmup);
+      beats_at_start = model.r_beats;
+      wait_cycles(window);
+      lines_per_cycle = real'(model.r_beats - beats_at_start) / real'(window);
+      stop = 1;
+    end
+  join
+  wait_quiet();
+endtask
+
+// Activation bound in lines per cycle from the programmed tFAW and tRRD_S
+function automatic real activation_bound(timing_t timing);
+  real per_rank = 4.0 / real'(timing.faw);
+  if (1.0 / real'(timing.rrd_s) < per_rank) per_rank = 1.0 / real'(timing.rrd_s);
+  return (RANKS * NCK_PER_CYCLE * per_rank > 1.0) ? 1.0 : RANKS * NCK_PER_CYCLE * per_rank;
+endfunction
+
+task automatic test_perf_target1(bit same_bank);
+  real   lines_per_cycle;
+  real   percent;
+  real   ceiling;
+  string mode = same_bank ? "same-bank" : "all-bank";
+
+  watchdog_limit = 200_000;
+  start(0);
+  if (same_bank) set_refresh(1, 1, ref_postpone);
+  init_phy();
+  uniform_reads(3000, 24000, lines_per_cycle);
+
+  percent = 100.0 * lines_per_cycle / activation_bound(timing_active);
+  ceiling = 100.0 * 4.0 / (4.0 + real'(timing_active.rank_turn));
+  $display(
+      "TARGET1 %0.1f%% of the activation bound (target 90%%, ceiling %0.1f%% = 4/(4+tRANK), refresh %s)",
+      percent, ceiling, mode);
+  if (percent < 90.0) fail($sformatf("TARGET1 %0.1f%% is below the 90%% target", percent));
+endtask
+
+// One streamer (requester 0, upper rows) and random requesters (lower rows), with the
+// random requesters' mean latency from ARVALID measured over a window
+typedef struct {
+  int unsigned cycles;
+  int unsigned requesters;
+  bit          streamer;
+  int unsigned issue_pct;
+  int unsigned outstanding;
+  int unsigned stream_bursts;
+} mix_t;
+
+int unsigned stream_inflight_max;
+
+task automatic latency_mix(mix_t mix, output real mean[REQUESTERS], output real stream_rate);
+  int unsigned     issued              [REQUESTERS];
+  longint unsigned sum_start           [REQUESTERS];
+  int unsigned     count_start         [REQUESTERS];
+  int unsigned     beats_start;
+  longint unsigned begin_cycle = cycle;
+
+  for (int r = 0; r < REQUESTERS; r++) begin
+    issued[r] = model.lat_count[r] + model.outstanding_reads_of(r);
+    sum_start[r] = model.lat_sum[r];
+    count_start[r] = model.lat_count[r];
+  end
+  beats_start = model.r_beats_by_req[0];
+
+  while (cycle - begin_cycle < mix.cycles) begin
+    if (mix.streamer && issued[0] - model.lat_count[0] < mix.stream_bursts) begin
+      line_t page = line_t'(rand32()) | (line_t'(1) << 28);
+      page[5:0] = 6'd0;
+      u_axi.read(8'h08, line_addr(page), 8'd63);
+      issued[0]++;
+    end
+    for (int unsigned r = 1; r <= mix.requesters; r++) begin
+      if (issued[r] - model.lat_count[r] < mix.outstanding && rand_pct(mix.issue_pct)) begin
+        line_t line = line_t'(rand32()) & ~(line_t'(1) << 28);
+        read_line(8'(r) | 8'(rand_below(4) << 3), line);
+        issued[r]++;
+      end
+    end
+    @(posedge clk);
+    #1;
+    if (mix.streamer) begin
+      int unsigned inflight = u_mon.rd_upper_rows - model.r_beats_by_req[0];
+      if (inflight > stream_inflight_max) stream_inflight_max = inflight;
+    end
+  end
+
+  for (int r = 0; r < REQUESTERS; r++)
+    mean[r] = (model.lat_count[r] == count_start[r]) ? 0.0 :
+      real'(model.lat_sum[r] - sum_start[r]) / real'(model.lat_count[r] - count_start[r]);
+  stream_rate = real'(model.r_beats_by_req[0] - beats_start) / real'(mix.cycles);
+  wait_quiet(100_000);
+endtask
+
+task automatic test_perf_target2();
+  mix_t mix = '{
+      cycles: 8000,
+      requesters: 1,
+      streamer: 0,
+      issue_pct: 4,
+      outstanding: 4,
+      stream_bursts: 2
+  };
+  real alone[REQUESTERS];
+  real mixed[REQUESTERS];
+  real rate;
+  real worst = 0.0;
+
+  watchdog_limit = 200_000;
+  start();
+
+  // The random requesters share one pattern, so requester 1 alone gives the reference
+  latency_mix(mix, alone, rate);
+  mix.requesters = 7;
+  mix.streamer = 1;
+  mix.cycles = 16000;
+  latency_mix(mix, mixed, rate);
+  for (int r = 1; r < REQUESTERS; r++) begin
+    if (mixed[r] / alone[1] > worst) worst = mixed[r] / alone[1];
+  end
+  $display(
+      "TARGET2 worst random requester at %0.2fx its latency alone (%0.1f cycles alone, streamer %0.2f lines per cycle, target 2.0x)",
+      worst, alone[1], rate);
+  if (worst > 2.0) fail($sformatf("TARGET2 %0.2fx is above the 2.0x target", worst));
+endtask
+
+task automatic test_perf_target3();
+  real with_rfm;
+  real without_rfm;
+  real cost;
+  logic [31:0] ctrl;
+
+  watchdog_limit = 200_000;
+  start(0);
+  reg_read(REG_CTRL, ctrl);
+  ctrl[CTRL_RFM_ENABLE] = 1'b0;
+  ctrl[CTRL_DRFM_ENABLE] = 1'b0;
+  ctrl[CTRL_SAMPLER_ENABLE] = 1'b0;
+  reg_write(REG_CTRL, ctrl);
+  init_phy();
+  uniform_reads(3000, 20000, without_rfm);
+
+  start(1);
+  uniform_reads(3000, 20000, with_rfm);
+  cost = 100.0 * (without_rfm - with_rfm) / without_rfm;
+  $display(
+      "TARGET3 RFM and DRFM cost %0.2f%% of target 1 throughput (%0d RFM, %0d DRFM, target under 4%%)",
+      cost, u_dram.cnt_rfm, u_dram.cnt_drfm);
+  if (u_dram.cnt_rfm + u_dram.cnt_drfm == 0)
+    fail("no RFM or DRFM was issued, so their cost was not measured");
+  if (cost >= 4.0) fail($sformatf("TARGET3 cost %0.2f%% is not under the 4%% target", cost));
+endtask
