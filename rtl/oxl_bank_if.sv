@@ -4,8 +4,12 @@ interface oxl_bank_if #(
 );
   import oxl_pkg::*;
 
+  // The scheduler keeps its own copy of bank state from the broadcast, so only the bound checkers
+  // read these
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_BANKS-1:0]            open;
   logic [NUM_BANKS-1:0][ROW_W-1:0] row;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_BANKS-1:0]            act_ok;
   logic [NUM_BANKS-1:0]            rd_ok;
   logic [NUM_BANKS-1:0]            wr_ok;

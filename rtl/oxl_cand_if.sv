@@ -5,8 +5,11 @@ interface oxl_cand_if #(
   import oxl_pkg::*;
 
   cand_t [NUM_RANKS-1:0][FIN_PER_RANK-1:0] fin;
+  // The scheduler tracks results from the issue broadcast, so only the bound checkers read these
+  /* verilator lint_off UNUSEDSIGNAL */
   logic  [NUM_RANKS-1:0][FIN_PER_RANK-1:0] issued;
   logic  [NUM_RANKS-1:0][FIN_PER_RANK-1:0] rejected;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport sched(output fin, input issued, input rejected);
   modport timing(input fin, output issued, output rejected);
