@@ -704,7 +704,7 @@ Errors
    * - uncorrectable read
      - RRESP SLVERR, record, ``IRQ_UNCORR_READ``
    * - uncorrectable merge read
-     - write dropped unless its strobes have become full, BRESP SLVERR for every burst with bytes in it, record, ``IRQ_MERGE_FAIL``
+     - if the line's strobes have become full meanwhile, the merge data is ignored, the line is written and every burst gets OKAY; otherwise the write is dropped and every burst with bytes in it gets BRESP SLVERR; a record and ``IRQ_MERGE_FAIL`` in both cases
    * - read-data valid outside its due cycle
      - word dropped, record, ``IRQ_PHY_ERR``
    * - no read-data valid in the due cycle

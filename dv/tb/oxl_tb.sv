@@ -727,6 +727,7 @@ module oxl_tb;
     case (test_name)
       "smoke_rw": test_smoke_rw();
       "random_rw": test_random_rw();
+      "random_hot": test_random_hot();
       "backpressure": test_backpressure();
       "reset_under_traffic": test_reset_under_traffic();
       "timing_commit": test_timing_commit();

@@ -20,3 +20,26 @@ task automatic test_random_rw();
   wait_host_idle();
   check_backdoor();
 endtask
+
+// Eight lines of one row under many IDs, half the writes partial
+task automatic test_random_hot();
+  traffic_t traffic = default_traffic();
+
+  watchdog_limit = 400_000;
+  start();
+  make_hot_set(1, 8);
+  u_axi.r_ready_pct = 60;
+  u_axi.b_ready_pct = 60;
+  traffic.operations = 1500;
+  traffic.partial_pct = 50;
+  traffic.wrap_pct = 20;
+  traffic.hot_pct = 90;
+  traffic.max_len = 4;
+  traffic.ids = 32;
+  traffic.backlog = 8;
+  random_traffic(traffic);
+  wait_quiet();
+  foreach (hot_lines[i]) read_line(8'h77, hot_lines[i]);
+  wait_host_idle();
+  check_backdoor();
+endtask
