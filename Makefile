@@ -13,7 +13,7 @@ RESULTS := $(BUILD)/test/results.txt
 TB_BIN := $(BUILD)/tb/Voxl_tb
 TB_SRC := $(filter-out +%,$(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null)) $(wildcard dv/tests/*.svh)
 
-.PHONY: ci lint elab test test-top test-scripts model synth clean
+.PHONY: ci lint elab test test-top model clean
 
 ci: lint test elab
 
@@ -41,16 +41,16 @@ $(TB_BIN): $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F)
 test:
 	mkdir -p $(BUILD)/test
 	rm -f $(RESULTS)
-	-$(MAKE) --no-print-directory test-scripts
-	-$(MAKE) --no-print-directory ecc-test
-	-$(MAKE) --no-print-directory test-top
+	$(MAKE) --no-print-directory ecc-test || echo "fail make-ecc-test" >> $(RESULTS)
+	$(MAKE) --no-print-directory ecc-target4 || echo "fail make-ecc-target4" >> $(RESULTS)
+	$(MAKE) --no-print-directory refresh-test || echo "fail make-refresh-test" >> $(RESULTS)
+	$(MAKE) --no-print-directory test-top || echo "fail make-test-top" >> $(RESULTS)
 	python3 scripts/summary.py $(RESULTS)
 
 test-top: $(TB_BIN)
 	python3 scripts/run_tests.py $(TB_BIN) --list dv/tests/tests.txt \
 	  --known dv/tests/known_issues.txt --logs $(BUILD)/test/logs \
-	  --jobs $(JOBS) --results $(RESULTS) \
-	  || (echo "fail test-top-runner" >> $(RESULTS); exit 1)
+	  --jobs $(JOBS) --results $(RESULTS)
 
 model:
 	$(MAKE) --no-print-directory -f model/model.mk model
@@ -58,5 +58,6 @@ model:
 clean:
 	rm -rf $(BUILD)
 
--include dv/ecc/ecc.mk
+include dv/ecc/ecc.mk
+include dv/refresh/refresh.mk
 -include syn/synth.mk

@@ -384,6 +384,65 @@ REFab pays one refresh in either mode. A rank owes at most
 more than ``POSTPONE`` intervals. This holds during write drains, timing
 commits and any traffic.
 
+Hammer management
+-----------------
+
+Each bank has an RAA counter of 10 bits. Every ACT on the broadcast adds one
+(saturating at 1023), and every bank covered by a REFab, REFsb or RFM loses
+``RAA_CFG.RAAIMT``, stopping at zero. When ``CTRL.RFM_ENABLE`` is set and a
+bank of a rank is at or above RAAIMT, the rank requests an RFM of the bank
+set whose highest counter is largest (the lower set on a tie). The request
+is pending, and it turns urgent while a bank of its set is at or above
+``RAA_CFG.RAAMMT``. A bank at or above RAAMMT takes no ACT (``act_block``).
+With RFM_ENABLE clear no RFM is requested and no bank is blocked.
+
+The frequent-row table holds 16 entries (row, count) and a spillover count
+per bank. For an ACT of row ``r`` the table of its bank is updated as
+follows, with counts saturating at 4095:
+
+- If an entry holds ``r``, its count rises by one.
+- Otherwise the lowest-numbered entry that is empty or whose count is not
+  above the spillover count takes ``r`` with the spillover count plus one.
+- Otherwise the spillover count rises by one.
+
+When ``CTRL.DRFM_ENABLE`` is set and the updated entry reaches
+``DRFM_CFG.DRFM_THRESHOLD``, a DRFM of ``r`` is posted and the entry drops
+back to the spillover count. Every table is emptied at every
+``DRFM_CFG.FRT_WINDOW``-th tREFI tick (0 and 1 both mean every tick). An ACT
+in the cycle of the emptying tick counts in the new window.
+
+The sampler XORs two 32-bit Fibonacci LFSRs with feedback polynomials
+x^32 + x^22 + x^2 + x + 1 (A) and x^32 + x^26 + x^23 + x^22 + x^16 + x^12 +
+x^11 + x^10 + x^8 + x^7 + x^5 + x^4 + x^2 + x + 1 (B), octal 40020000007 and
+40460216667 in Table A-1 of the pseudorandom code generation thesis
+(Appendix A). Each step shifts the state right by one, and bit 31 takes the
+parity of the state bits whose powers appear below x^32. Both LFSRs step in
+every cycle from reset. A write to SEED_A or SEED_B loads that LFSR with the
+written value, so it holds the seed in the cycle after the write. A zero
+seed loads ``0x00000001`` instead and sets STATUS.SEED_A_ZERO or SEED_B_ZERO,
+which stays set until a non-zero seed is loaded into that LFSR. Reset loads
+``0x00000001`` into both. An ACT is sampled when ``CTRL.SAMPLER_ENABLE`` is
+set and bits 15:0 of the XOR in its broadcast cycle are below
+``SAMPLER_PROB.PROB``. A sampled ACT posts a DRFM of its row when
+DRFM_ENABLE is set. One ACT posts at most one DRFM, whether from the table,
+the sampler or both.
+
+Posts wait in a four-entry queue per rank. A post for a bank and row already
+in the queue is merged with it. A post that finds the queue full is dropped and is not counted. The head of the queue is the rank's DRFM
+request, pending, and urgent while the queue is full.
+
+Each rank shows one maintenance request at a time. A free rank takes, in
+this order, an urgent refresh, an urgent RFM, an urgent DRFM, a pending RFM,
+a pending DRFM and a pending refresh, and keeps it until its command is on
+the broadcast. A kept RFM or DRFM turns urgent while the rank's refresh is
+urgent.
+
+The table keeps every row with more than W / 17 of the W ACTs that a bank
+can take in a window. A bank takes at most 75 ACTs per tREFI at the default
+set, so the lowest threshold that the table can honour is
+floor(75 x FRT_WINDOW / 17) + 2, and DRFM_CFG refuses a write below it. At
+the reset window of 64 intervals that is 284.
+
 Row-hammer accounting
 ---------------------
 
@@ -933,11 +992,11 @@ Access types are RW (read and write), RO (read only, writes ignored), W1C
    * - 0x034
      - RAA_CFG
      - RW
-     - 7:0 RAAIMT 64, 25:16 RAAMMT 192
+     - 7:0 RAAIMT 64, 25:16 RAAMMT 192; a write with RAAIMT 0 is ignored
    * - 0x038
      - DRFM_CFG
      - RW
-     - 11:0 DRFM_THRESHOLD 512, 31:16 FRT_WINDOW 4 (tREFI intervals)
+     - 11:0 DRFM_THRESHOLD 512, 31:16 FRT_WINDOW 64 (tREFI intervals); a write with DRFM_THRESHOLD at or below floor(75 x FRT_WINDOW / 17) + 1 is ignored (see `Hammer management`_)
    * - 0x03C
      - SAMPLER_PROB
      - RW

@@ -3,6 +3,7 @@ rtl/oxl_gf_pkg.sv
 rtl/oxl_ecc_pkg.sv
 rtl/oxl_sched_pkg.sv
 rtl/oxl_timing_pkg.sv
+rtl/oxl_refresh_pkg.sv
 rtl/oxl_req_if.sv
 rtl/oxl_desc_if.sv
 rtl/oxl_wq_if.sv
@@ -29,6 +30,10 @@ rtl/oxl_host_rob.sv
 rtl/oxl_host_wq.sv
 rtl/oxl_map.sv
 rtl/oxl_refresh.sv
+rtl/oxl_refresh_drfmq.sv
+rtl/oxl_refresh_frt.sv
+rtl/oxl_refresh_raa.sv
+rtl/oxl_refresh_sampler.sv
 rtl/oxl_regs.sv
 rtl/oxl_sched.sv
 rtl/oxl_sched_arb.sv

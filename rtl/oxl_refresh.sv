@@ -1,19 +1,19 @@
-// Refresh unit: owed refreshes per rank and the maintenance request of each rank
+// Refresh unit: owed refreshes, RAA counters, DRFM targets and the
+// maintenance request of each rank
 //
 // One interval timer starts when phy_init_done rises and adds an owed refresh
 // to every rank each tREFI. A rank's refresh is pending while it owes one and
 // turns urgent when it owes POSTPONE + 1, which leaves the scheduler a whole
-// tREFI before the bound would break. Each rank posts one maintenance request
-// at a time, chosen among refresh, RFM and DRFM, and holds it until its
-// command appears on the broadcast.
+// tREFI before the bound would break. RAA counters raise RFM requests, and the
+// frequent-row table and the sampler queue DRFM targets per rank. Each rank
+// posts one maintenance request at a time and holds it until its command
+// appears on the broadcast.
 module oxl_refresh
   import oxl_pkg::*;
+  import oxl_refresh_pkg::*;
 #(
     parameter int unsigned RANKS_P           = RANKS,
-    // Sizes the per-bank hammer state, which is not built yet
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned BANK_GROUPS_P     = BANK_GROUPS,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP
 ) (
     input logic                clk,
@@ -29,6 +29,8 @@ module oxl_refresh
   localparam int unsigned OWED_W = 5;
   localparam int unsigned REFI_W = 18;
   localparam int unsigned COUNT_W = 16;
+  localparam int unsigned BANKS_PER_RANK_P = BANK_GROUPS_P * BANKS_PER_GROUP_P;
+  localparam int unsigned IDX_W = (BANKS_PER_RANK_P > 1) ? $clog2(BANKS_PER_RANK_P) : 1;
 
   typedef enum logic [1:0] {
     SEL_NONE = 2'd0,
@@ -68,6 +70,56 @@ module oxl_refresh
     end
   end
 
+  // Sampler and frequent-row table, shared by the ranks
+  logic              act_seen;
+  logic              sample;
+  logic [      31:0] gold;
+  logic              seed_a_zero;
+  logic              seed_b_zero;
+  logic              post_valid;
+  logic [RANK_W-1:0] post_rank;
+  logic [BANK_W-1:0] post_bank;
+  logic [ ROW_W-1:0] post_row;
+
+  assign act_seen = row_cmd.valid && row_cmd.cmd == CMD_ACT;
+
+  oxl_refresh_sampler u_sampler (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .seed_a     (cfg.cfg.seed_a),
+      .seed_b     (cfg.cfg.seed_b),
+      .seed_a_load(cfg.pulse.seed_a_load),
+      .seed_b_load(cfg.pulse.seed_b_load),
+      .enable     (cfg.cfg.sampler_enable),
+      .prob       (cfg.cfg.sampler_prob),
+      .act        (act_seen),
+      .sample     (sample),
+      .gold       (gold),
+      .seed_a_zero(seed_a_zero),
+      .seed_b_zero(seed_b_zero)
+  );
+
+  oxl_refresh_frt #(
+      .RANKS_P         (RANKS_P),
+      .BANKS_PER_RANK_P(BANKS_PER_RANK_P)
+  ) u_frt (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .act_valid  (act_seen),
+      .act_rank   (row_cmd.rank),
+      .act_bank   (row_cmd.bank),
+      .act_row    (row_cmd.row),
+      .act_sample (sample),
+      .window_tick(tick),
+      .drfm_enable(cfg.cfg.drfm_enable),
+      .threshold  (cfg.cfg.drfm_threshold),
+      .window     (cfg.cfg.frt_window),
+      .post_valid (post_valid),
+      .post_rank  (post_rank),
+      .post_bank  (post_bank),
+      .post_row   (post_row)
+  );
+
   // Per-rank request sources and the choice among them
   maint_t [RANKS_P-1:0]             ref_req;
   maint_t [RANKS_P-1:0]             rfm_req;
@@ -77,6 +129,7 @@ module oxl_refresh
   logic   [RANKS_P-1:0]             refsb_seen;
   logic   [RANKS_P-1:0]             rfm_seen;
   logic   [RANKS_P-1:0]             drfm_seen;
+  logic   [RANKS_P-1:0]             drfm_drop;
 
   for (genvar r = 0; r < RANKS_P; r++) begin : g_rank
     logic   [ SET_W-1:0] set_q;
@@ -144,13 +197,85 @@ module oxl_refresh
       end
     end
 
-    // Hammer management sources, driven idle until RFM and DRFM are built
-    assign rfm_req[r]  = '{level: MAINT_IDLE, cmd: CMD_RFM, bank: '0, row: '0};
-    assign drfm_req[r] = '{level: MAINT_IDLE, cmd: CMD_DRFM, bank: '0, row: '0};
+    // RAA counters and RFM
+    logic             rfm_valid;
+    logic             rfm_urgent;
+    logic [SET_W-1:0] rfm_set;
+    logic             rfm_done;
 
-    // Choice among refresh, RFM and DRFM. A free rank shows its best source
-    // at once, and the choice is held from the next cycle until the command
-    // is on the broadcast.
+    assign rfm_done = rfm_seen[r] && rfm_valid && SET_W'(row_cmd.bank) == rfm_set;
+
+    oxl_refresh_raa #(
+        .BANK_GROUPS_P    (BANK_GROUPS_P),
+        .BANKS_PER_GROUP_P(BANKS_PER_GROUP_P)
+    ) u_raa (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .act              (act_seen && 32'(row_cmd.rank) == r),
+        .act_index        (IDX_W'(row_cmd.bank)),
+        .refresh_all      (refab_seen[r]),
+        .refresh_set      (refsb_seen[r] || rfm_seen[r]),
+        .refresh_set_index(SET_W'(row_cmd.bank)),
+        .rfm_enable       (cfg.cfg.rfm_enable),
+        .raaimt           (cfg.cfg.raaimt),
+        .raammt           (cfg.cfg.raammt),
+        .rfm_done         (rfm_done),
+        .rfm_valid        (rfm_valid),
+        .rfm_urgent       (rfm_urgent),
+        .rfm_set          (rfm_set),
+        .act_block        (maint.act_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P])
+    );
+
+    always_comb begin
+      rfm_req[r].cmd  = CMD_RFM;
+      rfm_req[r].bank = BANK_W'(rfm_set);
+      rfm_req[r].row  = '0;
+      if (!rfm_valid) rfm_req[r].level = MAINT_IDLE;
+      else if (rfm_urgent) rfm_req[r].level = MAINT_URGENT;
+      else rfm_req[r].level = MAINT_PENDING;
+    end
+
+    // DRFM queue. A full queue turns its head urgent so that it drains
+    // before posts are lost.
+    logic              drfm_head_valid;
+    logic [BANK_W-1:0] drfm_head_bank;
+    logic [ ROW_W-1:0] drfm_head_row;
+    logic              drfm_full;
+    logic              drfm_done;
+
+    assign drfm_done = drfm_seen[r] && drfm_head_valid && row_cmd.bank == drfm_head_bank &&
+        row_cmd.row == drfm_head_row;
+
+    oxl_refresh_drfmq #(
+        .DEPTH(DRFMQ_DEPTH)
+    ) u_drfmq (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (post_valid && 32'(post_rank) == r),
+        .push_bank (post_bank),
+        .push_row  (post_row),
+        .pop       (drfm_done),
+        .head_valid(drfm_head_valid),
+        .head_bank (drfm_head_bank),
+        .head_row  (drfm_head_row),
+        .full      (drfm_full),
+        .drop      (drfm_drop[r])
+    );
+
+    always_comb begin
+      drfm_req[r].cmd  = CMD_DRFM;
+      drfm_req[r].bank = drfm_head_bank;
+      drfm_req[r].row  = drfm_head_row;
+      if (!drfm_head_valid) drfm_req[r].level = MAINT_IDLE;
+      else if (drfm_full) drfm_req[r].level = MAINT_URGENT;
+      else drfm_req[r].level = MAINT_PENDING;
+    end
+
+    // Choice among refresh, RFM and DRFM: urgent requests first in the order
+    // REF, RFM, DRFM, then pending RFM and DRFM ahead of a pending REF, which
+    // may still be postponed. A free rank shows its best source at once, and
+    // the choice is held from the next cycle until the command is on the
+    // broadcast.
     always_comb begin
       if (ref_req[r].level == MAINT_URGENT) begin
         choice = SEL_REF;
@@ -158,12 +283,12 @@ module oxl_refresh
         choice = SEL_RFM;
       end else if (drfm_req[r].level == MAINT_URGENT) begin
         choice = SEL_DRFM;
-      end else if (ref_req[r].level == MAINT_PENDING) begin
-        choice = SEL_REF;
       end else if (rfm_req[r].level == MAINT_PENDING) begin
         choice = SEL_RFM;
       end else if (drfm_req[r].level == MAINT_PENDING) begin
         choice = SEL_DRFM;
+      end else if (ref_req[r].level == MAINT_PENDING) begin
+        choice = SEL_REF;
       end else begin
         choice = SEL_NONE;
       end
@@ -171,6 +296,9 @@ module oxl_refresh
 
     assign sel_now = (sel_q == SEL_NONE) ? choice : sel_q;
 
+    // A held RFM or DRFM turns urgent while a refresh is urgent behind it, so
+    // the scheduler closes its banks instead of letting row hits delay the
+    // refresh.
     always_comb begin
       unique case (sel_now)
         SEL_REF:  held = ref_req[r];
@@ -178,17 +306,18 @@ module oxl_refresh
         SEL_DRFM: held = drfm_req[r];
         default:  held = '{level: MAINT_IDLE, cmd: CMD_NOP, bank: '0, row: '0};
       endcase
+      if (sel_now != SEL_REF && held.level == MAINT_PENDING &&
+          ref_req[r].level == MAINT_URGENT) begin
+        held.level = MAINT_URGENT;
+      end
     end
 
     always_comb begin
       unique case (sel_now)
-        SEL_REF: held_done = same_bank_q ? set_seen : refab_seen[r];
-        SEL_RFM: held_done = rfm_seen[r] && row_cmd.bank == rfm_req[r].bank;
-        SEL_DRFM: begin
-          held_done = drfm_seen[r] && row_cmd.bank == drfm_req[r].bank &&
-              row_cmd.row == drfm_req[r].row;
-        end
-        default: held_done = 1'b0;
+        SEL_REF:  held_done = same_bank_q ? set_seen : refab_seen[r];
+        SEL_RFM:  held_done = rfm_done;
+        SEL_DRFM: held_done = drfm_done;
+        default:  held_done = 1'b0;
       endcase
     end
 
@@ -204,8 +333,6 @@ module oxl_refresh
 
     assign maint.req[r] = held;
   end
-
-  assign maint.act_block = '0;
 
   // Maintenance counters
   logic [COUNT_W-1:0] refab_count_q;
@@ -236,15 +363,20 @@ module oxl_refresh
     cfg.refresh_st = '0;
     cfg.refresh_st.owed_r0 = owed_status(owed_q[0]);
     if (RANKS_P > 1) cfg.refresh_st.owed_r1 = owed_status(owed_q[RANKS_P-1]);
+    cfg.refresh_st.seed_a_zero = seed_a_zero;
+    cfg.refresh_st.seed_b_zero = seed_b_zero;
     cfg.refresh_st.refab_count = refab_count_q;
     cfg.refresh_st.refsb_count = refsb_count_q;
     cfg.refresh_st.rfm_count   = rfm_count_q;
     cfg.refresh_st.drfm_count  = drfm_count_q;
   end
 
-  // Inputs for hammer management and the commit, not read yet
+  // Maintenance commands run through the commit, and the column slot, the
+  // command fields past the row and the other settings are not needed here.
+  // The status has no field for dropped DRFM posts, so the drop strobes end
+  // here as well.
   logic unused;
   assign unused = ^{cfg.commit_req, issue.slot[1], row_cmd.col, row_cmd.ap, row_cmd.phase,
-                    row_cmd.tag, cfg.cfg, cfg.tim, cfg.pulse};
+                    row_cmd.tag, cfg.cfg, cfg.tim, cfg.pulse, gold, drfm_drop};
 
 endmodule

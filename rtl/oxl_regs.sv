@@ -122,7 +122,7 @@ module oxl_regs
       raammt: 10'd192,
       drfm_enable: 1'b1,
       drfm_threshold: 12'd512,
-      frt_window: 16'd4,
+      frt_window: 16'd64,
       sampler_enable: 1'b1,
       sampler_prob: 16'd64,
       seed_a: 32'h0000_0001,
@@ -358,6 +358,29 @@ module oxl_regs
   assign prdata   = (access && !pwrite && aligned && mapped) ? read_word : '0;
   assign write_en = access && pwrite && aligned && mapped;
 
+  // Hammer settings the table cannot honour
+  //
+  // Sixteen table entries keep every row with more than W / 17 of the W ACTs that a bank can take
+  // in a window, and a bank takes at most 75 ACTs per tREFI at the default set. A DRFM_CFG write
+  // whose threshold is at or below floor(75 * window / 17) + 1 is therefore refused whole, and so
+  // is an RAA_CFG write with RAAIMT of 0, which would request an RFM in every cycle. The compare
+  // is done on 17 * threshold against 75 * window + 17 to avoid a divider.
+  localparam int unsigned FRT_SLOTS_PLUS_ONE = 17;
+  localparam int unsigned BANK_ACTS_PER_REFI = 75;
+
+  logic [15:0] drfm_window_written;
+  logic [23:0] drfm_threshold_scaled;
+  logic [23:0] drfm_floor_scaled;
+  logic        drfm_cfg_legal;
+  logic        raa_cfg_legal;
+
+  assign drfm_window_written = (merged_word[31:16] == 16'd0) ? 16'd1 : merged_word[31:16];
+  assign drfm_threshold_scaled = 24'(merged_word[11:0]) * 24'(FRT_SLOTS_PLUS_ONE);
+  assign drfm_floor_scaled = 24'(drfm_window_written) * 24'(BANK_ACTS_PER_REFI) +
+      24'(FRT_SLOTS_PLUS_ONE);
+  assign drfm_cfg_legal = drfm_threshold_scaled > drfm_floor_scaled;
+  assign raa_cfg_legal = merged_word[7:0] != 8'd0;
+
   // Configuration and shadow timing writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -395,12 +418,16 @@ module oxl_regs
         end
         ADDR_REF_CFG:         cfg_q.ref_postpone <= merged_word[3:0];
         ADDR_RAA_CFG: begin
-          cfg_q.raaimt <= merged_word[7:0];
-          cfg_q.raammt <= merged_word[25:16];
+          if (raa_cfg_legal) begin
+            cfg_q.raaimt <= merged_word[7:0];
+            cfg_q.raammt <= merged_word[25:16];
+          end
         end
         ADDR_DRFM_CFG: begin
-          cfg_q.drfm_threshold <= merged_word[11:0];
-          cfg_q.frt_window     <= merged_word[31:16];
+          if (drfm_cfg_legal) begin
+            cfg_q.drfm_threshold <= merged_word[11:0];
+            cfg_q.frt_window     <= merged_word[31:16];
+          end
         end
         ADDR_SAMPLER_PROB:    cfg_q.sampler_prob <= merged_word[15:0];
         ADDR_SEED_A:          cfg_q.seed_a <= merged_word;

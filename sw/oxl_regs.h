@@ -119,7 +119,7 @@
 #define OXL_RAA_CFG_RAAMMT_MASK            0x03FF0000u
 
 #define OXL_DRFM_CFG                       0x038u
-#define OXL_DRFM_CFG_RESET                 0x00040200u
+#define OXL_DRFM_CFG_RESET                 0x00400200u
 #define OXL_DRFM_CFG_DRFM_THRESHOLD_SHIFT  0
 #define OXL_DRFM_CFG_DRFM_THRESHOLD_MASK   0x00000FFFu
 #define OXL_DRFM_CFG_FRT_WINDOW_SHIFT      16

@@ -1,6 +1,6 @@
 # ECC unit testbench, included from the top Makefile
 
-ECC_BUILD := build/ecc
+ECC_BUILD := $(BUILD)/ecc
 ECC_BIN := $(ECC_BUILD)/obj/Voxl_ecc_tb
 ECC_SOURCES := rtl/oxl_pkg.sv rtl/oxl_gf_pkg.sv rtl/oxl_ecc_pkg.sv rtl/oxl_ecc_if.sv \
 	rtl/oxl_cfg_if.sv rtl/oxl_ecc_enc.sv rtl/oxl_ecc_lane.sv rtl/oxl_ecc_check.sv \

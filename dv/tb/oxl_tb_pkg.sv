@@ -185,7 +185,7 @@ package oxl_tb_pkg;
     table_out.push_back('{REG_BLACKLIST, "BLACKLIST", ACC_RW, 32'hFFFF_00FF, 32'h1000_0010, 1});
     table_out.push_back('{REG_REF_CFG, "REF_CFG", ACC_RW, 32'h0000_000F, 32'h0000_0004, 1});
     table_out.push_back('{REG_RAA_CFG, "RAA_CFG", ACC_RW, 32'h03FF_00FF, 32'h00C0_0040, 1});
-    table_out.push_back('{REG_DRFM_CFG, "DRFM_CFG", ACC_RW, 32'hFFFF_0FFF, 32'h0004_0200, 1});
+    table_out.push_back('{REG_DRFM_CFG, "DRFM_CFG", ACC_RW, 32'hFFFF_0FFF, 32'h0040_0200, 1});
     table_out.push_back('{REG_SAMPLER_PROB, "SAMPLER_PROB", ACC_RW, 32'h0000_FFFF, 32'h0000_0040, 1
                         });
     table_out.push_back('{REG_SEED_A, "SEED_A", ACC_RW, 32'hFFFF_FFFF, 32'h0000_0001, 1});

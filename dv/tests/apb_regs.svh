@@ -37,7 +37,8 @@ task automatic test_apb_regs();
   // RW registers hold what is written, field by field
   foreach (table_list[i]) begin
     reg_desc_t entry = table_list[i];
-    if (entry.access != ACC_RW || entry.offset == REG_SEED_A || entry.offset == REG_SEED_B)
+    if (entry.access != ACC_RW || entry.offset == REG_SEED_A || entry.offset == REG_SEED_B ||
+        entry.offset == REG_DRFM_CFG || entry.offset == REG_RAA_CFG)
       continue;
     foreach (patterns[p]) begin
       u_apb.write_err(entry.offset, patterns[p], 4'hF, error);
@@ -54,6 +55,20 @@ task automatic test_apb_regs();
     end
     reg_write(entry.offset, entry.reset);
   end
+
+  // Hammer settings below the table's floor are refused whole
+  reg_write(REG_DRFM_CFG, (32'd16 << 16) | 32'd72);
+  reg_expect(REG_DRFM_CFG, (32'd16 << 16) | 32'd72, 32'hFFFF_0FFF, "DRFM_CFG at its floor");
+  reg_write(REG_DRFM_CFG, (32'd16 << 16) | 32'd71);
+  reg_expect(REG_DRFM_CFG, (32'd16 << 16) | 32'd72, 32'hFFFF_0FFF, "DRFM_CFG below its floor");
+  reg_write(REG_DRFM_CFG, 32'h0);
+  reg_expect(REG_DRFM_CFG, (32'd16 << 16) | 32'd72, 32'hFFFF_0FFF, "DRFM_CFG of zero");
+  reg_write(REG_DRFM_CFG, 32'h0040_0200);
+  reg_write(REG_RAA_CFG, 32'h0123_0045);
+  reg_expect(REG_RAA_CFG, 32'h0123_0045, 32'h03FF_00FF, "RAA_CFG readback");
+  reg_write(REG_RAA_CFG, 32'h0100_0000);
+  reg_expect(REG_RAA_CFG, 32'h0123_0045, 32'h03FF_00FF, "RAA_CFG with RAAIMT 0");
+  reg_write(REG_RAA_CFG, 32'h00C0_0040);
 
   // The active set is untouched by shadow writes
   for (int unsigned i = 0; i < TIMING_REGS; i++)

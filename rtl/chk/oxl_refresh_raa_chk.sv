@@ -1,0 +1,62 @@
+// Checks for the RAA counters
+module oxl_refresh_raa_chk
+  import oxl_refresh_pkg::*;
+#(
+    parameter int unsigned BANKS_P = 32,
+    parameter int unsigned SET_W   = 2
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          rfm_enable,
+    input logic                          rfm_valid,
+    input logic                          rfm_urgent,
+    input logic [  SET_W-1:0]            rfm_set,
+    input logic                          rfm_done,
+    input logic [BANKS_P-1:0]            at_imt,
+    input logic [BANKS_P-1:0]            act_block,
+    input logic [BANKS_P-1:0][RAA_W-1:0] raa
+);
+
+  a_block_needs_rfm :
+  assert property (@(posedge clk) disable iff (!rst_n) act_block != '0 |-> rfm_enable);
+
+  a_request_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) !rfm_valid ##1 rfm_valid |-> $past(|at_imt));
+
+  a_set_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rfm_valid && !rfm_done && rfm_enable |=> !rfm_valid || $stable(
+      rfm_set
+  ));
+
+  a_urgent_is_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rfm_urgent |-> rfm_valid);
+
+  a_done_is_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rfm_done |-> rfm_valid);
+
+  // Counters rise by at most one a cycle
+  for (genvar b = 0; b < BANKS_P; b++) begin : g_bank
+    a_step :
+    assert property (@(posedge clk) disable iff (!rst_n) {1'b0, raa[b]} <= {1'b0, $past(
+        raa[b]
+    )} + (RAA_W + 1)'(1));
+  end
+
+endmodule
+
+bind oxl_refresh_raa oxl_refresh_raa_chk #(
+    .BANKS_P(BANKS_P),
+    .SET_W  (SET_W)
+) u_raa_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rfm_enable(rfm_enable),
+    .rfm_valid (rfm_valid),
+    .rfm_urgent(rfm_urgent),
+    .rfm_set   (rfm_set),
+    .rfm_done  (rfm_done),
+    .at_imt    (at_imt_q),
+    .act_block (act_block),
+    .raa       (raa_q)
+);

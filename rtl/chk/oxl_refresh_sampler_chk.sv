@@ -1,0 +1,64 @@
+// Checks for the DRFM sampler
+module oxl_refresh_sampler_chk #(
+    parameter int unsigned LFSR_W = 32
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [LFSR_W-1:0] lfsr_a,
+    input logic [LFSR_W-1:0] lfsr_b,
+    input logic [LFSR_W-1:0] seed_a,
+    input logic [LFSR_W-1:0] seed_b,
+    input logic              seed_a_load,
+    input logic              seed_b_load,
+    input logic              seed_a_zero,
+    input logic              seed_b_zero
+);
+
+  a_a_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) lfsr_a != '0)
+  else $error("sampler LFSR A reached the all-zero state");
+
+  a_b_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) lfsr_b != '0)
+  else $error("sampler LFSR B reached the all-zero state");
+
+  a_a_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seed_a_load && seed_a != '0 |=> lfsr_a == $past(
+      seed_a
+  ) && !seed_a_zero);
+
+  a_b_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seed_b_load && seed_b != '0 |=> lfsr_b == $past(
+      seed_b
+  ) && !seed_b_zero);
+
+  a_a_zero_seed :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_a_load && seed_a == '0 |=> seed_a_zero);
+
+  a_b_zero_seed :
+  assert property (@(posedge clk) disable iff (!rst_n) seed_b_load && seed_b == '0 |=> seed_b_zero);
+
+  a_a_flag_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !seed_a_load |=> $stable(seed_a_zero));
+
+  a_b_flag_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !seed_b_load |=> $stable(seed_b_zero));
+
+endmodule
+
+bind oxl_refresh_sampler oxl_refresh_sampler_chk #(
+    .LFSR_W(LFSR_W)
+) u_sampler_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .lfsr_a     (lfsr_a_q),
+    .lfsr_b     (lfsr_b_q),
+    .seed_a     (seed_a),
+    .seed_b     (seed_b),
+    .seed_a_load(seed_a_load),
+    .seed_b_load(seed_b_load),
+    .seed_a_zero(seed_a_zero),
+    .seed_b_zero(seed_b_zero)
+);

@@ -1,0 +1,76 @@
+// DRFM sampler: two 32-bit maximal-length LFSRs XOR-ed Gold-style
+//
+// Both registers step once every cycle as Fibonacci LFSRs (bit 0 leaves,
+// the parity of the tapped bits enters at bit 31). An ACT on the broadcast is
+// sampled when the low half of the XOR of the two states is below the
+// programmed probability. A seed write loads its register in the cycle of the
+// pulse, and a zero seed is replaced by SEED_RESET so that neither register
+// can sit in the all-zero state.
+module oxl_refresh_sampler #(
+    parameter int unsigned              LFSR_W     = 32,
+    parameter int unsigned              PROB_W     = 16,
+    // x^32 + x^22 + x^2 + x + 1 and x^32 + x^26 + x^23 + x^22 + x^16 + x^12
+    // + x^11 + x^10 + x^8 + x^7 + x^5 + x^4 + x^2 + x + 1, octal 40020000007
+    // and 40460216667 in Table A-1 of the pseudorandom code generation thesis
+    // (Appendix A, Octal Representation of Primitive Generator Polynomials)
+    parameter logic        [  LFSR_W:0] POLY_A     = 33'o40020000007,
+    parameter logic        [  LFSR_W:0] POLY_B     = 33'o40460216667,
+    // Reset value of the seed registers, also loaded in place of a zero seed
+    parameter logic        [LFSR_W-1:0] SEED_RESET = 32'h0000_0001
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic [LFSR_W-1:0] seed_a,
+    input  logic [LFSR_W-1:0] seed_b,
+    input  logic              seed_a_load,
+    input  logic              seed_b_load,
+    input  logic              enable,
+    input  logic [PROB_W-1:0] prob,
+    input  logic              act,
+    output logic              sample,
+    output logic [LFSR_W-1:0] gold,
+    output logic              seed_a_zero,
+    output logic              seed_b_zero
+);
+
+  localparam logic [LFSR_W-1:0] TAPS_A = POLY_A[LFSR_W-1:0];
+  localparam logic [LFSR_W-1:0] TAPS_B = POLY_B[LFSR_W-1:0];
+
+  logic [LFSR_W-1:0] lfsr_a_q;
+  logic [LFSR_W-1:0] lfsr_b_q;
+  logic              feedback_a;
+  logic              feedback_b;
+
+  assign feedback_a = ^(lfsr_a_q & TAPS_A);
+  assign feedback_b = ^(lfsr_b_q & TAPS_B);
+
+  // Step or load
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr_a_q    <= SEED_RESET;
+      seed_a_zero <= 1'b0;
+    end else if (seed_a_load) begin
+      lfsr_a_q    <= (seed_a == '0) ? SEED_RESET : seed_a;
+      seed_a_zero <= (seed_a == '0);
+    end else begin
+      lfsr_a_q <= {feedback_a, lfsr_a_q[LFSR_W-1:1]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr_b_q    <= SEED_RESET;
+      seed_b_zero <= 1'b0;
+    end else if (seed_b_load) begin
+      lfsr_b_q    <= (seed_b == '0) ? SEED_RESET : seed_b;
+      seed_b_zero <= (seed_b == '0);
+    end else begin
+      lfsr_b_q <= {feedback_b, lfsr_b_q[LFSR_W-1:1]};
+    end
+  end
+
+  // Sample decision
+  assign gold   = lfsr_a_q ^ lfsr_b_q;
+  assign sample = enable && act && (gold[PROB_W-1:0] < prob);
+
+endmodule
