@@ -1252,8 +1252,8 @@ Several records can arrive in one cycle, and every one is kept while the
 FIFO has room, in the order of the table above. A record that finds the FIFO
 full is dropped and counted in DROP_COUNT, and it sets OVERFLOW and
 ``IRQ_REC_OVERFLOW``. A write to REC_POP when the FIFO is empty only clears
-OVERFLOW. ``IRQ_SEED_ZERO`` is set when either SEED_A_ZERO or SEED_B_ZERO
-rises.
+OVERFLOW. ``IRQ_SEED_ZERO`` is set by every write of a zero seed to SEED_A
+or SEED_B.
 
 Writing the shadow set while COMMIT reads 1 is not allowed, because the copy
 can happen in any cycle of the commit. Writing COMMIT while it reads 1 has

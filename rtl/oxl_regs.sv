@@ -144,7 +144,6 @@ module oxl_regs
   logic                   commit_req_q;
   logic       [IRQ_W-1:0] int_status_q;
   logic       [IRQ_W-1:0] int_enable_q;
-  logic                   seed_zero_q;
 
   // Timing set word views
   function automatic word_t timing_word(input timing_t t, input logic [3:0] index);
@@ -480,16 +479,18 @@ module oxl_regs
   end
 
   // Interrupts
-  logic             seed_zero;
+  logic             seed_zero_write;
   logic [IRQ_W-1:0] int_set;
   logic [IRQ_W-1:0] int_clear;
 
-  assign seed_zero = regs.refresh_st.seed_a_zero || regs.refresh_st.seed_b_zero;
+  // Every zero seed raises the interrupt, even while the status bit is still set from an
+  // earlier one, so it is taken from the write rather than from the status level.
+  assign seed_zero_write = write_en && (reg_addr == ADDR_SEED_A || reg_addr == ADDR_SEED_B) &&
+      (merged_word == '0);
 
-  // The seed status bits are levels, so the interrupt is taken on their rise.
   always_comb begin
     int_set = regs.scrub_st.irq_events;
-    int_set[IRQ_SEED_ZERO] = regs.scrub_st.irq_events[IRQ_SEED_ZERO] || (seed_zero && !seed_zero_q);
+    int_set[IRQ_SEED_ZERO] = regs.scrub_st.irq_events[IRQ_SEED_ZERO] || seed_zero_write;
   end
 
   assign int_clear = (write_en && (reg_addr == ADDR_INT_STATUS)) ?
@@ -499,10 +500,8 @@ module oxl_regs
     if (!rst_n) begin
       int_status_q <= '0;
       int_enable_q <= INT_ENABLE_DEFAULT;
-      seed_zero_q  <= 1'b0;
     end else begin
       int_status_q <= (int_status_q & ~int_clear) | int_set;
-      seed_zero_q  <= seed_zero;
       if (write_en && (reg_addr == ADDR_INT_ENABLE)) begin
         int_enable_q <= merged_word[IRQ_W-1:0];
       end
