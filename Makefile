@@ -60,4 +60,5 @@ clean:
 
 include dv/ecc/ecc.mk
 include dv/refresh/refresh.mk
+include formal/formal.mk
 -include syn/synth.mk

@@ -1,0 +1,251 @@
+Oxlip-DMC verification
+======================
+
+Formal proofs
+-------------
+
+Two SymbiYosys harnesses in ``formal/`` run units at one rank of two banks
+(one bank group of two banks), the smallest size at which two banks compete
+for one rank. Each harness instantiates the unit unchanged through its own
+interfaces and drives every other port from free inputs. ``make formal``
+runs every proof and then the same properties in Verilator. It fails on any
+task that does not end in PASS, including a time-out at 600 seconds.
+
+Timing unit
+~~~~~~~~~~~
+
+``formal/oxl_timing_fv.sv`` feeds ``oxl_timing`` with unconstrained finalists
+(any command, bank, row, column, auto-precharge, prio and tag, in every
+finalist position) and checks the issue broadcast against a rule monitor of
+its own. The monitor keeps the open state and row of each bank and, for every
+earlier command, its distance in nCK from the start of the current cycle,
+saturated at 32. It checks the two commands of a cycle in DRAM clock order,
+so a row command and a column command of one cycle are also checked against
+each other. The timing set is fixed at small values to keep the counters
+short:
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - nCK
+     - parameter
+     - nCK
+   * - CL, CWL
+     - 5, 3
+     - tRCD, tRP
+     - 3, 3
+   * - tRAS, tRC
+     - 5, 8
+     - tRRD_S, tRRD_L
+     - 2, 4
+   * - tCCD_S, tCCD_L
+     - 4, 5
+     - tFAW
+     - 20
+   * - tWTR_S, tWTR_L
+     - 1, 3
+     - tRTP, tWR
+     - 2, 8
+   * - tRTW, tRANK
+     - 5, 1
+     - tRFC, tRFCsb
+     - 14, 10
+   * - tRFM, tDRFM
+     - 9, 11
+     - tREFI
+     - 100
+
+tFAW is larger than four tRRD_L and two tRC, so the window really limits two
+banks. tWR minus tRTP is larger than tWTR_L, so a RD with auto-precharge
+after a WR is held by its precharge bound and not by tWTR. Reset is applied
+in the first cycle only, and ``phy_init_done`` never falls once raised.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``a_state``
+     - right slot for the command, rank 0, bank in range, ACT to a closed
+       bank, PRE to an open one, RD and WR to the open row, refresh commands
+       only to closed banks
+   * - ``a_trcd`` to ``a_twr``
+     - tRCD, tRP, tRAS, tRC, tRRD, tFAW, tCCD, tWTR, tRTW, tRTP and tWR as in
+       the interface specification, "DRAM timing rules", with an
+       auto-precharge placed at the later of its own bound and tRAS and
+       checked against tRTP and tWR
+   * - ``a_refresh_busy``
+     - tRFC after REFab, tRFCsb after REFsb, tRFM after RFM and tDRFM after
+       DRFM, for the commands and banks that the rules list
+   * - ``a_data_bus``
+     - bursts of the rank never overlap on the data bus, checked against the
+       last RD and the last WR burst, which is enough while CL is at least
+       CWL
+   * - ``a_command_bus``
+     - 2 nCK between any two commands
+   * - ``a_one_result``
+     - every valid finalist gets exactly one of issued and rejected, an
+       invalid one gets neither
+   * - ``a_issued_matches``
+     - an issued finalist is on the broadcast with its own fields
+   * - ``a_no_phantom``
+     - nothing is broadcast that no finalist asked for, and at most one row
+       finalist issues
+   * - ``a_no_issue_before_init``
+     - no command before ``phy_init_done``
+   * - ``a_shadow``
+     - ``bank_if.open`` and ``bank_if.row`` agree with the monitor
+
+All twenty assertions are proved unbounded by ``abc pdr`` (task ``prove`` of
+``formal/timing.sby``). The task ``cover`` reaches an ACT held back by tFAW,
+a RD with auto-precharge after a WR to its bank, and a cycle with both slots
+in use, so the assumptions do not rule those cases out. The rank turnaround
+toward another rank and the _S bounds between bank groups cannot occur at one
+rank and one bank group, so they are not proved. A run at a larger set
+(tFAW 28, tRFC 24) proved 18 of the 20 assertions in about 10 minutes and
+left ``a_tfaw`` and ``a_refresh_busy`` undecided, so the smaller set is the
+one that is run.
+
+Scheduler
+~~~~~~~~~
+
+``formal/oxl_sched_fv.sv`` runs ``oxl_sched`` with an abstract timing unit
+in the harness. The abstract unit issues or rejects each finalist of the
+previous cycle at will, but it issues only commands that fit the bank state
+it tracks (ACT to a closed bank, PRE to an open one, RD and WR to the open
+row), never a row and a column command to one bank in one cycle, and it
+rejects at most K - 1 legal finalists in a row at one position, with K = 2.
+Cycles with no finalist there do not break the run, because a rejected bank
+is masked for a cycle or two before it is offered again. This is the
+fairness assumption of the proof.
+
+Requests come from free inputs with unique tags, of the right kind for
+their port, at one rank and two banks. Tags are limited to four of each kind
+(reads 0 to 3, merges 64 to 67, writes 96 to 99) and the flops without reset
+start at zero, which lets Yosys drop the unused pool entries. Every entry is
+written at enqueue before it is read. Maintenance, the timing commit, write
+cancellation and ineligible writes are held off. The blacklist threshold is
+1 and the interval 1,000 cycles, and the write watermarks are 2 and 0, so
+drain mode is entered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``a_cas_outstanding``
+     - every CAS on the broadcast carries a tag that is enqueued and not yet
+       issued, so no request is issued twice
+   * - ``a_cas_kind``
+     - a WR carries a write tag and a RD a read or merge tag
+   * - ``a_cas_bank``
+     - the CAS goes to the bank its request was enqueued to
+   * - ``a_spy_fields``
+     - for one free fixed tag, the CAS carries the bank, row and column of its
+       descriptor
+   * - ``a_blacklisted_served``
+     - a request of a blacklisted requester, alone in the scheduler, reaches
+       the broadcast within N = 16 cycles of its enqueue
+   * - ``a_drained``
+     - once requests stop, every outstanding request is issued within
+       16 cycles per request allowed outstanding, so none is lost
+
+The scheduler proofs are bounded. The task ``bound`` allows one request at a
+time and runs 32 cycles from reset. The first grant blacklists its
+requester, and in the cover trace it reaches the broadcast in cycle 11 and
+the watched request starts in cycle 12. The depth lets every watched request
+that starts by cycle 14 run for the full N = 16 cycles. Later starts, after
+a longer history, are not covered by the proof. Because a lone request is
+issued with auto-precharge, the bank is always closed when a watched request
+starts in this task, and the case of an open row that must be precharged
+first is left to simulation, where the longest wait seen was 15 cycles.
+
+The task ``bmc`` allows three outstanding requests, so heads, links and
+drain mode are exercised. It is run to 17 cycles, because the next cycle
+alone took the solver more than four minutes. It checks the four tag
+assertions to that depth, and ``a_blacklisted_served`` and ``a_drained``
+cannot fail that early in it. The task ``cover`` reaches a watched request
+being issued and a drained scheduler, so the assumptions are not vacuous.
+``abc pdr`` did not decide the scheduler properties in the three minutes it
+was given and is not part of the run.
+
+The timing proof and the ``bound`` task ran with a second proof beside
+them on two cores, so their run times are upper figures. The ``bound`` task
+is close to the 600-second limit of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - depth
+     - result
+     - run time
+   * - ``timing.sby prove``
+     - abc pdr
+     - unbounded
+     - pass, all 20 assertions
+     - 251 s
+   * - ``timing.sby cover``
+     - smtbmc yices
+     - 16
+     - pass, all 3 covers
+     - 16 s
+   * - ``sched.sby bound``
+     - smtbmc yices
+     - 32
+     - pass, all 6 assertions
+     - 569 s
+   * - ``sched.sby bmc``
+     - smtbmc yices
+     - 17
+     - pass, all 6 assertions
+     - 71 s
+   * - ``sched.sby cover``
+     - smtbmc yices
+     - 40
+     - pass, both covers
+     - 84 s
+
+Planted faults
+~~~~~~~~~~~~~~
+
+The faults below are deliberate test bugs. Each was applied by hand to a
+copy of ``rtl/oxl_timing.sv`` outside the source tree, and the timing
+harness was run on the copy with ``abc bmc3``. They are not part of
+``make formal``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault in the copy
+     - failed assertion
+     - cycle
+   * - ``tc_d.rcd`` one nCK short
+     - ``a_trcd``
+     - 7
+   * - ``tc_d.wr_aprd`` forced to zero
+     - ``a_twr``
+     - 7
+   * - tFAW mask reads the fourth window entry also when an ACT is on the
+       broadcast
+     - ``a_tfaw``
+     - 10
+
+The second fault went unseen with an earlier set in which tWR minus tRTP was
+below tWTR_L, which is why tWR is 8 in the set above.
+
+Simulation of the same properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every assertion above is a clocked ``assert property`` of one expression in
+the harness, so Verilator runs the same text. ``formal/oxl_timing_fv_tb.sv``
+drives random finalists for 20,000 cycles, and ``formal/oxl_sched_fv_tb.sv``
+drives random traffic and a random fair timing unit for 20,000 cycles, each
+on three seeds. The bound checkers in ``rtl/chk/`` already hold the
+finalist result, slot, initialization, command bus, bank state, tRCD, tRP
+(after an explicit PRE), tRAS, tRC, tRRD, tFAW and tCCD checks of the timing
+unit, on absolute times. The tWTR, tRTW, tRTP, tWR, refresh busy, data bus
+and auto-precharge checks, and the scheduler tag checks, are new in the
+harnesses.

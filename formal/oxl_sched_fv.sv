@@ -1,0 +1,398 @@
+// Scheduler at one rank of two banks with an abstract timing unit
+//
+// Descriptors come from free inputs with unique tags. The abstract timing
+// unit issues or rejects each finalist at will, but only commands that fit
+// the bank state, and it never rejects legal finalists at one position more
+// than FAIR_K - 1 times in a row. Cycles with no finalist there do not break
+// the run, because a rejected bank is masked for a cycle or two before it
+// comes back. We count every tag from enqueue to its CAS on the broadcast,
+// and watch one request of a blacklisted requester that is the only request
+// in the scheduler.
+module oxl_sched_fv
+  import oxl_pkg::*;
+  import oxl_sched_pkg::*;
+#(
+    parameter int unsigned MAX_OUTSTANDING = 3
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              rd_valid_in,
+    input desc_t             rd_in,
+    input logic              wr_valid_in,
+    input desc_t             wr_in,
+    input logic              stop_in,
+    input logic              watch_in,
+    input logic  [TAG_W-1:0] spy_tag,
+    input logic  [      1:0] take_row_in,
+    input logic              take_col_in,
+    input logic  [      1:0] ready_in,
+    input logic              idle_in
+);
+
+  localparam int unsigned RANKS_FV = 1;
+  localparam int unsigned GROUPS_FV = 1;
+  localparam int unsigned PER_GROUP_FV = 2;
+  localparam int unsigned BANKS_FV = GROUPS_FV * PER_GROUP_FV;
+
+  // Fairness of the abstract timing unit, blacklist bound, drain bound
+  localparam int unsigned FAIR_K = 2;
+  localparam int unsigned BOUND_N = 16;
+  localparam int unsigned DRAIN_M = MAX_OUTSTANDING * BOUND_N;
+
+
+  localparam cfg_t CFG_FV = '{
+      req_id_lsb: 3'd0,
+      rob_cap: 7'd16,
+      rd_latency: 6'd20,
+      wq_high: 6'd2,
+      wq_low: 6'd0,
+      wr_age_limit: 12'd4095,
+      bl_enable: 1'b1,
+      bl_threshold: 8'd1,
+      bl_interval: 16'd1000,
+      ref_enable: 1'b0,
+      ref_same_bank: 1'b0,
+      ref_postpone: 4'd0,
+      rfm_enable: 1'b0,
+      raaimt: 8'd0,
+      raammt: 10'd0,
+      drfm_enable: 1'b0,
+      drfm_threshold: 12'd0,
+      frt_window: 16'd0,
+      sampler_enable: 1'b0,
+      sampler_prob: 16'd0,
+      seed_a: 32'd1,
+      seed_b: 32'd1,
+      patrol_enable: 1'b0,
+      patrol_interval: 24'd0,
+      demand_enable: 1'b0,
+      auto_mark_enable: 1'b0,
+      bucket_threshold: 8'd0,
+      bucket_leak: 24'd0
+  };
+
+  // Design under test
+  oxl_desc_if desc ();
+  oxl_wq_if wq ();
+  oxl_maint_if #(
+      .NUM_RANKS(RANKS_FV),
+      .NUM_BANKS(BANKS_FV)
+  ) maint ();
+  oxl_bank_if #(.NUM_BANKS(BANKS_FV)) bank ();
+  oxl_cand_if #(.NUM_RANKS(RANKS_FV)) cand ();
+  oxl_issue_if issue ();
+  oxl_cfg_if cfg ();
+
+  // Tags are built from two free bits and a kind bit, so yosys sees the
+  // other pool entries as never written and removes them
+  desc_t rd_desc;
+  desc_t wr_desc;
+
+  always_comb begin
+    rd_desc = rd_in;
+    rd_desc.tag = {rd_in.tag[TAG_W-1], 4'b0000, rd_in.tag[1:0]};
+    wr_desc = wr_in;
+    wr_desc.tag = {2'b11, 3'b000, wr_in.tag[1:0]};
+  end
+
+  assign desc.rd_valid = rd_valid_in;
+  assign desc.rd = rd_desc;
+  assign desc.wr_valid = wr_valid_in;
+  assign desc.wr = wr_desc;
+  assign wq.eligible = '1;
+  assign wq.cancel = '0;
+  assign maint.req = '0;
+  assign maint.act_block = '0;
+  assign bank.open = '0;
+  assign bank.row = '0;
+  assign bank.act_ok = {BANKS_FV{ready_in[0]}};
+  assign bank.rd_ok = {BANKS_FV{ready_in[1]}};
+  assign bank.wr_ok = {BANKS_FV{ready_in[1]}};
+  assign bank.pre_ok = {BANKS_FV{ready_in[0]}};
+  assign bank.idle = idle_in;
+  assign cfg.cfg = CFG_FV;
+  assign cfg.tim = TIMING_DEFAULT;
+  assign cfg.pulse = '0;
+  assign cfg.commit_req = 1'b0;
+
+  oxl_sched #(
+      .RANKS_P          (RANKS_FV),
+      .BANK_GROUPS_P    (GROUPS_FV),
+      .BANKS_PER_GROUP_P(PER_GROUP_FV)
+  ) u_sched (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .desc (desc),
+      .wq   (wq),
+      .maint(maint),
+      .bank (bank),
+      .cand (cand),
+      .issue(issue),
+      .cfg  (cfg)
+  );
+
+  // Reset once at the start
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  u_reset_first :
+  assume property (@(posedge clk) started_q || !rst_n);
+  u_reset_once :
+  assume property (@(posedge clk) !started_q || rst_n);
+
+  // Abstract timing unit
+  cand_t [FIN_PER_RANK-1:0] fin_q;
+  logic [BANKS_FV-1:0] open_q;
+  logic [BANKS_FV-1:0][ROW_W-1:0] row_q;
+  logic [FIN_PER_RANK-1:0] legal;
+  logic [FIN_PER_RANK-1:0] take;
+  logic [FIN_PER_RANK-1:0][1:0] reject_run_q;
+
+  function automatic logic fits(input cand_t c, input logic [BANKS_FV-1:0] open,
+                                input logic [BANKS_FV-1:0][ROW_W-1:0] row, input logic col_slot);
+    logic in_range;
+    logic b;
+    in_range = c.rank == '0 && int'(c.bank) < BANKS_FV;
+    b = c.bank[0];
+    if (!c.valid || !in_range) return 1'b0;
+    if (col_slot) return (c.cmd == CMD_RD || c.cmd == CMD_WR) && open[b] && row[b] == c.row;
+    if (c.cmd == CMD_ACT) return !open[b];
+    if (c.cmd == CMD_PRE) return open[b];
+    return 1'b0;
+  endfunction
+
+  always_comb begin
+    legal[FIN_ROW] = fits(fin_q[FIN_ROW], open_q, row_q, 1'b0);
+    legal[FIN_ALT] = fits(fin_q[FIN_ALT], open_q, row_q, 1'b0);
+    legal[FIN_COL] = fits(fin_q[FIN_COL], open_q, row_q, 1'b1);
+    take[FIN_ROW]  = legal[FIN_ROW] && take_row_in == 2'd1;
+    take[FIN_ALT]  = legal[FIN_ALT] && take_row_in == 2'd2;
+    take[FIN_COL]  = legal[FIN_COL] && take_col_in;
+  end
+
+  // The row and column commands of one cycle go to different banks, and
+  // a legal finalist rejected FAIR_K - 1 times in a row is issued next.
+  logic [FIN_PER_RANK-1:0] due;
+  logic                    banks_apart;
+
+  always_comb begin
+    for (int k = 0; k < FIN_PER_RANK; k++) begin
+      due[k] = legal[k] && 32'(reject_run_q[k]) >= FAIR_K - 1;
+    end
+    banks_apart = !(take[FIN_COL] && (take[FIN_ROW] || take[FIN_ALT])) ||
+        fin_q[FIN_COL].bank != (take[FIN_ROW] ? fin_q[FIN_ROW].bank : fin_q[FIN_ALT].bank);
+  end
+
+  u_banks_apart :
+  assume property (@(posedge clk) banks_apart);
+  u_fair_row :
+  assume property (@(posedge clk) !due[FIN_ROW] || take[FIN_ROW]);
+  u_fair_alt :
+  assume property (@(posedge clk) !due[FIN_ALT] || due[FIN_ROW] || take[FIN_ALT]);
+  u_fair_col :
+  assume property (@(posedge clk) !due[FIN_COL] || take[FIN_COL]);
+
+  cand_t row_taken;
+
+  assign row_taken = take[FIN_ROW] ? fin_q[FIN_ROW] : fin_q[FIN_ALT];
+
+  always_comb begin
+    issue.slot = '0;
+    for (int k = 0; k < FIN_PER_RANK; k++) begin
+      cand.issued[0][k]   = take[k];
+      cand.rejected[0][k] = fin_q[k].valid && !take[k];
+    end
+    if (take[FIN_ROW] || take[FIN_ALT]) begin
+      issue.slot[0] = '{
+          valid: 1'b1,
+          cmd: row_taken.cmd,
+          rank: row_taken.rank,
+          bank: row_taken.bank,
+          row: row_taken.row,
+          col: '0,
+          ap: 1'b0,
+          phase: 2'd0,
+          tag: '0
+      };
+    end
+    if (take[FIN_COL]) begin
+      issue.slot[1] = '{
+          valid: 1'b1,
+          cmd: fin_q[FIN_COL].cmd,
+          rank: fin_q[FIN_COL].rank,
+          bank: fin_q[FIN_COL].bank,
+          row: fin_q[FIN_COL].row,
+          col: fin_q[FIN_COL].col,
+          ap: fin_q[FIN_COL].ap,
+          phase: 2'd2,
+          tag: fin_q[FIN_COL].tag
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fin_q <= '0;
+      open_q <= '0;
+      row_q <= '0;
+      reject_run_q <= '0;
+    end else begin
+      fin_q <= cand.fin[0];
+      for (int k = 0; k < FIN_PER_RANK; k++) begin
+        if (take[k]) reject_run_q[k] <= '0;
+        else if (legal[k] && reject_run_q[k] != 2'd3) reject_run_q[k] <= reject_run_q[k] + 2'd1;
+      end
+      if (issue.slot[0].valid) begin
+        open_q[issue.slot[0].bank[0]] <= issue.slot[0].cmd == CMD_ACT;
+        row_q[issue.slot[0].bank[0]]  <= issue.slot[0].row;
+      end
+      if (issue.slot[1].valid && issue.slot[1].ap) open_q[issue.slot[1].bank[0]] <= 1'b0;
+    end
+  end
+
+  // Request bookkeeping
+  logic [TAGS-1:0] outstanding_q;
+  logic [TAGS-1:0] bank_of_q;
+  logic [2:0] count_q;
+  logic stop_q;
+  logic watch_q;
+  logic cas_valid;
+  logic [TAG_W-1:0] cas_tag;
+
+  assign cas_valid = issue.slot[1].valid;
+  assign cas_tag   = issue.slot[1].tag;
+
+  // Legal descriptors: tag kinds as on the request ports, one rank, two
+  // banks, no tag reused while outstanding, at most MAX_OUTSTANDING live.
+  logic rd_legal;
+  logic wr_legal;
+  logic room;
+
+  always_comb begin
+    rd_legal = !rd_valid_in ||
+        (rd_desc.kind == ((rd_desc.tag < MERGE_TAG_BASE) ? KIND_READ : KIND_MERGE) &&
+         rd_desc.rank == '0 && int'(rd_desc.bank) < BANKS_FV && !outstanding_q[rd_desc.tag]);
+    wr_legal = !wr_valid_in || (wr_desc.kind == KIND_WRITE && wr_desc.rank == '0 &&
+        int'(wr_desc.bank) < BANKS_FV && !outstanding_q[wr_desc.tag]);
+    room = !(rd_valid_in || wr_valid_in) || (!stop_q && !watch_q &&
+        32'(count_q) + 32'(rd_valid_in) + 32'(wr_valid_in) <= MAX_OUTSTANDING);
+  end
+
+  u_rd_legal :
+  assume property (@(posedge clk) !started_q || rd_legal);
+  u_wr_legal :
+  assume property (@(posedge clk) !started_q || wr_legal);
+  u_room :
+  assume property (@(posedge clk) !started_q || room);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+      bank_of_q <= '0;
+      count_q <= '0;
+      stop_q <= 1'b0;
+    end else begin
+      if (cas_valid) outstanding_q[cas_tag] <= 1'b0;
+      if (rd_valid_in) begin
+        outstanding_q[rd_desc.tag] <= 1'b1;
+        bank_of_q[rd_desc.tag] <= rd_desc.bank[0];
+      end
+      if (wr_valid_in) begin
+        outstanding_q[wr_desc.tag] <= 1'b1;
+        bank_of_q[wr_desc.tag] <= wr_desc.bank[0];
+      end
+      count_q <= count_q + 3'(rd_valid_in) + 3'(wr_valid_in) - 3'(cas_valid);
+      if (stop_in) stop_q <= 1'b1;
+    end
+  end
+
+  // Spied request: the descriptor fields reach the broadcast unchanged
+  logic  spy_live_q;
+  desc_t spy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spy_live_q <= 1'b0;
+      spy_q <= '0;
+    end else begin
+      if (cas_valid && cas_tag == spy_tag) spy_live_q <= 1'b0;
+      if (rd_valid_in && rd_desc.tag == spy_tag) begin
+        spy_live_q <= 1'b1;
+        spy_q <= rd_desc;
+      end
+      if (wr_valid_in && wr_desc.tag == spy_tag) begin
+        spy_live_q <= 1'b1;
+        spy_q <= wr_desc;
+      end
+    end
+  end
+
+  // The spied tag is one fixed, free value
+  logic [TAG_W-1:0] spy_tag_q;
+
+  always_ff @(posedge clk) spy_tag_q <= spy_tag;
+
+  u_spy_fixed :
+  assume property (@(posedge clk) !started_q || spy_tag == spy_tag_q);
+
+  // Watched request of a blacklisted requester, alone in the scheduler
+  logic [TAG_W-1:0] watch_tag_q;
+  logic [5:0] watch_age_q;
+  logic watch_start;
+  desc_t watch_desc;
+
+  assign watch_desc = rd_valid_in ? rd_desc : wr_desc;
+  assign watch_start = watch_in && !watch_q && count_q == '0 && (rd_valid_in ^ wr_valid_in) &&
+      cfg.sched_st.blacklist[watch_desc.requester];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_q <= 1'b0;
+      watch_tag_q <= '0;
+      watch_age_q <= '0;
+    end else if (watch_start) begin
+      watch_q <= 1'b1;
+      watch_tag_q <= watch_desc.tag;
+      watch_age_q <= '0;
+    end else if (watch_q) begin
+      if (cas_valid && cas_tag == watch_tag_q) watch_q <= 1'b0;
+      if (!(&watch_age_q)) watch_age_q <= watch_age_q + 6'd1;
+    end
+  end
+
+  // Drain after the input stops
+  logic [6:0] stopped_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stopped_cycles_q <= '0;
+    else if (stop_q && !(&stopped_cycles_q)) stopped_cycles_q <= stopped_cycles_q + 7'd1;
+  end
+
+  logic checking;
+  assign checking = started_q && rst_n;
+
+  a_cas_outstanding :
+  assert property (@(posedge clk) !checking || !cas_valid || outstanding_q[cas_tag]);
+  a_cas_kind :
+  assert property (@(posedge clk) !checking || !cas_valid ||
+                   ((issue.slot[1].cmd == CMD_WR) == (cas_tag >= WQ_TAG_BASE)));
+  a_cas_bank :
+  assert property (@(posedge clk) !checking || !cas_valid ||
+                   issue.slot[1].bank == BANK_W'(bank_of_q[cas_tag]));
+  a_spy_fields :
+  assert property (@(posedge clk) !checking || !(cas_valid && cas_tag == spy_tag) ||
+                   (spy_live_q && issue.slot[1].bank == spy_q.bank &&
+                    issue.slot[1].row == spy_q.row && issue.slot[1].col == spy_q.col));
+  a_blacklisted_served :
+  assert property (@(posedge clk) !checking || !watch_q || 32'(watch_age_q) < BOUND_N);
+  a_drained :
+  assert property (@(posedge clk) !checking || 32'(stopped_cycles_q) < DRAIN_M || outstanding_q == '0);
+
+  c_watch_served :
+  cover property (@(posedge clk) checking && watch_q && cas_valid && cas_tag == watch_tag_q);
+  c_drained :
+  cover property (@(posedge clk) checking && stop_q && count_q == 3'd0 &&
+                              stopped_cycles_q > 7'd10 && |bank_of_q);
+
+endmodule
