@@ -209,14 +209,34 @@ module oxl_timing_issue
   end
 
   // Column choice
-  logic [RANKS_P-1:0] col_sel;
-  logic [  RANKS_P:0] col_option;
+  // Within one prio class the earlier legal phase wins and prio only breaks
+  // a tie. After a RD at nCK t the other rank may go at t + 6 but the same
+  // rank only at t + 8, so taking an older finalist at a later phase would
+  // cost the data bus two nCK and break the rank alternation.
+  logic [RANKS_P-1:0]                   col_sel;
+  logic [  RANKS_P:0]                   col_option;
+  logic [RANKS_P-1:0][     PHASE_W-1:0] col_first;
+  logic [RANKS_P-1:0][PRIO_CLASS_W-1:0] col_class;
+  logic [RANKS_P-1:0][     RANKS_P-1:0] col_wins;
 
   always_comb begin
     for (int c = 0; c < RANKS_P; c++) begin
+      col_first[c] = first_phase(col_ok[c]);
+      col_class[c] = col_cand[c].prio[PRIO_W-1-:PRIO_CLASS_W];
+    end
+
+    for (int c = 0; c < RANKS_P; c++) begin
+      for (int d = 0; d < RANKS_P; d++) begin
+        col_wins[c][d] = col_class[c] > col_class[d] ||
+            (col_class[c] == col_class[d] && (col_first[c] < col_first[d] ||
+                                              (col_first[c] == col_first[d] && col_beats[c][d])));
+      end
+    end
+
+    for (int c = 0; c < RANKS_P; c++) begin
       col_sel[c] = |col_ok[c];
       for (int d = 0; d < RANKS_P; d++) begin
-        if (d != c && |col_ok[d] && !col_beats[c][d]) col_sel[c] = 1'b0;
+        if (d != c && |col_ok[d] && !col_wins[c][d]) col_sel[c] = 1'b0;
       end
     end
     col_option = {~|col_sel, col_sel};

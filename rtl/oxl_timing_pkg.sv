@@ -17,6 +17,10 @@ package oxl_timing_pkg;
 
   typedef logic [T_W-1:0] tval_t;
 
+  // Top prio bits that outrank the column phase: urgent maintenance and the
+  // blacklist in the scheduler's encoding
+  localparam int unsigned PRIO_CLASS_W = 2;
+
   // Separations derived from the active timing set, registered
   typedef struct packed {
     tval_t rcd;
