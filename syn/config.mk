@@ -1,0 +1,34 @@
+# Oxlip-DMC on ASAP7 for the OpenROAD flow
+
+OXL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = oxl_top
+export DESIGN_NICKNAME = oxl_top
+
+# RTL only, checkers are left out
+OXL_RTL_F := $(shell cat $(OXL_ROOT)/rtl/oxl.f)
+export VERILOG_FILES = $(addprefix $(OXL_ROOT)/,$(filter %.sv %.v,$(OXL_RTL_F)))
+export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(OXL_ROOT)/%,$(filter +incdir+%,$(OXL_RTL_F)))
+export SDC_FILE = $(OXL_ROOT)/syn/constraint.sdc
+
+# Front end
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -DOXL_ASAP7_MACROS
+
+# No full-adder extraction, so adders keep the flow's carry-lookahead mapping
+export ADDER_MAP_FILE =
+
+# Register-file macros for oxl_ram_1r1w. The platform has only a typical
+# Liberty view of them, so both corners read that one file.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
