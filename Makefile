@@ -61,4 +61,4 @@ clean:
 include dv/ecc/ecc.mk
 include dv/refresh/refresh.mk
 include formal/formal.mk
--include syn/synth.mk
+include syn/synth.mk

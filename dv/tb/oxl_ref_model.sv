@@ -66,6 +66,12 @@ package oxl_ref_pkg;
     wr_burst               w_pending                  [         $];
     wr_burst               wr_by_serial[int unsigned];
     beat_exp               cycle_beats                [         $];
+
+    // W beats accepted before their AW, ordered when the AW is accepted
+    data_t                 early_data                 [         $];
+    strb_t                 early_strb                 [         $];
+    logic                  early_last                 [         $];
+    int unsigned           early_beats;
     int unsigned           rd_serial;
     int unsigned           wr_serial;
 
@@ -189,7 +195,17 @@ package oxl_ref_pkg;
     endfunction
 
     function int unsigned outstanding_writes();
-      return aw_order.size();
+      return aw_order.size() + early_data.size();
+    endfunction
+
+    // Lines of outstanding read beats that map to a rank
+    function int unsigned outstanding_beats_of_rank(int unsigned rank);
+      int unsigned count = 0;
+      foreach (rd_pending[id])
+      foreach (rd_pending[id][n])
+      for (int unsigned b = rd_pending[id][n].next_beat; b < rd_pending[id][n].beats.size(); b++)
+      if (line_to_loc(rd_pending[id][n].beats[b].line).rank == rank) count++;
+      return count;
     endfunction
 
     // Controller reset: every response in flight is lost and lines that were written
@@ -200,6 +216,9 @@ package oxl_ref_pkg;
       w_pending.delete();
       wr_by_serial.delete();
       cycle_beats.delete();
+      early_data.delete();
+      early_strb.delete();
+      early_last.delete();
       foreach (mem[line]) begin
         mem[line].unknown = 1;
         mem[line].doomed_strb = '0;
@@ -286,7 +305,13 @@ package oxl_ref_pkg;
       line_t            line;
       line_state        state;
       logic      [39:0] byte_addr;
-      if (w_pending.size() == 0) return "W beat with no write address accepted before it";
+      if (w_pending.size() == 0) begin
+        early_data.push_back(data);
+        early_strb.push_back(strb);
+        early_last.push_back(last);
+        early_beats++;
+        return "";
+      end
       request = w_pending[0];
       byte_addr = beat_addr(request.addr, request.len, request.burst, request.beats_seen);
       line = byte_addr[34:6];
@@ -332,6 +357,20 @@ package oxl_ref_pkg;
         if (strb != STRB_FULL) request.partial_lines.push_back(line);
       end
       return "";
+    endfunction
+
+    // The AXI write ordering point is undefined for a W beat that is accepted before its AW,
+    // because the controller cannot know its line earlier. The model orders such beats in
+    // the cycle of the AW handshake, so tests keep reads of those lines until the B response.
+    function string replay_early(longint unsigned cycle);
+      string text = "";
+      while (early_data.size() != 0 && w_pending.size() != 0 && text == "") begin
+        text = w_accept(cycle, early_data[0], early_strb[0], early_last[0]);
+        void'(early_data.pop_front());
+        void'(early_strb.pop_front());
+        void'(early_last.pop_front());
+      end
+      return text;
     endfunction
 
     // Reads ordered in the same cycle as a write to their line may see either value

@@ -718,6 +718,12 @@ module oxl_tb;
   `include "ordering_scenarios.svh"
   `include "perf.svh"
   `include "splitter_fairness.svh"
+  `include "ecc_marking.svh"
+  `include "scrub.svh"
+  `include "hammer.svh"
+  `include "sampler_zero_seed.svh"
+  `include "w_before_aw.svh"
+  `include "random_timing.svh"
 
   initial begin
     model = u_sb.model;
@@ -757,6 +763,17 @@ module oxl_tb;
       "perf_target1_refsb": test_perf_target1(1);
       "perf_target2": test_perf_target2();
       "perf_target3": test_perf_target3();
+      "ecc_dead_device_marking": test_ecc_dead_device_marking();
+      "ecc_marked_plus_one": test_ecc_marked_plus_one();
+      "ecc_second_dead_device": test_ecc_second_dead_device();
+      "scrub_patrol_repair": test_scrub_patrol_repair();
+      "scrub_uncorrectable_no_writeback": test_scrub_uncorrectable_no_writeback();
+      "demand_scrub": test_demand_scrub();
+      "hammer_double_sided": test_hammer_double_sided();
+      "hammer_many_sided": test_hammer_many_sided();
+      "sampler_zero_seed": test_sampler_zero_seed();
+      "w_before_aw": test_w_before_aw();
+      "random_timing": test_random_timing();
       default: fail("unknown test");
     endcase
     finish_test();

@@ -78,6 +78,14 @@ module oxl_tb_axi
   int unsigned r_ready_pct = 100;
   int unsigned b_ready_pct = 100;
 
+  // Early write data: W beats of a burst may be presented before its AW. The AW then waits
+  // until the previous burst's last W beat is accepted and for 1 to aw_hold_max cycles more,
+  // so that its own W beats are on the channel first.
+  bit          w_early = 0;
+  int unsigned aw_hold_max = 0;
+  int unsigned aw_hold = 0;
+  int unsigned w_bursts_done = 0;
+
   task automatic read(logic [AXI_ID_W-1:0] id, logic [AXI_ADDR_W-1:0] addr, logic [7:0] len = 0,
                       logic [1:0] burst = BURST_INCR, logic [2:0] size = SIZE_LINE,
                       logic lock = 1'b0);
@@ -122,7 +130,9 @@ module oxl_tb_axi
     ar_queue.delete();
     w_queue.delete();
     aw_serial = 0;
-    aw_sent   = 0;
+    aw_sent = 0;
+    aw_hold = 0;
+    w_bursts_done = 0;
   endfunction
 
   assign awcache = 4'd0;
@@ -137,9 +147,16 @@ module oxl_tb_axi
     if (!rst_n) begin
       awvalid <= 1'b0;
     end else begin
-      if (awvalid && awready) aw_sent++;
+      if (awvalid && awready) begin
+        aw_sent++;
+        if (aw_hold_max != 0) aw_hold = 1 + rand_below(aw_hold_max);
+      end
       if (!awvalid || awready) begin
-        if (aw_queue.size() != 0 && rand_pct(aw_valid_pct)) begin
+        if (aw_hold != 0 && (!w_early || w_bursts_done >= aw_sent)) aw_hold--;
+        if (aw_queue.size() != 0 && aw_hold == 0 && (!w_early || w_bursts_done >= aw_sent) &&
+            rand_pct(
+                aw_valid_pct
+            )) begin
           addr_req_t request;
           request = aw_queue.pop_front();
           awid <= request.id;
@@ -156,12 +173,18 @@ module oxl_tb_axi
     end
   end
 
-  // Write data, no earlier than the cycle after its burst's AW handshake
+  // Write data, no earlier than the cycle after its burst's AW handshake, or with w_early no
+  // earlier than the cycle after the previous burst's AW handshake
   always @(posedge clk) begin
     if (!rst_n) begin
       wvalid <= 1'b0;
     end else if (!wvalid || wready) begin
-      if (w_queue.size() != 0 && w_queue[0].serial < aw_sent && rand_pct(w_valid_pct)) begin
+      if (wvalid && wlast) w_bursts_done++;
+      if (w_queue.size() != 0 && (w_queue[0].serial < aw_sent ||
+                                  (w_early && w_queue[0].serial == aw_sent)) &&
+          rand_pct(
+              w_valid_pct
+          )) begin
         w_beat_t beat;
         beat = w_queue.pop_front();
         wdata  <= beat.data;

@@ -55,6 +55,7 @@ module oxl_tb_scoreboard
   longint unsigned                           last_r_cycle;
   int unsigned                               ar_count;
   int unsigned                               w_count;
+  int unsigned                               w_before_aw_cycles;
 
   // Channel stability
   logic                                      r_stall;
@@ -109,7 +110,12 @@ module oxl_tb_scoreboard
         last_ar_cycle = cycle;
         ar_count++;
       end
-      if (awvalid && awready) model.aw_accept(cycle, awid, awaddr, awlen, awsize, awburst);
+      if (awvalid && awready) begin
+        model.aw_accept(cycle, awid, awaddr, awlen, awsize, awburst);
+        text = model.replay_early(cycle);
+        if (text != "") report(text);
+      end
+      if (wvalid && model.w_pending.size() == 0) w_before_aw_cycles++;
       if (wvalid && wready) begin
         text = model.w_accept(cycle, wdata, wstrb, wlast);
         if (text != "") report(text);
