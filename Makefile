@@ -11,7 +11,6 @@ TB_F := dv/tb.f
 RESULTS := $(BUILD)/test/results.txt
 
 TB_BIN := $(BUILD)/tb/Voxl_tb
-TB_VFLAGS ?=
 TB_SRC := $(filter-out +%,$(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null)) $(wildcard dv/tests/*.svh)
 
 .PHONY: ci lint elab test test-top model clean
@@ -34,7 +33,7 @@ elab:
 $(TB_BIN): $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F)
 	mkdir -p $(BUILD)/tb
 	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal \
-	  --x-initial unique --x-assign unique $(TB_VFLAGS) \
+	  --x-initial unique --x-assign unique \
 	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module oxl_tb \
 	  -Mdir $(BUILD)/tb/obj -o ../Voxl_tb > $(BUILD)/tb/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb/build.log; exit 1)
