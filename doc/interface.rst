@@ -84,9 +84,53 @@ Ports
      - PHY initialization and training complete
 
 Reset is synchronous, so every valid output is low after each clock edge
-that samples ``rst_n`` low, and stays low until an edge samples it high. The controller issues no
-command until ``phy_init_done`` is high, and its refresh timers start in the
-cycle it rises. ``phy_init_done`` must stay high once raised.
+that samples ``rst_n`` low, and stays low until an edge samples it high. The
+one exception is ``phy_wr_valid`` with ``phy_wr_data``, which finish the
+write data of every WR issued before the reset (see `Reset and recovery`_).
+The controller issues no command until ``phy_init_done`` is high, and its
+refresh timers start in the cycle it rises, or at the end of reset if it is
+already high. ``phy_init_done`` must stay high once raised.
+
+Reset and recovery
+------------------
+
+``rst_n`` resets the controller only. The PHY and the DRAM keep their state,
+so when reset ends a bank may still have a row open, a refresh may be in
+progress and RDs issued before the reset may still return data. The
+controller therefore starts every reset in recovery:
+
+- Every bank is taken to be open with an unknown row, so it takes a PRE
+  before its first ACT. A PRE to a bank that is in fact closed is legal and
+  does nothing.
+- Each rank issues no command for 4,095 nCK after reset ends, the longest
+  time that any timing register can hold, so every command issued before the
+  reset has completed.
+- Each rank's owed refresh count starts at the limit, ``REF_CFG.POSTPONE`` +
+  1 at its reset value, so the refreshes that the reset may have hidden are
+  paid before the first ACT (a refresh pending blocks ACTs in its rank).
+- Recovery and these refreshes use the reset-value timing set, which is safe
+  for the devices.
+
+STATUS.RECOVERY reads 1 until every bank has taken its recovery PRE. No ACT,
+RD or WR is issued for a request until software sets ``CTRL.SCHED_ENABLE``,
+which it does after restoring ``HOST_CFG.RD_LATENCY``, the timing set and the
+hammer registers. AXI requests that arrive earlier are accepted and wait in
+the queues. Maintenance and recovery commands do not wait for the enable.
+
+The write-data pipeline, from the write-queue read to ``phy_wr_data``, holds
+no reset. Reset only stops new WRs from entering it, so every WR issued
+before the reset still gets its data ``WRDATA_DELAY`` cycles after the WR.
+``rst_n`` must be held low for at least ``WRDATA_DELAY`` + 2 cycles, so the
+pipeline is empty when reset ends.
+
+A read-data valid that arrives after reset while no RD has issued since the
+reset is a post-reset return. Its word is dropped and counted in
+CNT_POST_RESET, with no record and no interrupt.
+
+The bounds on refresh postponement and on victim counts (`Row-hammer
+accounting`_) are stated for operation without reset. A reset can add to
+them the refreshes that fall due during the reset and recovery, and a row
+period that contains a reset may give a victim up to 2 T.
 
 Address map
 -----------
@@ -311,9 +355,10 @@ It is a precharge like any other, so it must also meet every other PRE rule
 of its bank. For example a RD with auto-precharge that follows a WR to the
 same row is legal only if its precharge time is at least CWL + 4 + tWR after
 that WR.
-ACT is issued only to a closed bank, RD and WR only to an open bank, PRE only
-to an open bank, and REFab, REFsb, RFM and DRFM only when every bank they
-cover is closed.
+ACT is issued only to a closed bank, RD and WR only to an open bank, and
+REFab, REFsb, RFM and DRFM only when every bank they cover is closed. PRE
+goes only to an open bank, except in recovery after a reset, when a bank
+whose state is unknown takes a PRE whatever its state.
 
 The default set, loaded at reset, is DDR5-4800 for 16 Gb x8 devices:
 
@@ -375,14 +420,59 @@ Refresh
 Each rank owes one refresh per tREFI, counted from the rise of
 ``phy_init_done``. The first refresh falls due tREFI after the rise, and a
 refresh command issued in the cycle in which a refresh falls due counts
-before it. A controller reset restarts the count. In all-bank mode (``CTRL.REF_SAME_BANK`` = 0) one REFab
+before it. A controller reset restarts the count at the limit (see `Reset
+and recovery`_). In all-bank mode (``CTRL.REF_SAME_BANK`` = 0) one REFab
 pays one owed refresh. In same-bank mode one owed refresh is paid by four
 REFsb, one to each bank set, issued in set order 0 to 3, so the refreshes
 owed are those due minus the smallest count of REFsb over the four sets. A
 REFab pays one refresh in either mode. A rank owes at most
 ``REF_CFG.POSTPONE`` + 1 refreshes at any time, so no refresh is postponed
 more than ``POSTPONE`` intervals. This holds during write drains, timing
-commits and any traffic.
+commits and any traffic. A refresh is pending while one is owed, and no ACT
+goes to a rank (all-bank mode) or bank set (same-bank mode) whose refresh is
+pending. It turns urgent when the owed count reaches the limit.
+
+Scheduling
+----------
+
+No ACT, RD or WR is issued for a request while ``CTRL.SCHED_ENABLE`` is
+clear, and clearing it stops new ones once the commands already chosen have
+issued. Maintenance commands and the PREs that they and recovery need are
+issued either way.
+
+Reads are preferred (read mode) until a write drain starts, which happens
+when the write queue holds ``SCHED_WM.WQ_HIGH`` lines or its oldest line has
+waited ``SCHED_WM.WR_AGE_LIMIT`` cycles. In a drain writes are preferred.
+The drain ends at the first of these:
+
+- the write queue holds ``SCHED_WM.WQ_LOW`` lines or fewer;
+- ``DRAIN_CFG.WR_MAX`` WRs have issued in the drain;
+- at least ``DRAIN_CFG.WR_MIN`` WRs have issued in the drain and a queued
+  read of a requester that is not blacklisted has waited more than
+  ``READ_AGE.RD_AGE_LIMIT`` cycles, counted from the later of its arrival
+  in the scheduler and the start of the drain.
+
+After a drain that ended on the WR count or the read age, no drain starts
+until ``DRAIN_CFG.RD_MIN`` reads have issued or no read is queued. In either
+mode a request of the other kind issues when no request of the preferred
+kind can. A saturated write stream therefore alternates bounded drains with
+read service.
+
+The page policy is closed. A RD or WR carries auto-precharge unless the next
+request queued for its bank hits the same row and the row-hit limits below
+allow one more column command. While a request that misses the open row is
+queued for the bank, the row takes at most ``HIT_LIMIT.ROW_HIT`` column
+commands after its ACT. Once ACTs to the bank are blocked (its rank's or set's
+refresh, RFM or DRFM is pending, its own DRFM is pending, or its RAA count
+has reached RAAMMT), the open row takes at most ``HIT_LIMIT.MAINT_HIT``
+further column commands and is then closed. A value of 0 closes the row with
+the next column command.
+
+Among requests that are ready, urgent maintenance goes first, then requests
+of requesters that are not blacklisted, then the oldest. A requester is
+blacklisted when it takes ``BLACKLIST.BL_THRESHOLD`` consecutive column
+commands, and the list is cleared every ``BLACKLIST.BL_INTERVAL`` cycles. A
+blacklisted requester's requests still issue when no other request can.
 
 Hammer management
 -----------------
@@ -393,23 +483,53 @@ Each bank has an RAA counter of 10 bits. Every ACT on the broadcast adds one
 bank of a rank is at or above RAAIMT, the rank requests an RFM of the bank
 set whose highest counter is largest (the lower set on a tie). The request
 is pending, and it turns urgent while a bank of its set is at or above
-``RAA_CFG.RAAMMT``. A bank at or above RAAMMT takes no ACT (``act_block``).
-With RFM_ENABLE clear no RFM is requested and no bank is blocked.
+``RAA_CFG.RAAMMT``. A bank at or above RAAMMT takes no ACT. With RFM_ENABLE
+clear no RFM is requested and no bank is blocked. The RFM path is extra
+protection, and the victim bound below does not rely on it.
 
-The frequent-row table holds 16 entries (row, count) and a spillover count
-per bank. For an ACT of row ``r`` the table of its bank is updated as
-follows, with counts saturating at 4095:
+The victim limit ``T`` is the device's figure: the number of ACTs of its two
+neighbours that a row may take between two refreshes of its own. The
+controller keeps every row at or below ``T`` under any traffic (see
+`Row-hammer accounting`_) with a frequent-row table per bank and a DRFM
+pending register per bank. Software programs the post level
+
+  ``P = floor(T / (2 x (R / F + 1)))``
+
+into POST_LEVEL, where ``R`` is the row period of the refresh mode (8,192
+refreshes of a bank with ``CTRL.REF_SAME_BANK`` = 0, 16,384 with it set) and
+``F = 2^DRFM_CFG.WINDOW_LOG2`` is the table window in refreshes of the bank.
+A WINDOW_LOG2 above log2 ``R`` is taken as log2 ``R``. For example, in normal
+mode at the reset window of 64 refreshes ``R / F + 1`` is 129, so ``T`` =
+131,072 gives ``P`` = 508, the reset value. In same-bank mode at the same
+window it is 257, and the same ``T`` gives 255. The refresh mode and P must
+be changed together.
+
+The table holds 16 entries (row, count) and a spillover count per bank,
+counts of 20 bits. For an ACT of row ``r`` the table of its bank is updated as
+follows:
 
 - If an entry holds ``r``, its count rises by one.
-- Otherwise the lowest-numbered entry that is empty or whose count is not
-  above the spillover count takes ``r`` with the spillover count plus one.
+- Otherwise the lowest-numbered entry whose count equals the spillover count
+  takes ``r`` with the spillover count plus one. Every entry starts at 0,
+  equal to the spillover count.
 - Otherwise the spillover count rises by one.
 
-When ``CTRL.DRFM_ENABLE`` is set and the updated entry reaches
-``DRFM_CFG.DRFM_THRESHOLD``, a DRFM of ``r`` is posted and the entry drops
-back to the spillover count. Every table is emptied at every
-``DRFM_CFG.FRT_WINDOW``-th tREFI tick (0 and 1 both mean every tick). An ACT
-in the cycle of the emptying tick counts in the new window.
+An entry's count is therefore never below the ACTs of its row in the
+window, and a row without an entry has had at most the spillover count.
+When ``CTRL.DRFM_ENABLE`` is set and the updated count reaches ``P``, a DRFM
+of ``r`` is posted. When the spillover count has reached ``P``, every ACT of
+a row without an entry posts a DRFM of its row (a saturation post), which is
+counted in CNT_FRT_SAT and sets STATUS.FRT_SATURATED and ``IRQ_FRT_SAT``.
+
+A bank's table is emptied at every F-th refresh of that bank, counting the
+REFab of its rank and the REFsb of its bank set. Windows are counted in
+refresh commands, so postponement cannot stretch them. An ACT in the cycle
+of the emptying refresh counts in the new window.
+
+A post sets the bank's DRFM pending register to the row. While it is set,
+the bank takes no ACT, and its DRFM request is urgent within the
+MAINT_HIT limit. When the DRFM issues the register clears and the entry's
+count returns to the spillover count of the bank. No post is ever dropped.
 
 The sampler XORs two 32-bit Fibonacci LFSRs with feedback polynomials
 x^32 + x^22 + x^2 + x + 1 (A) and x^32 + x^26 + x^23 + x^22 + x^16 + x^12 +
@@ -419,55 +539,69 @@ x^11 + x^10 + x^8 + x^7 + x^5 + x^4 + x^2 + x + 1 (B), octal 40020000007 and
 parity of the state bits whose powers appear below x^32. Both LFSRs step in
 every cycle from reset. A write to SEED_A or SEED_B loads that LFSR with the
 written value, so it holds the seed in the cycle after the write. A zero
-seed loads ``0x00000001`` instead and sets STATUS.SEED_A_ZERO or SEED_B_ZERO,
-which stays set until a non-zero seed is loaded into that LFSR. Reset loads
-``0x00000001`` into both. An ACT is sampled when ``CTRL.SAMPLER_ENABLE`` is
-set and bits 15:0 of the XOR in its broadcast cycle are below
-``SAMPLER_PROB.PROB``. A sampled ACT posts a DRFM of its row when
-DRFM_ENABLE is set. One ACT posts at most one DRFM, whether from the table,
-the sampler or both.
-
-Posts wait in a four-entry queue per rank. A post for a bank and row already
-in the queue is merged with it. A post that finds the queue full is dropped and is not counted. The head of the queue is the rank's DRFM
-request, pending, and urgent while the queue is full.
+seed loads that LFSR's reset value instead and sets STATUS.SEED_A_ZERO or
+SEED_B_ZERO, which stays set until a non-zero seed is loaded into that LFSR.
+Reset loads ``0x6A09E667`` into A and ``0xBB67AE85`` into B, which are dense
+enough that the low bits of the XOR are uniform from the first cycle. An ACT
+is sampled when ``CTRL.SAMPLER_ENABLE`` is set and bits 15:0 of the XOR in
+its broadcast cycle are below ``SAMPLER_PROB.PROB``. A sampled ACT posts a
+DRFM of its row when DRFM_ENABLE is set, unless the table posts for the same
+ACT. A sampler post to a bank whose DRFM pending register is already set is
+merged with it and counted in CNT_DRFM_MERGE.
 
 Each rank shows one maintenance request at a time. A free rank takes, in
-this order, an urgent refresh, an urgent RFM, an urgent DRFM, a pending RFM,
-a pending DRFM and a pending refresh, and keeps it until its command is on
-the broadcast. A kept RFM or DRFM turns urgent while the rank's refresh is
-urgent.
-
-The table keeps every row with more than W / 17 of the W ACTs that a bank
-can take in a window. A bank takes at most 75 ACTs per tREFI at the default
-set, so the lowest threshold that the table can honour is
-floor(75 x FRT_WINDOW / 17) + 2, and DRFM_CFG refuses a write below it. At
-the reset window of 64 intervals that is 284.
+this order, an urgent refresh, an urgent RFM, a DRFM of its lowest-numbered
+pending bank, a pending RFM and a pending refresh, and keeps it until its
+command is on the broadcast. A DRFM request is always urgent.
 
 Row-hammer accounting
 ---------------------
 
 The testbench judges hammer management with the following accounting, and
-the controller must keep every count below the DRFM threshold under any
-traffic. Every ACT of row ``r`` adds one to the victim count of rows
-``r - 1`` and ``r + 1`` of its bank (rows 0 and 65535 have one neighbour).
-A victim count returns to zero when its row is refreshed:
+the controller keeps every count at or below ``T`` under any traffic. Every
+ACT of row ``r`` adds one to the victim count of rows ``r - 1`` and
+``r + 1`` of its bank (rows 0 and 65535 have one neighbour). A victim count
+returns to zero when its row is refreshed:
 
-- The k-th REFab of a rank (k counted from 0) refreshes rows
-  ``8 * (k mod 8192)`` to ``8 * (k mod 8192) + 7`` of every bank of the rank.
-  The k-th REFsb of a bank set refreshes the same rows in the eight banks of
-  the set. REFab and REFsb are counted separately.
+- Each bank counts its refreshes (every REFab of its rank and every REFsb of
+  its bank set) from 0 since the DRAM was initialized. Its k-th refresh
+  refreshes rows ``n * (k mod R)`` to ``n * (k mod R) + n - 1``, where
+  ``n = 65536 / R`` is 8 in normal mode (R = 8,192) and 4 in same-bank mode
+  (R = 16,384).
 - A DRFM of row ``r`` refreshes rows ``r - 1`` and ``r + 1`` of its bank.
-- An RFM refreshes, in every bank of its set, the two neighbours of the row
-  with the most ACTs since that bank's last RFM (the lower row wins a tie),
-  and clears those ACT counts.
+- RFM refreshes no row in this accounting.
 
 An ACT is not taken to refresh its own row, which is the stricter reading.
+The bound follows from the table. Between two periodic refreshes of a row
+there are at most ``R / F + 1`` windows, and in each window an aggressor that
+does not post takes fewer than ``P`` ACTs, so each of the two neighbours
+adds at most ``(R / F + 1) x P``, which is at most ``T / 2``.
+
+The table is sized for uniform traffic not to saturate. With
+``A = floor((tREFI - tRFC) / tRC)`` ACTs per bank per refresh (74 at the
+default set) a window holds at most ``W = F x A`` ACTs of a bank, and the
+spillover count stays below ``W / 17 + 1``. Saturation is therefore avoided
+when ``P`` is at least that, so the lowest victim limit without saturation is
+about ``2 x (R / F + 1) x (W / 17 + 1)``, about 72,000 in normal mode at
+``F`` = 64.
 
 Ordering contract
 -----------------
 
-A read line is ordered at the AR handshake of its burst, every line of the
-burst at once. A write line is ordered in the cycle its W beat is accepted.
+A read line is ordered in the cycle it gets its tag from the splitter,
+which is at or after the AR handshake of its burst and before its R beat. A
+write line is ordered in the cycle its W beat is accepted. A read therefore
+returns the line's contents as of some cycle between its AR handshake and
+its R beat, and a read whose burst was accepted before a write's W beat may
+still see that write. Lines of one burst can be ordered in different cycles.
+AXI4 leaves a read and a write that are both outstanding unordered, so a
+master that needs an order waits for BRESP before it issues the AR, or for
+RLAST before it issues the AW.
+
+No W beat waits for a read burst, so WREADY never depends on the R channel.
+A W beat to a line with reads waiting to forward from its write-queue slot
+is held until their copies are in the reorder buffer, which needs no R
+handshake, and while it is held the splitter tags no new read of that line.
 
 .. list-table::
    :header-rows: 1
@@ -737,6 +871,16 @@ testbench turns each into a test of the same name. ``L`` is one line,
 Bursts
 ------
 
+Accepted read bursts wait in a queue per requester of 16 bursts. A burst
+leaves its queue when its last line has a tag. The interconnect must keep at
+most 16 read bursts of one requester outstanding, from the AR handshake to
+RLAST. Under that limit a queue never fills, so ARREADY never drops for one
+requester because of another. If the limit is broken, ARREADY stays low
+while the queue of the waiting AR's requester is full, which stalls the AR
+channel and loses nothing. One requester keeps at most 16 lines in flight,
+so a stream of single-line probes needs at least four active requesters to
+reach the activation bound.
+
 Only ``AxSIZE`` = 6 (64 bytes) is served, with INCR bursts of 1 to 256 beats
 that do not cross a 4 KB boundary and WRAP bursts of 2, 4, 8 or 16 beats.
 Every beat is one line. A write beat with ``WSTRB`` all ones replaces the
@@ -770,6 +914,12 @@ Errors
      - that read poisoned, record, ``IRQ_PHY_ERR``
    * - record FIFO full
      - record dropped, overflow flag set, drop counted, ``IRQ_REC_OVERFLOW``
+   * - host event queue full (PHY errors, merge results)
+     - event counted in CNT_EVENT_DROP, ``IRQ_EVENT_DROP``
+   * - read-data valid after reset before any RD
+     - word dropped, counted in CNT_POST_RESET
+   * - frequent-row table spillover at the post level
+     - every ACT of an untracked row posts a DRFM, counted in CNT_FRT_SAT, STATUS.FRT_SATURATED, ``IRQ_FRT_SAT``
    * - unmapped APB address
      - PSLVERR, write ignored, read data 0
 
@@ -956,11 +1106,11 @@ Access types are RW (read and write), RO (read only, writes ignored), W1C
    * - 0x004
      - CTRL
      - RW
-     - 0 REF_ENABLE 1, 1 REF_SAME_BANK 0, 2 RFM_ENABLE 1, 3 DRFM_ENABLE 1, 4 SAMPLER_ENABLE 1, 5 BL_ENABLE 1, 6 PATROL_ENABLE 0, 7 DEMAND_ENABLE 1, 8 AUTO_MARK_ENABLE 1
+     - 0 REF_ENABLE 1, 1 REF_SAME_BANK 0, 2 RFM_ENABLE 1, 3 DRFM_ENABLE 1, 4 SAMPLER_ENABLE 1, 5 BL_ENABLE 1, 6 PATROL_ENABLE 0, 7 DEMAND_ENABLE 1, 8 AUTO_MARK_ENABLE 1, 9 SCHED_ENABLE 0
    * - 0x008
      - STATUS
      - RO
-     - 0 HOST_IDLE, 1 DRAIN_MODE, 2 COMMIT_BUSY, 3 SEED_A_ZERO, 4 SEED_B_ZERO, 5 REC_OVERFLOW, 15:8 BLACKLIST, 19:16 OWED_R0, 23:20 OWED_R1
+     - 0 HOST_IDLE, 1 DRAIN_MODE, 2 COMMIT_BUSY, 3 SEED_A_ZERO, 4 SEED_B_ZERO, 5 REC_OVERFLOW, 15:8 BLACKLIST, 19:16 OWED_R0, 23:20 OWED_R1, 24 RECOVERY, 25 FRT_SATURATED (a saturation post since reset or the last CNT_CLEAR write)
    * - 0x00C
      - COMMIT
      - RW
@@ -968,11 +1118,11 @@ Access types are RW (read and write), RO (read only, writes ignored), W1C
    * - 0x010
      - INT_STATUS
      - W1C
-     - 10:0 one bit per interrupt source (table below)
+     - 12:0 one bit per interrupt source (table below)
    * - 0x014
      - INT_ENABLE
      - RW
-     - 10:0 enable per source, reset ``0x7FF``
+     - 12:0 enable per source, reset ``0x1FFF``
    * - 0x020
      - HOST_CFG
      - RW
@@ -985,6 +1135,10 @@ Access types are RW (read and write), RO (read only, writes ignored), W1C
      - BLACKLIST
      - RW
      - 7:0 BL_THRESHOLD 16 (column grants), 31:16 BL_INTERVAL 4096 (cycles)
+   * - 0x02C
+     - DRAIN_CFG
+     - RW
+     - 7:0 WR_MAX 32, 15:8 WR_MIN 8, 23:16 RD_MIN 8 (a WR_MAX of 0 is taken as 1)
    * - 0x030
      - REF_CFG
      - RW
@@ -996,7 +1150,7 @@ Access types are RW (read and write), RO (read only, writes ignored), W1C
    * - 0x038
      - DRFM_CFG
      - RW
-     - 11:0 DRFM_THRESHOLD 512, 31:16 FRT_WINDOW 64 (tREFI intervals); a write with DRFM_THRESHOLD at or below floor(75 x FRT_WINDOW / 17) + 1 is ignored (see `Hammer management`_)
+     - 3:0 WINDOW_LOG2 6 (the table window is 2^WINDOW_LOG2 refreshes of the bank)
    * - 0x03C
      - SAMPLER_PROB
      - RW
@@ -1004,11 +1158,19 @@ Access types are RW (read and write), RO (read only, writes ignored), W1C
    * - 0x040
      - SEED_A
      - RW
-     - 31:0 seed of sampler LFSR A, reset ``0x00000001``; a write loads the LFSR
+     - 31:0 seed of sampler LFSR A, reset ``0x6A09E667``; a write loads the LFSR
    * - 0x044
      - SEED_B
      - RW
-     - 31:0 seed of sampler LFSR B, reset ``0x00000001``; a write loads the LFSR
+     - 31:0 seed of sampler LFSR B, reset ``0xBB67AE85``; a write loads the LFSR
+   * - 0x048
+     - READ_AGE
+     - RW
+     - 11:0 RD_AGE_LIMIT 256 (cycles)
+   * - 0x04C
+     - HIT_LIMIT
+     - RW
+     - 7:0 ROW_HIT 16, 15:8 MAINT_HIT 4 (column commands)
    * - 0x050
      - PATROL_INTERVAL
      - RW
@@ -1096,11 +1258,31 @@ Access types are RW (read and write), RO (read only, writes ignored), W1C
    * - 0x0B0
      - CNT_CLEAR
      - WO
-     - any write clears every counter above and REC_STATUS.DROP_COUNT
+     - any write clears every counter and REC_STATUS.DROP_COUNT, and STATUS.FRT_SATURATED
    * - 0x0B4
      - PATROL_LINE
      - RO
      - 28:0 next line of the patrol scrub
+   * - 0x0B8
+     - CNT_EVENT_DROP
+     - RO
+     - 15:0 host events (PHY errors, merge results) dropped for a full event queue
+   * - 0x0BC
+     - CNT_POST_RESET
+     - RO
+     - 15:0 read-data valids dropped after reset before any RD
+   * - 0x0C0
+     - CNT_FRT_SAT
+     - RO
+     - 15:0 saturation posts
+   * - 0x0C4
+     - CNT_DRFM_MERGE
+     - RO
+     - 15:0 sampler posts merged into a pending DRFM
+   * - 0x0C8
+     - POST_LEVEL
+     - RW
+     - 19:0 P 508 (table count that posts a DRFM; a write of 0 is ignored)
    * - 0x100 to 0x12C
      - T_* (shadow)
      - RW
@@ -1191,6 +1373,10 @@ Interrupt sources (bit of INT_STATUS and INT_ENABLE):
      - IRQ_SEED_ZERO
    * - 10
      - IRQ_CORRECTED
+   * - 11
+     - IRQ_FRT_SAT
+   * - 12
+     - IRQ_EVENT_DROP
 
 An interrupt status bit is set in the cycle after its event and stays set
 until software writes one to it. ``irq`` is high while any bit of

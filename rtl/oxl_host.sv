@@ -336,6 +336,8 @@ module oxl_host
             src: dec_is_read ? SRC_AXI_READ : (dec_wq_scrub ? SRC_SCRUB : SRC_MERGE),
             status: ecc.dec.status,
             lost: ecc.dec.lost,
+            marked: ecc.dec.marked,
+            mark_dev: ecc.dec.mark_dev,
             dev_mask: ecc.dec.dev_mask,
             rank: ecc.dec.rank,
             line: dec_line

@@ -51,6 +51,7 @@ package oxl_pkg;
   localparam logic [TAG_W-1:0] MERGE_TAG_BASE = 7'd64;
   localparam logic [TAG_W-1:0] WQ_TAG_BASE = 7'd96;
   localparam int unsigned AR_TABLE_DEPTH = 16;
+  localparam int unsigned AR_QUEUE_DEPTH = 16;
 
   localparam int unsigned REQUESTERS = 8;
   localparam int unsigned REQ_W = 3;
@@ -150,6 +151,13 @@ package oxl_pkg;
     logic        bl_enable;
     logic [7:0]  bl_threshold;
     logic [15:0] bl_interval;
+    logic        sched_enable;
+    logic [7:0]  drain_wr_max;
+    logic [7:0]  drain_wr_min;
+    logic [7:0]  drain_rd_min;
+    logic [11:0] rd_age_limit;
+    logic [7:0]  row_hit_limit;
+    logic [7:0]  maint_hit_limit;
     // refresh and hammer
     logic        ref_enable;
     logic        ref_same_bank;
@@ -160,6 +168,8 @@ package oxl_pkg;
     logic        drfm_enable;
     logic [11:0] drfm_threshold;
     logic [15:0] frt_window;
+    logic [3:0]  frt_window_log2;
+    logic [19:0] post_level;
     logic        sampler_enable;
     logic [15:0] sampler_prob;
     logic [31:0] seed_a;
@@ -197,9 +207,11 @@ package oxl_pkg;
     IRQ_REC_OVERFLOW = 7,
     IRQ_DEV_MARKED  = 8,
     IRQ_SEED_ZERO   = 9,
-    IRQ_CORRECTED   = 10
+    IRQ_CORRECTED   = 10,
+    IRQ_FRT_SAT     = 11,
+    IRQ_EVENT_DROP  = 12
   } irq_bit_e;
-  localparam int unsigned IRQ_W = 11;
+  localparam int unsigned IRQ_W = 13;
 
   // Error records
   typedef enum logic [3:0] {
@@ -241,6 +253,8 @@ package oxl_pkg;
     line_src_e              src;
     line_status_e           status;
     logic                   lost;
+    logic                   marked;
+    logic [DEV_W-1:0]       mark_dev;
     logic [DEVICES-1:0]     dev_mask;
     logic [RANK_W-1:0]      rank;
     logic [LINE_ADDR_W-1:0] line;
@@ -259,6 +273,8 @@ package oxl_pkg;
     logic [RANK_W-1:0]  rank;
     line_status_e       status;
     logic               lost;
+    logic               marked;
+    logic [DEV_W-1:0]   mark_dev;
     logic [DEVICES-1:0] dev_mask;
     logic [LINE_W-1:0]  data;
   } dec_out_t;
@@ -334,8 +350,11 @@ package oxl_pkg;
   typedef struct packed {
     logic [6:0] rob_used;
     logic [5:0] wq_used;
-    logic [4:0] ar_used;
-    logic       idle;
+    logic [7:0]  ar_used;
+    logic        idle;
+    logic        evq_drop;
+    logic [15:0] evq_drop_count;
+    logic [15:0] post_reset_count;
   } host_status_t;
 
   typedef struct packed {
@@ -343,6 +362,7 @@ package oxl_pkg;
     logic [REQUESTERS-1:0] blacklist;
     logic [15:0]           drain_count;
     logic [15:0]           bl_count;
+    logic                  recovery;
   } sched_status_t;
 
   typedef struct packed {
@@ -354,6 +374,10 @@ package oxl_pkg;
     logic [15:0] refsb_count;
     logic [15:0] rfm_count;
     logic [15:0] drfm_count;
+    logic        frt_sat;
+    logic        frt_sat_event;
+    logic [15:0] frt_sat_count;
+    logic [15:0] drfm_merge_count;
   } refresh_status_t;
 
   typedef struct packed {

@@ -97,6 +97,7 @@ module oxl_regs
   localparam int unsigned CTRL_PATROL_ENABLE = 6;
   localparam int unsigned CTRL_DEMAND_ENABLE = 7;
   localparam int unsigned CTRL_AUTO_MARK_ENABLE = 8;
+  localparam int unsigned CTRL_SCHED_ENABLE = 9;
 
   // MARK write bits
   localparam int unsigned MARK_SET = 0;
@@ -114,6 +115,13 @@ module oxl_regs
       bl_enable: 1'b1,
       bl_threshold: 8'd16,
       bl_interval: 16'd4096,
+      sched_enable: 1'b0,
+      drain_wr_max: 8'd32,
+      drain_wr_min: 8'd8,
+      drain_rd_min: 8'd8,
+      rd_age_limit: 12'd256,
+      row_hit_limit: 8'd16,
+      maint_hit_limit: 8'd4,
       ref_enable: 1'b1,
       ref_same_bank: 1'b0,
       ref_postpone: 4'd4,
@@ -123,6 +131,8 @@ module oxl_regs
       drfm_enable: 1'b1,
       drfm_threshold: 12'd512,
       frt_window: 16'd64,
+      frt_window_log2: 4'd6,
+      post_level: 20'd508,
       sampler_enable: 1'b1,
       sampler_prob: 16'd64,
       seed_a: 32'h0000_0001,
@@ -250,7 +260,8 @@ module oxl_regs
   word_t rec_info_word;
 
   assign ctrl_word = {
-    23'd0,
+    22'd0,
+    cfg_q.sched_enable,
     cfg_q.auto_mark_enable,
     cfg_q.demand_enable,
     cfg_q.patrol_enable,
@@ -400,6 +411,7 @@ module oxl_regs
           cfg_q.patrol_enable    <= merged_word[CTRL_PATROL_ENABLE];
           cfg_q.demand_enable    <= merged_word[CTRL_DEMAND_ENABLE];
           cfg_q.auto_mark_enable <= merged_word[CTRL_AUTO_MARK_ENABLE];
+          cfg_q.sched_enable     <= merged_word[CTRL_SCHED_ENABLE];
         end
         ADDR_HOST_CFG: begin
           cfg_q.req_id_lsb <= merged_word[2:0];

@@ -437,7 +437,8 @@ module oxl_sched
           drain_mode: drain,
           blacklist: blacklist_active,
           drain_count: drain_count,
-          bl_count: blacklist_count
+          bl_count: blacklist_count,
+          recovery: 1'b0
       };
 
 endmodule

@@ -417,9 +417,17 @@ module oxl_tb;
     wait_cycles(2);
   endtask
 
+  task automatic enable_scheduling();
+    logic [31:0] ctrl;
+    reg_read(REG_CTRL, ctrl);
+    ctrl[CTRL_SCHED_ENABLE] = 1'b1;
+    reg_write(REG_CTRL, ctrl);
+  endtask
+
   task automatic start(bit init = 1);
     reset_dut();
     if (init) init_phy();
+    enable_scheduling();
   endtask
 
   task automatic set_rd_latency(int unsigned cycles);
@@ -725,6 +733,12 @@ module oxl_tb;
   `include "w_before_aw.svh"
   `include "random_timing.svh"
 
+  // Ordering and host tests
+
+  // Scheduler and reset tests
+
+  // Hammer tests
+
   initial begin
     model = u_sb.model;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_rw";
@@ -774,6 +788,12 @@ module oxl_tb;
       "sampler_zero_seed": test_sampler_zero_seed();
       "w_before_aw": test_w_before_aw();
       "random_timing": test_random_timing();
+
+      // Ordering and host tests
+
+      // Scheduler and reset tests
+
+      // Hammer tests
       default: fail("unknown test");
     endcase
     finish_test();

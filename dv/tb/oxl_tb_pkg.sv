@@ -69,6 +69,7 @@ package oxl_tb_pkg;
   localparam int unsigned CTRL_PATROL_ENABLE = 6;
   localparam int unsigned CTRL_DEMAND_ENABLE = 7;
   localparam int unsigned CTRL_AUTO_MARK_ENABLE = 8;
+  localparam int unsigned CTRL_SCHED_ENABLE = 9;
 
   // STATUS fields
   localparam int unsigned STATUS_HOST_IDLE = 0;
