@@ -15,7 +15,9 @@ TB_SRC := $(filter-out +%,$(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null)) $(
 
 .PHONY: ci lint elab test test-top model clean
 
-ci: lint test elab
+# The three targets share no output, so CI runs them side by side
+ci:
+	$(MAKE) --no-print-directory -j3 --output-sync=target lint test elab
 
 # Lint: Verilator -Wall and slang, with and without the bound checkers
 lint:
@@ -38,14 +40,26 @@ $(TB_BIN): $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F)
 	  -Mdir $(BUILD)/tb/obj -o ../Voxl_tb > $(BUILD)/tb/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/tb/build.log; exit 1)
 
+# The unit testbenches build and run while the top-level testbench builds.
+# A part that fails to build or run is recorded as a failed test.
+TEST_PARTS := test-part-ecc test-part-refresh test-part-top
+.PHONY: $(TEST_PARTS)
+
 test:
 	mkdir -p $(BUILD)/test
 	rm -f $(RESULTS)
+	$(MAKE) --no-print-directory -j3 --output-sync=target $(TEST_PARTS)
+	python3 scripts/summary.py $(RESULTS)
+
+test-part-ecc:
 	$(MAKE) --no-print-directory ecc-test || echo "fail make-ecc-test" >> $(RESULTS)
 	$(MAKE) --no-print-directory ecc-target4 || echo "fail make-ecc-target4" >> $(RESULTS)
+
+test-part-refresh:
 	$(MAKE) --no-print-directory refresh-test || echo "fail make-refresh-test" >> $(RESULTS)
+
+test-part-top:
 	$(MAKE) --no-print-directory test-top || echo "fail make-test-top" >> $(RESULTS)
-	python3 scripts/summary.py $(RESULTS)
 
 test-top: $(TB_BIN)
 	python3 scripts/run_tests.py $(TB_BIN) --list dv/tests/tests.txt \
