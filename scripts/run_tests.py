@@ -5,6 +5,7 @@ import concurrent.futures
 import pathlib
 import subprocess
 import sys
+import time
 
 
 def read_list(path):
@@ -20,6 +21,7 @@ def run_one(binary, name, seed, log_dir, timeout):
     log = log_dir / f"{name}.{seed}.log"
     cmd = [binary, f"+TEST={name}", f"+SEED={seed}", "+verilator+rand+reset+2",
            f"+verilator+seed+{seed}"]
+    begin = time.monotonic()
     try:
         proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               timeout=timeout, text=True)
@@ -30,9 +32,10 @@ def run_one(binary, name, seed, log_dir, timeout):
         out += "\nwall-clock time-out\n"
         code = -1
     log.write_text(out)
+    elapsed = time.monotonic() - begin
     passed = code == 0 and f"PASS {name}" in out and f"FAIL {name}" not in out
     lines = [l for l in out.splitlines() if l.startswith(("PASS", "FAIL", "TARGET", "RESULT"))]
-    return name, seed, passed, lines, log
+    return name, seed, passed, lines, log, elapsed
 
 
 def main():
@@ -57,21 +60,21 @@ def main():
         jobs = [pool.submit(run_one, args.binary, name, seed, log_dir, args.timeout)
                 for name, seed in tests]
         for job in jobs:
-            name, seed, ok, lines, log = job.result()
+            name, seed, ok, lines, log, elapsed = job.result()
             for line in lines:
                 print(f"  {line}")
             if ok:
                 passed += 1
                 status = "pass"
-                print(f"pass  {name} seed {seed}")
+                print(f"pass  {name} seed {seed} ({elapsed:.0f} s)")
             elif name in known:
                 known_failed += 1
                 status = "known"
-                print(f"known {name} seed {seed} (listed in known issues, log {log})")
+                print(f"known {name} seed {seed} ({elapsed:.0f} s, listed in known issues, log {log})")
             else:
                 failed += 1
                 status = "fail"
-                print(f"FAIL  {name} seed {seed} (log {log})")
+                print(f"FAIL  {name} seed {seed} ({elapsed:.0f} s, log {log})")
             results.write(f"{status} {name}.{seed}\n")
 
     print(f"top-level: {passed} passed, {failed} failed, {known_failed} known failing")
