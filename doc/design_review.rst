@@ -52,9 +52,10 @@ Findings
        streamer, and a random read waits up to 192 cycles for a tag, about
        3.9 times its latency alone.
      - high
-     - A 16-entry AR burst table is split round-robin across requesters, and
-       each requester may hold only a programmed number of reorder-buffer
-       slots. Target 2 latency is measured from ARVALID.
+     - Bursts are split round-robin across requesters, and each requester
+       may hold only a programmed number of reorder-buffer slots. Target 2
+       latency is measured from ARVALID. The shared burst table of the first
+       fix was replaced by per-requester queues in the second round (R17).
      - ``splitter_fairness``
    * - R4
      - A tree that picks one winner per slot from two-cycle-old readiness
@@ -123,9 +124,10 @@ Findings
        yet, so a write to line 3 in cycle 1 misses the write-after-read
        compare, and the read of line 3 later returns the newer data.
      - medium
-     - A W beat whose line lies in the untagged range of an accepted burst is
-       held until those lines have tags. Reads stay ordered at the AR
-       handshake.
+     - First fixed by holding such W beats. That hold starved writes (R13)
+       and was removed in the second round. Reads are now ordered when they
+       get their tag, so the read may return the newer data, which AXI4
+       allows for a read and a write that are both outstanding.
      - ``war_untagged_burst``, ``make model`` (pipeline model)
    * - R11
      - The write-queue RAM sees W beats and merge fills on its write port and
@@ -145,6 +147,123 @@ Findings
      - Stated in the budget. Same-bank refresh is available, and target 1
        results name the refresh mode used.
      - ``perf_target1``, ``perf_target1_refsb``
+
+Second round
+------------
+
+The plan was read again against the requirements after the first RTL, and
+five cases were found (R13 to R17). Their fixes changed the architecture,
+and the revised plan went to one more reviewer, who found five faults in the
+revision (R18 to R22).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covering test
+   * - R13
+     - Requester A re-reads one buffer and always keeps two bursts
+       outstanding. A W beat to a line of it is held until the line is
+       tagged, but the next burst covers it again, so the beat is never
+       accepted and every write stops. WREADY also waits on RREADY through
+       reorder-buffer tags, so a copy engine that stalls R until its W data
+       is taken deadlocks.
+     - critical
+     - A read is ordered when it gets its tag, and no W beat waits for an
+       unsplit burst. While a W beat waits on a forward count, no new read of
+       that line is tagged, and forward copies need no R handshake.
+     - ``reread_buffer_writes``, ``copy_engine_r_stall``, ``make model``
+   * - R14
+     - Full-line writes at one beat a cycle to both ranks. Every slot freed
+       by a WR refills at once, so the queue never falls to the low
+       watermark, the drain never ends, and reads wait as long as the writes
+       last.
+     - critical
+     - A drain ends after a programmed number of WRs or on a read age limit,
+       and a minimum number of reads issue before the next drain.
+     - ``drain_read_wait``
+   * - R15
+     - rst_n pulses while the DRAM stays initialized, with a row open in
+       rank 0 bank 5 and rank 1 in a REFab. Reset clears bank state and
+       counters, so the controller sends ACT to an open bank and ACT within
+       tRFC, and owed refreshes are forgotten.
+     - critical
+     - Recovery after every reset: every bank takes a PRE before its first
+       ACT, each rank waits 4,095 nCK, and the owed refresh count starts at
+       the limit.
+     - ``reset_recovery``, ``reset_under_traffic``
+   * - R16
+     - All-bank refresh with a postponement limit of 4. A tenant keeps 16
+       reads of one row queued, and its hits continue until the refresh
+       turns urgent, so ACTs in the rank are blocked for about 12.9 of every
+       15.6 us.
+     - high
+     - Once ACTs to a bank are blocked, its open row takes at most MAINT_HIT
+       further column commands. A general limit of ROW_HIT applies while a
+       miss waits for the bank.
+     - ``maint_hit_limit``, ``row_hit_limit``
+   * - R17
+     - A streamer keeps more than 16 reads of 4 KB outstanding and fills the
+       shared burst table. ARREADY drops, and a probe waits up to 192 cycles
+       at the AR channel, which fails target 2.
+     - critical
+     - A burst queue of 16 per requester, and an outstanding-burst limit of
+       16 per requester that the interconnect keeps, so one requester never
+       drops ARREADY for another.
+     - ``streamer_probe_arready``, ``perf_target2``
+   * - R18
+     - Same-bank refresh uses fine-granularity mode, where a row is
+       refreshed once per 16,384 refreshes. With the normal-mode figure of
+       8,192 in the post level, a victim takes about twice T.
+     - critical
+     - The row period R comes from the refresh mode in the post level, the
+       oracle and the sizing table.
+     - ``hammer_same_bank``, ``hammer_same_bank_low``, ``make refresh-test``
+   * - R19
+     - A W beat coalesces into slot 5 while merge fills hold the write port
+       for two cycles. A read tagged after the beat forwards from slot 5 in
+       that gap and copies the older bytes with OKAY.
+     - major
+     - A forward copy waits while its slot has a coalescing beat between
+       compare and RAM write. The write-after-read compare also sees tagged
+       reads that have not reached the pool.
+     - ``forward_fill_gap``
+   * - R20
+     - A blacklisted requester's read passes the read age limit and stays
+       the oldest, so every drain ends after at most one WR and the write
+       queue stays full until the blacklist clears.
+     - major
+     - The read-age exit applies only after WR_MIN WRs, counts age from the
+       drain's start, and ignores blacklisted requesters.
+     - ``blacklist_drain``
+   * - R21
+     - After reset the read latency returns to its reset value while the PHY
+       keeps its trained one, so every read is poisoned. A reset one cycle
+       after a WR drops that WR's data while the DRAM still takes a burst,
+       which can later read back as a clean wrong line.
+     - major
+     - No request is scheduled until software sets SCHED_ENABLE after
+       restoring its registers. The write-data pipeline holds no reset and
+       finishes every issued WR, and read valids in recovery are dropped and
+       counted.
+     - ``reset_recovery`` (seed 2 resets one cycle after a WR)
+   * - R22
+     - Eight bursts per requester cap a probe requester at eight reads in
+       flight, so four requesters reach only half the activation bound.
+     - major
+     - Sixteen bursts per requester, matching the reorder-buffer cap. The
+       interface specification states that full throughput needs at least
+       four active requesters.
+     - ``probe_requesters``
+
+The cases of the second round map to the review of the plan as follows:
+repeated reads of a buffer (R13), a saturated write stream (R14), reset
+with the DRAM initialized (R15), one hot row blocking a rank (R16) and a
+streamer filling the burst table (R17).
 
 Findings of the ordering models
 -------------------------------
