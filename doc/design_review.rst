@@ -299,3 +299,99 @@ specification (section "Ordering model"), which also gives each scenario.
      - A slot whose WR issues with a non-zero forward count leaves the
        compares at once but is freed only when its last forward has copied.
      - ``forward_during_wr_issue``, ``make model`` (both models)
+
+Review of the revised specification
+-----------------------------------
+
+The revised sections of the interface specification (reset and recovery,
+refresh, scheduling, hammer management, ordering and read-burst queues) went
+to one more reviewer who had only the requirements and that text. The faults
+below were shown with concrete cases at the default DDR5-4800 set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covering test
+   * - R23
+     - Every queued read targets rank 0 with its row open, and a writer sends
+       one WR to rank 0 every 13 cycles. Each WR restarts the write-to-read
+       turnaround, so the next WR issues as the other kind, the write queue
+       stays near empty and no drain ever starts. In a drain, a streamer's
+       reads do the same to the read-to-write turnaround and the drain never
+       reaches WR_MIN.
+     - critical
+     - A column command of the other kind issues only when no request of
+       the preferred kind is queued for its rank (merge reads stay eligible
+       in both modes).
+     - ``drain_read_wait``, ``random_rw``
+   * - R24
+     - A drain started by the write age limit with one line queued ends at
+       once on the low watermark with no WR, and restarts every cycle.
+     - major
+     - The low-watermark exit does not apply while a queued write has
+       passed the age limit.
+     - ``refresh_during_drain``, ``random_rw``
+   * - R25
+     - A blacklisted streamer's open row is at the head of a bank queue, and
+       a probe queued behind it waits until the blacklist clears, because a
+       blacklisted head issues only when nothing else can.
+     - major
+     - See the scheduling section of the interface specification for the
+       rule adopted.
+     - ``perf_target2``, ``blacklist_bound``
+   * - R26
+     - A write gets BRESP once it is in the write queue, and rst_n comes
+       before its WR. After recovery the line reads back the old data with
+       OKAY.
+     - major
+     - None in the controller, because reset clears the write queue. The
+       specification states that a reset loses writes whose WR has not
+       issued, and that software waits for STATUS.HOST_IDLE before a reset
+       that must keep them. The reference model accepts old or new data for
+       such lines.
+     - ``reset_recovery``
+   * - R27
+     - A rank already owes POSTPONE + 1 refreshes when rst_n falls, and one
+       more falls due during reset and recovery, so the DRAM ends one
+       refresh further behind than the bound. A long reset hides many.
+     - major
+     - The specification states the bound across a reset, and the longest
+       reset for which it adds at most one refresh.
+     - ``reset_recovery``
+   * - R28
+     - Same-bank mode uses the fine-granularity row period of 16,384
+       refreshes, but tREFI stays at the normal 3.9 us, so a row is refreshed
+       once per 64 ms.
+     - major
+     - Same-bank mode needs tREFI halved (tREFI2), programmed in the same
+       update as the mode. The specification states it, and the same-bank
+       tests run with it.
+     - ``perf_target1_refsb``, ``hammer_same_bank``
+   * - R29
+     - Rows 999 and 1001 take just under P ACTs in every window, and a reset
+       clears a post in the last window before it. Victim 1000 then takes
+       2 x (R / F + 2) x P, above T.
+     - major
+     - The post level is computed with R / F + 2 windows, which covers the
+       window cut by a reset. A mode or window change can still give up to
+       2 T, which the specification states.
+     - ``make refresh-test``
+   * - R30
+     - Software changes the refresh mode and then raises the post level, but
+       a rank keeps its old mode until its bank sets have been refreshed, so
+       the larger level applies to the old windows for a while.
+     - minor
+     - The specification states the order of the two writes (lower the post
+       level first, raise it only after the change has taken effect).
+     - none
+   * - R31
+     - With postponement a window of F refreshes can span F + POSTPONE
+       intervals, so the table's spillover can pass the sizing figure.
+     - minor
+     - The sizing uses W = (F + POSTPONE + 1) x A.
+     - README sizing table
