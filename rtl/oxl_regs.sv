@@ -39,12 +39,15 @@ module oxl_regs
   localparam addr_t ADDR_HOST_CFG = 12'h020;
   localparam addr_t ADDR_SCHED_WM = 12'h024;
   localparam addr_t ADDR_BLACKLIST = 12'h028;
+  localparam addr_t ADDR_DRAIN_CFG = 12'h02C;
   localparam addr_t ADDR_REF_CFG = 12'h030;
   localparam addr_t ADDR_RAA_CFG = 12'h034;
   localparam addr_t ADDR_DRFM_CFG = 12'h038;
   localparam addr_t ADDR_SAMPLER_PROB = 12'h03C;
   localparam addr_t ADDR_SEED_A = 12'h040;
   localparam addr_t ADDR_SEED_B = 12'h044;
+  localparam addr_t ADDR_READ_AGE = 12'h048;
+  localparam addr_t ADDR_HIT_LIMIT = 12'h04C;
   localparam addr_t ADDR_PATROL_INTERVAL = 12'h050;
   localparam addr_t ADDR_BUCKET_CFG = 12'h054;
   localparam addr_t ADDR_BUCKET_LEAK = 12'h058;
@@ -68,6 +71,11 @@ module oxl_regs
   localparam addr_t ADDR_CNT_BLACKLIST = 12'h0AC;
   localparam addr_t ADDR_CNT_CLEAR = 12'h0B0;
   localparam addr_t ADDR_PATROL_LINE = 12'h0B4;
+  localparam addr_t ADDR_CNT_EVENT_DROP = 12'h0B8;
+  localparam addr_t ADDR_CNT_POST_RESET = 12'h0BC;
+  localparam addr_t ADDR_CNT_FRT_SAT = 12'h0C0;
+  localparam addr_t ADDR_CNT_DRFM_MERGE = 12'h0C4;
+  localparam addr_t ADDR_POST_LEVEL = 12'h0C8;
 
   // Timing sets of twelve words, the active copy 0x40 above the shadow
   localparam int unsigned TIMING_WORDS = 12;
@@ -135,8 +143,8 @@ module oxl_regs
       post_level: 20'd508,
       sampler_enable: 1'b1,
       sampler_prob: 16'd64,
-      seed_a: 32'h0000_0001,
-      seed_b: 32'h0000_0001,
+      seed_a: 32'h6A09_E667,
+      seed_b: 32'hBB67_AE85,
       patrol_enable: 1'b0,
       patrol_interval: 24'd4096,
       demand_enable: 1'b1,
@@ -274,7 +282,9 @@ module oxl_regs
   };
 
   assign status_word = {
-    8'd0,
+    6'd0,
+    regs.refresh_st.frt_sat,
+    regs.sched_st.recovery,
     regs.refresh_st.owed_r1,
     regs.refresh_st.owed_r0,
     regs.sched_st.blacklist,
@@ -321,12 +331,16 @@ module oxl_regs
         ADDR_SCHED_WM:
         read_word = {4'd0, cfg_q.wr_age_limit, 2'd0, cfg_q.wq_low, 2'd0, cfg_q.wq_high};
         ADDR_BLACKLIST: read_word = {cfg_q.bl_interval, 8'd0, cfg_q.bl_threshold};
+        ADDR_DRAIN_CFG:
+        read_word = {8'd0, cfg_q.drain_rd_min, cfg_q.drain_wr_min, cfg_q.drain_wr_max};
         ADDR_REF_CFG: read_word = {28'd0, cfg_q.ref_postpone};
         ADDR_RAA_CFG: read_word = {6'd0, cfg_q.raammt, 8'd0, cfg_q.raaimt};
-        ADDR_DRFM_CFG: read_word = {cfg_q.frt_window, 4'd0, cfg_q.drfm_threshold};
+        ADDR_DRFM_CFG: read_word = {28'd0, cfg_q.frt_window_log2};
         ADDR_SAMPLER_PROB: read_word = {16'd0, cfg_q.sampler_prob};
         ADDR_SEED_A: read_word = cfg_q.seed_a;
         ADDR_SEED_B: read_word = cfg_q.seed_b;
+        ADDR_READ_AGE: read_word = {20'd0, cfg_q.rd_age_limit};
+        ADDR_HIT_LIMIT: read_word = {16'd0, cfg_q.maint_hit_limit, cfg_q.row_hit_limit};
         ADDR_PATROL_INTERVAL: read_word = {8'd0, cfg_q.patrol_interval};
         ADDR_BUCKET_CFG: read_word = {24'd0, cfg_q.bucket_threshold};
         ADDR_BUCKET_LEAK: read_word = {8'd0, cfg_q.bucket_leak};
@@ -354,6 +368,11 @@ module oxl_regs
         ADDR_CNT_CLEAR: read_word = '0;
         ADDR_PATROL_LINE:
         read_word = {{(APB_DATA_W - LINE_ADDR_W) {1'b0}}, regs.scrub_st.patrol_line};
+        ADDR_CNT_EVENT_DROP: read_word = {16'd0, regs.host_st.evq_drop_count};
+        ADDR_CNT_POST_RESET: read_word = {16'd0, regs.host_st.post_reset_count};
+        ADDR_CNT_FRT_SAT: read_word = {16'd0, regs.refresh_st.frt_sat_count};
+        ADDR_CNT_DRFM_MERGE: read_word = {16'd0, regs.refresh_st.drfm_merge_count};
+        ADDR_POST_LEVEL: read_word = {12'd0, cfg_q.post_level};
         default: begin
           read_word = '0;
           mapped    = 1'b0;
@@ -368,28 +387,13 @@ module oxl_regs
   assign prdata   = (access && !pwrite && aligned && mapped) ? read_word : '0;
   assign write_en = access && pwrite && aligned && mapped;
 
-  // Hammer settings the table cannot honour
-  //
-  // Sixteen table entries keep every row with more than W / 17 of the W ACTs that a bank can take
-  // in a window, and a bank takes at most 75 ACTs per tREFI at the default set. A DRFM_CFG write
-  // whose threshold is at or below floor(75 * window / 17) + 1 is therefore refused whole, and so
-  // is an RAA_CFG write with RAAIMT of 0, which would request an RFM in every cycle. The compare
-  // is done on 17 * threshold against 75 * window + 17 to avoid a divider.
-  localparam int unsigned FRT_SLOTS_PLUS_ONE = 17;
-  localparam int unsigned BANK_ACTS_PER_REFI = 75;
+  // An RAAIMT of 0 would request an RFM in every cycle and a post level of 0 would post a DRFM
+  // on every ACT, so such writes are dropped whole.
+  logic raa_cfg_legal;
+  logic post_level_legal;
 
-  logic [15:0] drfm_window_written;
-  logic [23:0] drfm_threshold_scaled;
-  logic [23:0] drfm_floor_scaled;
-  logic        drfm_cfg_legal;
-  logic        raa_cfg_legal;
-
-  assign drfm_window_written = (merged_word[31:16] == 16'd0) ? 16'd1 : merged_word[31:16];
-  assign drfm_threshold_scaled = 24'(merged_word[11:0]) * 24'(FRT_SLOTS_PLUS_ONE);
-  assign drfm_floor_scaled = 24'(drfm_window_written) * 24'(BANK_ACTS_PER_REFI) +
-      24'(FRT_SLOTS_PLUS_ONE);
-  assign drfm_cfg_legal = drfm_threshold_scaled > drfm_floor_scaled;
   assign raa_cfg_legal = merged_word[7:0] != 8'd0;
+  assign post_level_legal = merged_word[19:0] != 20'd0;
 
   // Configuration and shadow timing writes
   always_ff @(posedge clk) begin
@@ -434,11 +438,19 @@ module oxl_regs
             cfg_q.raammt <= merged_word[25:16];
           end
         end
-        ADDR_DRFM_CFG: begin
-          if (drfm_cfg_legal) begin
-            cfg_q.drfm_threshold <= merged_word[11:0];
-            cfg_q.frt_window     <= merged_word[31:16];
-          end
+        ADDR_DRAIN_CFG: begin
+          cfg_q.drain_wr_max <= merged_word[7:0];
+          cfg_q.drain_wr_min <= merged_word[15:8];
+          cfg_q.drain_rd_min <= merged_word[23:16];
+        end
+        ADDR_DRFM_CFG:        cfg_q.frt_window_log2 <= merged_word[3:0];
+        ADDR_READ_AGE:        cfg_q.rd_age_limit <= merged_word[11:0];
+        ADDR_HIT_LIMIT: begin
+          cfg_q.row_hit_limit   <= merged_word[7:0];
+          cfg_q.maint_hit_limit <= merged_word[15:8];
+        end
+        ADDR_POST_LEVEL: begin
+          if (post_level_legal) cfg_q.post_level <= merged_word[19:0];
         end
         ADDR_SAMPLER_PROB:    cfg_q.sampler_prob <= merged_word[15:0];
         ADDR_SEED_A:          cfg_q.seed_a <= merged_word;
@@ -503,6 +515,8 @@ module oxl_regs
   always_comb begin
     int_set = regs.scrub_st.irq_events;
     int_set[IRQ_SEED_ZERO] = regs.scrub_st.irq_events[IRQ_SEED_ZERO] || seed_zero_write;
+    int_set[IRQ_FRT_SAT] = regs.scrub_st.irq_events[IRQ_FRT_SAT] || regs.refresh_st.frt_sat_event;
+    int_set[IRQ_EVENT_DROP] = regs.scrub_st.irq_events[IRQ_EVENT_DROP] || regs.host_st.evq_drop;
   end
 
   assign int_clear = (write_en && (reg_addr == ADDR_INT_STATUS)) ?

@@ -32,6 +32,8 @@
 #define OXL_CTRL_DEMAND_ENABLE_MASK        0x00000080u
 #define OXL_CTRL_AUTO_MARK_ENABLE_SHIFT    8
 #define OXL_CTRL_AUTO_MARK_ENABLE_MASK     0x00000100u
+#define OXL_CTRL_SCHED_ENABLE_SHIFT        9
+#define OXL_CTRL_SCHED_ENABLE_MASK         0x00000200u
 
 /* Status */
 #define OXL_STATUS                         0x008u
@@ -53,6 +55,10 @@
 #define OXL_STATUS_OWED_R0_MASK            0x000F0000u
 #define OXL_STATUS_OWED_R1_SHIFT           20
 #define OXL_STATUS_OWED_R1_MASK            0x00F00000u
+#define OXL_STATUS_RECOVERY_SHIFT          24
+#define OXL_STATUS_RECOVERY_MASK           0x01000000u
+#define OXL_STATUS_FRT_SATURATED_SHIFT     25
+#define OXL_STATUS_FRT_SATURATED_MASK      0x02000000u
 
 /* Timing commit */
 #define OXL_COMMIT                         0x00Cu
@@ -64,8 +70,8 @@
 #define OXL_INT_STATUS                     0x010u
 #define OXL_INT_STATUS_RESET               0x00000000u
 #define OXL_INT_ENABLE                     0x014u
-#define OXL_INT_ENABLE_RESET               0x000007FFu
-#define OXL_INT_MASK                       0x000007FFu
+#define OXL_INT_ENABLE_RESET               0x00001FFFu
+#define OXL_INT_MASK                       0x00001FFFu
 #define OXL_IRQ_AXI_SLVERR                 (1u << 0)
 #define OXL_IRQ_AXI_DECERR                 (1u << 1)
 #define OXL_IRQ_UNCORR_READ                (1u << 2)
@@ -77,6 +83,8 @@
 #define OXL_IRQ_DEV_MARKED                 (1u << 8)
 #define OXL_IRQ_SEED_ZERO                  (1u << 9)
 #define OXL_IRQ_CORRECTED                  (1u << 10)
+#define OXL_IRQ_FRT_SAT                    (1u << 11)
+#define OXL_IRQ_EVENT_DROP                 (1u << 12)
 
 /* Host */
 #define OXL_HOST_CFG                       0x020u
@@ -105,6 +113,27 @@
 #define OXL_BLACKLIST_BL_INTERVAL_SHIFT    16
 #define OXL_BLACKLIST_BL_INTERVAL_MASK     0xFFFF0000u
 
+#define OXL_DRAIN_CFG                      0x02Cu
+#define OXL_DRAIN_CFG_RESET                0x00080820u
+#define OXL_DRAIN_CFG_WR_MAX_SHIFT         0
+#define OXL_DRAIN_CFG_WR_MAX_MASK          0x000000FFu
+#define OXL_DRAIN_CFG_WR_MIN_SHIFT         8
+#define OXL_DRAIN_CFG_WR_MIN_MASK          0x0000FF00u
+#define OXL_DRAIN_CFG_RD_MIN_SHIFT         16
+#define OXL_DRAIN_CFG_RD_MIN_MASK          0x00FF0000u
+
+#define OXL_READ_AGE                       0x048u
+#define OXL_READ_AGE_RESET                 0x00000100u
+#define OXL_READ_AGE_RD_AGE_LIMIT_SHIFT    0
+#define OXL_READ_AGE_RD_AGE_LIMIT_MASK     0x00000FFFu
+
+#define OXL_HIT_LIMIT                      0x04Cu
+#define OXL_HIT_LIMIT_RESET                0x00000410u
+#define OXL_HIT_LIMIT_ROW_HIT_SHIFT        0
+#define OXL_HIT_LIMIT_ROW_HIT_MASK         0x000000FFu
+#define OXL_HIT_LIMIT_MAINT_HIT_SHIFT      8
+#define OXL_HIT_LIMIT_MAINT_HIT_MASK       0x0000FF00u
+
 /* Refresh and hammer management */
 #define OXL_REF_CFG                        0x030u
 #define OXL_REF_CFG_RESET                  0x00000004u
@@ -119,11 +148,15 @@
 #define OXL_RAA_CFG_RAAMMT_MASK            0x03FF0000u
 
 #define OXL_DRFM_CFG                       0x038u
-#define OXL_DRFM_CFG_RESET                 0x00400200u
-#define OXL_DRFM_CFG_DRFM_THRESHOLD_SHIFT  0
-#define OXL_DRFM_CFG_DRFM_THRESHOLD_MASK   0x00000FFFu
-#define OXL_DRFM_CFG_FRT_WINDOW_SHIFT      16
-#define OXL_DRFM_CFG_FRT_WINDOW_MASK       0xFFFF0000u
+#define OXL_DRFM_CFG_RESET                 0x00000006u
+#define OXL_DRFM_CFG_WINDOW_LOG2_SHIFT     0
+#define OXL_DRFM_CFG_WINDOW_LOG2_MASK      0x0000000Fu
+
+/* Table count that posts a DRFM; a write of 0 is ignored */
+#define OXL_POST_LEVEL                     0x0C8u
+#define OXL_POST_LEVEL_RESET               0x000001FCu
+#define OXL_POST_LEVEL_P_SHIFT             0
+#define OXL_POST_LEVEL_P_MASK              0x000FFFFFu
 
 #define OXL_SAMPLER_PROB                   0x03Cu
 #define OXL_SAMPLER_PROB_RESET             0x00000040u
@@ -131,9 +164,9 @@
 #define OXL_SAMPLER_PROB_PROB_MASK         0x0000FFFFu
 
 #define OXL_SEED_A                         0x040u
-#define OXL_SEED_A_RESET                   0x00000001u
+#define OXL_SEED_A_RESET                   0x6A09E667u
 #define OXL_SEED_B                         0x044u
-#define OXL_SEED_B_RESET                   0x00000001u
+#define OXL_SEED_B_RESET                   0xBB67AE85u
 
 /* Scrub and marking */
 #define OXL_PATROL_INTERVAL                0x050u
@@ -220,6 +253,10 @@
 #define OXL_CNT_DRFM                       0x0A4u
 #define OXL_CNT_DRAIN                      0x0A8u
 #define OXL_CNT_BLACKLIST                  0x0ACu
+#define OXL_CNT_EVENT_DROP                 0x0B8u
+#define OXL_CNT_POST_RESET                 0x0BCu
+#define OXL_CNT_FRT_SAT                    0x0C0u
+#define OXL_CNT_DRFM_MERGE                 0x0C4u
 #define OXL_CNT_CLEAR                      0x0B0u
 
 #define OXL_PATROL_LINE                    0x0B4u
