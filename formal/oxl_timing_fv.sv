@@ -5,9 +5,14 @@
 // from each earlier command to the start of the current cycle, saturated
 // at FAR, and check every command on the broadcast against it in DRAM clock
 // order. A distance is negative while an auto-precharge is still ahead.
+// Banks start open with an unknown row, as after a reset with the DRAM
+// initialized, and the recovery wait is cut to a few cycles so that the
+// cover task reaches commands within its depth.
 module oxl_timing_fv
   import oxl_pkg::*;
-(
+#(
+    parameter int unsigned RECOVERY_NCK_FV = 10
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     phy_init_done,
@@ -70,15 +75,17 @@ module oxl_timing_fv
     RULE_WR    = 11,
     RULE_BUSY  = 12,
     RULE_DATA  = 13,
-    RULE_BUS   = 14
+    RULE_BUS   = 14,
+    RULE_QUIET = 15
   } rule_e;
-  localparam int unsigned RULES = 15;
+  localparam int unsigned RULES = 16;
 
   typedef logic signed [7:0] dist_t;
   localparam dist_t FAR = 8'sd32;
 
   typedef struct packed {
     logic [BANKS_FV-1:0]            open;
+    logic [BANKS_FV-1:0]            known;
     logic [BANKS_FV-1:0][ROW_W-1:0] row;
     dist_t [BANKS_FV-1:0]           act;
     dist_t [BANKS_FV-1:0]           pre;
@@ -111,7 +118,8 @@ module oxl_timing_fv
   oxl_timing #(
       .RANKS_P          (RANKS_FV),
       .BANK_GROUPS_P    (GROUPS_FV),
-      .BANKS_PER_GROUP_P(PER_GROUP_FV)
+      .BANKS_PER_GROUP_P(PER_GROUP_FV),
+      .RECOVERY_NCK_P   (RECOVERY_NCK_FV)
   ) u_timing (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -210,7 +218,7 @@ module oxl_timing_fv
           if (sep(h.wr[b], q) < T_WR_PRE) bad[RULE_WR] = 1'b1;
         end
         CMD_RD, CMD_WR: begin
-          if (!h.open[b] || h.row[b] != c.row) bad[RULE_STATE] = 1'b1;
+          if (!h.open[b] || !h.known[b] || h.row[b] != c.row) bad[RULE_STATE] = 1'b1;
           if (sep(h.act[b], q) < int'(TIMING_FV.rcd)) bad[RULE_RCD] = 1'b1;
           for (int unsigned k = 0; k < GROUPS_FV; k++) begin
             if (c.cmd == CMD_RD) begin
@@ -290,6 +298,7 @@ module oxl_timing_fv
       unique case (c.cmd)
         CMD_ACT: begin
           n.open[b] = 1'b1;
+          n.known[b] = 1'b1;
           n.row[b] = c.row;
           n.act[b] = now;
           n.group_act[g] = now;
@@ -359,8 +368,9 @@ module oxl_timing_fv
 
   function automatic hist_t hist_reset();
     hist_t n;
-    n.open = '0;
-    n.row  = '0;
+    n.open  = '1;
+    n.known = '0;
+    n.row   = '0;
     for (int unsigned k = 0; k < BANKS_FV; k++) begin
       n.act[k]   = FAR;
       n.pre[k]   = FAR;
@@ -384,6 +394,18 @@ module oxl_timing_fv
     return n;
   endfunction
 
+  // Cycles since reset, saturated once the recovery wait is over. It reads 1
+  // in the first cycle after reset.
+  localparam int unsigned QUIET_MAX = RECOVERY_NCK_FV / NCK_PER_CYCLE + 2;
+  localparam int unsigned QUIET_W = $clog2(QUIET_MAX + 1);
+
+  logic [QUIET_W-1:0] quiet_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) quiet_q <= '0;
+    else if (32'(quiet_q) < QUIET_MAX) quiet_q <= quiet_q + 1'b1;
+  end
+
   // Commands of this cycle in DRAM clock order
   hist_t              hist_q;
   hist_t              hist_mid;
@@ -401,6 +423,12 @@ module oxl_timing_fv
     hist_mid = apply(hist_q, first);
     hist_end = apply(hist_mid, second);
     bad = check(hist_q, first, first_col) | check(hist_mid, second, !first_col);
+    for (int k = 0; k < SLOTS; k++) begin
+      if (issue.slot[k].valid && 4 * (int'(quiet_q) - 1) + int'(issue.slot[k].phase) <
+          int'(RECOVERY_NCK_FV)) begin
+        bad[RULE_QUIET] = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -443,7 +471,7 @@ module oxl_timing_fv
     shadow_ok = 1'b1;
     for (int k = 0; k < BANKS_FV; k++) begin
       if (bank.open[k] != hist_q.open[k]) shadow_ok = 1'b0;
-      if (hist_q.open[k] && bank.row[k] != hist_q.row[k]) shadow_ok = 1'b0;
+      if (hist_q.open[k] && hist_q.known[k] && bank.row[k] != hist_q.row[k]) shadow_ok = 1'b0;
     end
   end
 
@@ -480,6 +508,8 @@ module oxl_timing_fv
   assert property (@(posedge clk) !checking || !bad[RULE_DATA]);
   a_command_bus :
   assert property (@(posedge clk) !checking || !bad[RULE_BUS]);
+  a_recovery_quiet :
+  assert property (@(posedge clk) !checking || !bad[RULE_QUIET]);
 
   a_one_result :
   assert property (@(posedge clk) !checking || &result_ok);
@@ -502,6 +532,9 @@ module oxl_timing_fv
   c_rd_ap_after_wr :
   cover property (@(posedge clk) checking && issue.slot[1].valid && issue.slot[1].cmd == CMD_RD &&
                   issue.slot[1].ap && hist_q.wr[issue.slot[1].bank[IDX_W-1:0]] < FAR);
+  c_recovery_pre :
+  cover property (@(posedge clk) checking && issue.slot[0].valid && issue.slot[0].cmd == CMD_PRE &&
+                  !hist_q.known[issue.slot[0].bank[IDX_W-1:0]]);
   c_both_slots :
   cover property (@(posedge clk) checking && issue.slot[0].valid && issue.slot[1].valid);
 

@@ -13,6 +13,7 @@ module oxl_timing
     parameter  int unsigned RANKS_P           = RANKS,
     parameter  int unsigned BANK_GROUPS_P     = BANK_GROUPS,
     parameter  int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
+    parameter  int unsigned RECOVERY_NCK_P    = (1 << T_W) - 1,
     localparam int unsigned BANKS_PER_RANK_P  = BANK_GROUPS_P * BANKS_PER_GROUP_P
 ) (
     input logic              clk,
@@ -29,9 +30,9 @@ module oxl_timing
   localparam logic [IDX_W-1:0] SET_MASK = IDX_W'(BANKS_PER_GROUP_P - 1);
   localparam int unsigned FAW_DEPTH = 4;
 
-  // Derived separations
-  tconst_t tc;
+  // Derived separations and their effect rows
   tconst_t tc_d;
+  ttable_t tab;
   timing_t tim_q;
   logic    tim_stable;
   logic    init_q;
@@ -73,15 +74,15 @@ module oxl_timing
     tc_d.drfm = tval_t'(t.drfm);
   end
 
-  // The derived set lags the active set by one cycle. Nothing issues in a
+  // The effect rows lag the active set by one cycle. Nothing issues in a
   // cycle where the two differ, so no command is placed with a stale bound.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tc     <= '0;
+      tab    <= '0;
       tim_q  <= TIMING_DEFAULT;
       init_q <= 1'b0;
     end else begin
-      tc     <= tc_d;
+      tab    <= make_table(tc_d);
       tim_q  <= cfg.tim;
       init_q <= phy_init_done;
     end
@@ -140,8 +141,8 @@ module oxl_timing
   ph_mask_t             bus_mask;
 
   always_comb begin
-    tval_t row_act_t;
-    tval_t row_ref_t;
+    effect_row_t row_act_row;
+    effect_row_t row_ref_row;
     logic row_bank_cmd;
     logic [PHASE_W-1:0] p0;
     logic [PHASE_W-1:0] p1;
@@ -150,50 +151,50 @@ module oxl_timing
     row_bank_cmd = is_act || is_pre || is_refsb || is_rfm || is_drfm;
     unique case (1'b1)
       is_act: begin
-        row_act_t = tc.act_act;
-        row_ref_t = tc.act_ref;
+        row_act_row = tab.act_act;
+        row_ref_row = tab.act_ref;
       end
       is_pre: begin
-        row_act_t = tc.rp;
-        row_ref_t = tc.rp;
+        row_act_row = tab.rp;
+        row_ref_row = tab.rp;
       end
       is_refsb: begin
-        row_act_t = tc.rfcsb;
-        row_ref_t = tc.rfcsb;
+        row_act_row = tab.rfcsb;
+        row_ref_row = tab.rfcsb;
       end
       is_rfm: begin
-        row_act_t = tc.rfm;
-        row_ref_t = tc.rfm;
+        row_act_row = tab.rfm;
+        row_ref_row = tab.rfm;
       end
       default: begin
-        row_act_t = tc.drfm;
-        row_ref_t = tc.drfm;
+        row_act_row = tab.drfm;
+        row_ref_row = tab.drfm;
       end
     endcase
 
-    act_effect[0] = make_effect(row_bank_cmd, row_act_t, p0);
-    ref_effect[0] = make_effect(row_bank_cmd, row_ref_t, p0);
-    pre_effect[0] = make_effect(is_act, tc.ras, p0);
-    cas_effect = make_effect(is_act, tc.rcd, p0);
-    own_act_effect = make_effect(is_act, tc.rrd_l, p0);
-    near_act_effect = make_effect(is_act, tc.rrd_s, p0);
-    faw_effect = make_effect(is_act, tc.faw, p0);
-    rank_any_effect = make_effect(is_refab, tc.rfc, p0);
-    rank_refresh_effect = make_effect(is_refsb, tc.rfcsb, p0);
+    act_effect[0] = pick_effect(row_bank_cmd, row_act_row, p0);
+    ref_effect[0] = pick_effect(row_bank_cmd, row_ref_row, p0);
+    pre_effect[0] = pick_effect(is_act, tab.ras, p0);
+    cas_effect = pick_effect(is_act, tab.rcd, p0);
+    own_act_effect = pick_effect(is_act, tab.rrd_l, p0);
+    near_act_effect = pick_effect(is_act, tab.rrd_s, p0);
+    faw_effect = pick_effect(is_act, tab.faw, p0);
+    rank_any_effect = pick_effect(is_refab, tab.rfc, p0);
+    rank_refresh_effect = pick_effect(is_refsb, tab.rfcsb, p0);
 
-    act_effect[1] = make_effect(is_cas && col_cmd.ap, is_rd ? tc.rtp_rp : tc.wr_rp, p1);
+    act_effect[1] = pick_effect(is_cas && col_cmd.ap, is_rd ? tab.rtp_rp : tab.wr_rp, p1);
     ref_effect[1] = act_effect[1];
-    pre_effect[1] = make_effect(is_cas, is_rd ? tc.rtp : tc.wr_pre, p1);
-    aprd_effect = make_effect(is_wr, tc.wr_aprd, p1);
-    own_rd_effect = make_effect(is_cas, is_rd ? tc.ccd_l : tc.wr_rd_l, p1);
-    own_wr_effect = make_effect(is_wr, tc.ccd_l, p1);
-    near_rd_effect = make_effect(is_cas, is_rd ? tc.ccd_s : tc.wr_rd_s, p1);
-    near_wr_effect = make_effect(is_wr, tc.ccd_s, p1);
-    same_rd_effect = make_effect(1'b0, '0, p1);
-    same_wr_effect = make_effect(is_rd, tc.rd_wr, p1);
-    other_rd_effect = make_effect(is_cas, is_rd ? tc.other_rank : tc.wr_rd_other, p1);
-    other_wr_effect = make_effect(is_cas, is_rd ? tc.rd_wr_other : tc.other_rank, p1);
-    busy_effect = make_effect(is_cas, is_rd ? tc.rd_busy : tc.wr_busy, p1);
+    pre_effect[1] = pick_effect(is_cas, is_rd ? tab.rtp : tab.wr_pre, p1);
+    aprd_effect = pick_effect(is_wr, tab.wr_aprd, p1);
+    own_rd_effect = pick_effect(is_cas, is_rd ? tab.ccd_l : tab.wr_rd_l, p1);
+    own_wr_effect = pick_effect(is_wr, tab.ccd_l, p1);
+    near_rd_effect = pick_effect(is_cas, is_rd ? tab.ccd_s : tab.wr_rd_s, p1);
+    near_wr_effect = pick_effect(is_wr, tab.ccd_s, p1);
+    same_rd_effect = pick_effect(1'b0, tab.rd_wr, p1);
+    same_wr_effect = pick_effect(is_rd, tab.rd_wr, p1);
+    other_rd_effect = pick_effect(is_cas, is_rd ? tab.other_rank : tab.wr_rd_other, p1);
+    other_wr_effect = pick_effect(is_cas, is_rd ? tab.rd_wr_other : tab.other_rank, p1);
+    busy_effect = pick_effect(is_cas, is_rd ? tab.rd_busy : tab.wr_busy, p1);
 
     bus_mask = MASK_ALL;
     if (row_cmd.valid) bus_mask = bus_mask & issue_mask(tval_t'(CMD_BUS_NCK), p0);
@@ -202,6 +203,7 @@ module oxl_timing
 
   // Per-bank state
   logic     [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            open_now;
+  logic     [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            known_now;
   logic     [RANKS_P-1:0][BANKS_PER_RANK_P-1:0][ROW_W-1:0] row_now;
   ph_mask_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            act_mask;
   ph_mask_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            ref_mask;
@@ -238,6 +240,7 @@ module oxl_timing
           .cas_effect (cas_effect),
           .aprd_effect(aprd_effect),
           .open_now   (open_now[r][b]),
+          .known_now  (known_now[r][b]),
           .row_now    (row_now[r][b]),
           .act_mask   (act_mask[r][b]),
           .ref_mask   (ref_mask[r][b]),
@@ -355,8 +358,11 @@ module oxl_timing
         .expired(rank_expired[r][1])
     );
 
+    // The rank-wide counter starts at its recovery wait, so no command goes
+    // out before everything issued ahead of a reset has completed.
     oxl_timing_cnt #(
-        .W(T_W)
+        .W          (T_W),
+        .RESET_COUNT(RECOVERY_NCK_P)
     ) u_any (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -391,21 +397,34 @@ module oxl_timing
 
     // Four-deep tFAW window, newest first. The ACT on the broadcast now is
     // not in the window yet, so the bound for the next cycle is the third
-    // entry when it is this rank's ACT and the fourth otherwise.
+    // entry when it is this rank's ACT and the fourth otherwise. Both masks
+    // are registered from the next window.
+    tval_t    faw_d        [FAW_DEPTH];
+    ph_mask_t faw_third_q;
+    ph_mask_t faw_fourth_q;
+
+    always_comb begin
+      for (int i = 0; i < FAW_DEPTH; i++) begin
+        faw_d[i] = (faw_q[i] > tval_t'(NCK_PER_CYCLE)) ? faw_q[i] - tval_t'(NCK_PER_CYCLE) : '0;
+      end
+      if (row_hit && faw_effect.valid) begin
+        faw_d[0] = faw_effect.offset;
+        for (int i = 1; i < FAW_DEPTH; i++) begin
+          faw_d[i] = (faw_q[i-1] > tval_t'(NCK_PER_CYCLE)) ?
+              faw_q[i-1] - tval_t'(NCK_PER_CYCLE) : '0;
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         for (int i = 0; i < FAW_DEPTH; i++) faw_q[i] <= '0;
+        faw_third_q  <= MASK_ALL;
+        faw_fourth_q <= MASK_ALL;
       end else begin
-        for (int i = 0; i < FAW_DEPTH; i++) begin
-          faw_q[i] <= (faw_q[i] > tval_t'(NCK_PER_CYCLE)) ? faw_q[i] - tval_t'(NCK_PER_CYCLE) : '0;
-        end
-        if (row_hit && faw_effect.valid) begin
-          faw_q[0] <= faw_effect.offset;
-          for (int i = 1; i < FAW_DEPTH; i++) begin
-            faw_q[i] <= (faw_q[i-1] > tval_t'(NCK_PER_CYCLE)) ?
-                faw_q[i-1] - tval_t'(NCK_PER_CYCLE) : '0;
-          end
-        end
+        for (int i = 0; i < FAW_DEPTH; i++) faw_q[i] <= faw_d[i];
+        faw_third_q  <= count_mask(faw_d[FAW_DEPTH-2]);
+        faw_fourth_q <= count_mask(faw_d[FAW_DEPTH-1]);
       end
     end
 
@@ -416,11 +435,7 @@ module oxl_timing
       end
     end
 
-    assign faw_mask = (row_hit && faw_effect.valid) ? count_mask(
-        faw_q[FAW_DEPTH-2]
-    ) : count_mask(
-        faw_q[FAW_DEPTH-1]
-    );
+    assign faw_mask = (row_hit && faw_effect.valid) ? faw_third_q : faw_fourth_q;
     assign rank_act_mask[r] = faw_mask & any_mask;
     assign rank_any_mask[r] = any_mask;
     assign unused_busy = ^busy_mask;
@@ -441,6 +456,7 @@ module oxl_timing
       .enable           (issue_enable),
       .fin              (cand.fin),
       .open_now         (open_now),
+      .known_now        (known_now),
       .row_now          (row_now),
       .act_mask         (act_mask),
       .ref_mask         (ref_mask),
@@ -470,7 +486,7 @@ module oxl_timing
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank.open   <= '0;
+      bank.open   <= '1;
       bank.row    <= '0;
       bank.act_ok <= '0;
       bank.rd_ok  <= '0;
@@ -488,10 +504,10 @@ module oxl_timing
           bank.row[flat] <= row_now[r][b];
           bank.act_ok[flat] <= !open_now[r][b] && act_mask[r][b][MASK_AHEAD] &&
               group_act_mask[r][g][MASK_AHEAD] && rank_act_mask[r][MASK_AHEAD];
-          bank.rd_ok[flat] <= open_now[r][b] && cas_mask[r][b][MASK_AHEAD] &&
+          bank.rd_ok[flat] <= open_now[r][b] && known_now[r][b] && cas_mask[r][b][MASK_AHEAD] &&
               group_rd_mask[r][g][MASK_AHEAD] && rank_rd_mask[r][MASK_AHEAD] &&
               rank_any_mask[r][MASK_AHEAD];
-          bank.wr_ok[flat] <= open_now[r][b] && cas_mask[r][b][MASK_AHEAD] &&
+          bank.wr_ok[flat] <= open_now[r][b] && known_now[r][b] && cas_mask[r][b][MASK_AHEAD] &&
               group_wr_mask[r][g][MASK_AHEAD] && rank_wr_mask[r][MASK_AHEAD] &&
               rank_any_mask[r][MASK_AHEAD];
           bank.pre_ok[flat] <= open_now[r][b] && pre_mask[r][b][MASK_AHEAD] &&

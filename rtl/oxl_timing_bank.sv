@@ -4,6 +4,8 @@
 // refresh-type commands, CAS (tRCD), explicit PRE, and the extra bound on a
 // RD with auto-precharge after a WR. State and counters hold every command up
 // to the previous cycle's broadcast, and the outputs add the current one.
+// Reset leaves the bank open with an unknown row, because the DRAM keeps its
+// state across a controller reset, so only a PRE is legal until the next ACT.
 module oxl_timing_bank
   import oxl_pkg::*;
   import oxl_timing_pkg::*;
@@ -25,6 +27,7 @@ module oxl_timing_bank
 
     // State including this cycle's broadcast
     output logic                 open_now,
+    output logic                 known_now,
     output logic     [ROW_W-1:0] row_now,
     output ph_mask_t             act_mask,
     output ph_mask_t             ref_mask,
@@ -39,16 +42,19 @@ module oxl_timing_bank
   localparam int unsigned CAS_W = 8;
 
   logic             open_q;
+  logic             known_q;
   logic [ROW_W-1:0] row_q;
   logic [      4:0] counter_expired;
 
   // Open row
   always_comb begin
-    open_now = open_q;
-    row_now  = row_q;
+    open_now  = open_q;
+    known_now = known_q;
+    row_now   = row_q;
     if (hit[0] && row_open) begin
-      open_now = 1'b1;
-      row_now  = open_row;
+      open_now  = 1'b1;
+      known_now = 1'b1;
+      row_now   = open_row;
     end else if ((hit[0] && row_close) || (hit[1] && col_close)) begin
       open_now = 1'b0;
     end
@@ -56,11 +62,13 @@ module oxl_timing_bank
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_q <= 1'b0;
-      row_q  <= '0;
+      open_q  <= 1'b1;
+      known_q <= 1'b0;
+      row_q   <= '0;
     end else begin
-      open_q <= open_now;
-      row_q  <= row_now;
+      open_q  <= open_now;
+      known_q <= known_now;
+      row_q   <= row_now;
     end
   end
 

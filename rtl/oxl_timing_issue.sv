@@ -22,6 +22,7 @@ module oxl_timing_issue
 
     // Bank, group and rank state including the current broadcast
     input logic     [      RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            open_now,
+    input logic     [      RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            known_now,
     input logic     [      RANKS_P-1:0][BANKS_PER_RANK_P-1:0][ROW_W-1:0] row_now,
     input ph_mask_t [      RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            act_mask,
     input ph_mask_t [      RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            ref_mask,
@@ -45,12 +46,8 @@ module oxl_timing_issue
 );
 
   localparam int unsigned PHASES = NCK_PER_CYCLE;
-  localparam int unsigned IDX_W = (BANKS_PER_RANK_P > 1) ? $clog2(BANKS_PER_RANK_P) : 1;
   localparam int unsigned SET_BITS = (BANKS_PER_GROUP_P > 1) ? $clog2(BANKS_PER_GROUP_P) : 0;
-  localparam int unsigned GROUP_W = (BANK_GROUPS_P > 1) ? $clog2(BANK_GROUPS_P) : 1;
-  localparam int unsigned SET_W = (BANKS_PER_GROUP_P > 1) ? $clog2(BANKS_PER_GROUP_P) : 1;
   localparam int unsigned ROW_FINALISTS = 2 * RANKS_P;
-  localparam logic [IDX_W-1:0] SET_MASK = IDX_W'(BANKS_PER_GROUP_P - 1);
 
   typedef logic [PHASES-1:0] phases_t;
 
@@ -78,10 +75,6 @@ module oxl_timing_issue
     end
   endfunction
 
-  function automatic logic [IDX_W-1:0] bank_index(input logic [BANK_W-1:0] bank);
-    return IDX_W'(bank);
-  endfunction
-
   function automatic logic bank_in_range(input logic [BANK_W-1:0] bank);
     return 32'(bank) < BANKS_PER_RANK_P;
   endfunction
@@ -97,95 +90,148 @@ module oxl_timing_issue
     assign col_cand[r] = fin[r][FIN_COL];
   end
 
-  // Refresh aggregates over a rank and over each bank set
-  logic    [RANKS_P-1:0]                        rank_closed;
-  phases_t [RANKS_P-1:0]                        rank_ref;
-  logic    [RANKS_P-1:0][BANKS_PER_GROUP_P-1:0] set_closed;
-  phases_t [RANKS_P-1:0][BANKS_PER_GROUP_P-1:0] set_ref;
+  // Legal phases per bank and command, from state alone. These settle while
+  // the finalists are still on their way, so a finalist only selects its
+  // bank's entry through a one-hot AND-OR.
+  phases_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0] bank_act;
+  phases_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0] bank_pre;
+  phases_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0] bank_drfm;
+  phases_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0] bank_rd;
+  phases_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0] bank_rd_ap;
+  phases_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0] bank_wr;
+  phases_t [RANKS_P-1:0][BANKS_PER_GROUP_P-1:0] set_refsb;
+  phases_t [RANKS_P-1:0][BANKS_PER_GROUP_P-1:0] set_rfm;
+  phases_t [RANKS_P-1:0] rank_refab;
 
   always_comb begin
     for (int r = 0; r < RANKS_P; r++) begin
-      rank_closed[r] = ~|open_now[r];
-      rank_ref[r] = '1;
+      phases_t any;
+      phases_t rank_ref;
+      logic    rank_closed;
+      any = enable ? rank_any_mask[r][PHASES-1:0] & bus_mask : '0;
+      rank_closed = ~|open_now[r];
+      rank_ref = '1;
       for (int s = 0; s < BANKS_PER_GROUP_P; s++) begin
-        set_closed[r][s] = 1'b1;
-        set_ref[r][s] = '1;
+        set_refsb[r][s] = any & rank_refresh_mask[r][PHASES-1:0];
+        set_rfm[r][s]   = any;
       end
       for (int b = 0; b < BANKS_PER_RANK_P; b++) begin
-        rank_ref[r] = rank_ref[r] & ref_mask[r][b][PHASES-1:0];
-        set_closed[r][b&(BANKS_PER_GROUP_P-1)] = set_closed[r][b&(BANKS_PER_GROUP_P-1)] &
-            ~open_now[r][b];
-        set_ref[r][b&(BANKS_PER_GROUP_P-1)] = set_ref[r][b&(BANKS_PER_GROUP_P-1)] &
-            ref_mask[r][b][PHASES-1:0];
+        int unsigned g;
+        int unsigned s;
+        phases_t     cas;
+        g = b >> SET_BITS;
+        s = b & (BANKS_PER_GROUP_P - 1);
+        bank_act[r][b] = open_now[r][b] ? '0 : any & act_mask[r][b][PHASES-1:0] &
+            group_act_mask[r][g][PHASES-1:0] & rank_act_mask[r][PHASES-1:0];
+        bank_pre[r][b] = open_now[r][b] ? any & pre_mask[r][b][PHASES-1:0] : '0;
+        bank_drfm[r][b] = open_now[r][b] ? '0 : any & ref_mask[r][b][PHASES-1:0];
+        cas = (open_now[r][b] && known_now[r][b]) ? any & cas_mask[r][b][PHASES-1:0] : '0;
+        bank_rd[r][b] = cas & group_rd_mask[r][g][PHASES-1:0] & rank_rd_mask[r][PHASES-1:0];
+        bank_rd_ap[r][b] = bank_rd[r][b] & aprd_mask[r][b][PHASES-1:0];
+        bank_wr[r][b] = cas & group_wr_mask[r][g][PHASES-1:0] & rank_wr_mask[r][PHASES-1:0];
+        rank_ref = rank_ref & ref_mask[r][b][PHASES-1:0];
+        if (open_now[r][b]) begin
+          set_refsb[r][s] = '0;
+          set_rfm[r][s]   = '0;
+        end
+        set_refsb[r][s] = set_refsb[r][s] & ref_mask[r][b][PHASES-1:0];
+        set_rfm[r][s]   = set_rfm[r][s] & ref_mask[r][b][PHASES-1:0];
       end
+      rank_refab[r] = rank_closed ? any & rank_ref & rank_refresh_mask[r][PHASES-1:0] : '0;
     end
   end
+
+  // One-hot bank of each finalist, zero when out of range
+  function automatic logic [BANKS_PER_RANK_P-1:0] bank_onehot(input logic [BANK_W-1:0] bank);
+    bank_onehot = '0;
+    for (int b = 0; b < BANKS_PER_RANK_P; b++) begin
+      bank_onehot[b] = 32'(bank) == b;
+    end
+  endfunction
+
+  function automatic logic [BANKS_PER_GROUP_P-1:0] set_onehot(input logic [BANK_W-1:0] bank);
+    for (int s = 0; s < BANKS_PER_GROUP_P; s++) begin
+      set_onehot[s] = (int'(bank) & (BANKS_PER_GROUP_P - 1)) == s && bank_in_range(bank);
+    end
+  endfunction
 
   // Row-slot legality
   phases_t [ROW_FINALISTS-1:0] row_ok;
 
   always_comb begin
     for (int i = 0; i < ROW_FINALISTS; i++) begin
-      logic        [  IDX_W-1:0] idx;
-      logic        [GROUP_W-1:0] group;
-      logic        [  SET_W-1:0] set;
-      phases_t                   m;
-      int unsigned               r;
+      logic [BANKS_PER_RANK_P-1:0] bank_sel;
+      logic [BANKS_PER_GROUP_P-1:0] set_sel;
+      phases_t act;
+      phases_t pre;
+      phases_t drfm;
+      phases_t refsb;
+      phases_t rfm;
+      int unsigned r;
       r = row_rank(i);
-      idx = bank_index(row_cand[i].bank);
-      group = GROUP_W'(idx >> SET_BITS);
-      set = SET_W'(idx & SET_MASK);
-      unique case (row_cand[i].cmd)
-        CMD_ACT: begin
-          m = open_now[r][idx] ? '0 : act_mask[r][idx][PHASES-1:0] &
-              group_act_mask[r][group][PHASES-1:0] & rank_act_mask[r][PHASES-1:0];
+      bank_sel = bank_onehot(row_cand[i].bank);
+      set_sel = set_onehot(row_cand[i].bank);
+      act = '0;
+      pre = '0;
+      drfm = '0;
+      refsb = '0;
+      rfm = '0;
+      for (int b = 0; b < BANKS_PER_RANK_P; b++) begin
+        if (bank_sel[b]) begin
+          act  = act | bank_act[r][b];
+          pre  = pre | bank_pre[r][b];
+          drfm = drfm | bank_drfm[r][b];
         end
-        CMD_PRE:   m = open_now[r][idx] ? pre_mask[r][idx][PHASES-1:0] : '0;
-        CMD_REFAB: m = rank_closed[r] ? rank_ref[r] & rank_refresh_mask[r][PHASES-1:0] : '0;
-        CMD_REFSB: begin
-          m = set_closed[r][set] ? set_ref[r][set] & rank_refresh_mask[r][PHASES-1:0] : '0;
-        end
-        CMD_RFM:   m = set_closed[r][set] ? set_ref[r][set] : '0;
-        CMD_DRFM:  m = open_now[r][idx] ? '0 : ref_mask[r][idx][PHASES-1:0];
-        default:   m = '0;
-      endcase
-      if (enable && row_cand[i].valid && bank_in_range(row_cand[i].bank)) begin
-        row_ok[i] = m & rank_any_mask[r][PHASES-1:0] & bus_mask;
-      end else begin
-        row_ok[i] = '0;
       end
+      for (int s = 0; s < BANKS_PER_GROUP_P; s++) begin
+        if (set_sel[s]) begin
+          refsb = refsb | set_refsb[r][s];
+          rfm   = rfm | set_rfm[r][s];
+        end
+      end
+      unique case (row_cand[i].cmd)
+        CMD_ACT:   row_ok[i] = act;
+        CMD_PRE:   row_ok[i] = pre;
+        CMD_REFAB: row_ok[i] = rank_refab[r];
+        CMD_REFSB: row_ok[i] = refsb;
+        CMD_RFM:   row_ok[i] = rfm;
+        CMD_DRFM:  row_ok[i] = drfm;
+        default:   row_ok[i] = '0;
+      endcase
+      if (!row_cand[i].valid) row_ok[i] = '0;
     end
   end
 
-  // Column-slot legality
+  // Column-slot legality. The row is compared in every bank at once, which
+  // is shorter than gathering the open row first.
   phases_t [RANKS_P-1:0] col_ok;
 
   always_comb begin
     for (int r = 0; r < RANKS_P; r++) begin
-      logic    [  IDX_W-1:0] idx;
-      logic    [GROUP_W-1:0] group;
-      phases_t               m;
-      logic                  hit;
-      idx   = bank_index(col_cand[r].bank);
-      group = GROUP_W'(idx >> SET_BITS);
-      hit   = open_now[r][idx] && row_now[r][idx] == col_cand[r].row;
-      unique case (col_cand[r].cmd)
-        CMD_RD: begin
-          m = cas_mask[r][idx][PHASES-1:0] & group_rd_mask[r][group][PHASES-1:0] &
-              rank_rd_mask[r][PHASES-1:0];
-          if (col_cand[r].ap) m = m & aprd_mask[r][idx][PHASES-1:0];
+      logic [BANKS_PER_RANK_P-1:0] bank_sel;
+      logic hit;
+      phases_t rd;
+      phases_t rd_ap;
+      phases_t wr;
+      bank_sel = bank_onehot(col_cand[r].bank);
+      hit = 1'b0;
+      rd = '0;
+      rd_ap = '0;
+      wr = '0;
+      for (int b = 0; b < BANKS_PER_RANK_P; b++) begin
+        if (bank_sel[b]) begin
+          hit   = hit | (row_now[r][b] == col_cand[r].row);
+          rd    = rd | bank_rd[r][b];
+          rd_ap = rd_ap | bank_rd_ap[r][b];
+          wr    = wr | bank_wr[r][b];
         end
-        CMD_WR: begin
-          m = cas_mask[r][idx][PHASES-1:0] & group_wr_mask[r][group][PHASES-1:0] &
-              rank_wr_mask[r][PHASES-1:0];
-        end
-        default: m = '0;
-      endcase
-      if (enable && col_cand[r].valid && hit && bank_in_range(col_cand[r].bank)) begin
-        col_ok[r] = m & rank_any_mask[r][PHASES-1:0] & bus_mask;
-      end else begin
-        col_ok[r] = '0;
       end
+      unique case (col_cand[r].cmd)
+        CMD_RD:  col_ok[r] = col_cand[r].ap ? rd_ap : rd;
+        CMD_WR:  col_ok[r] = wr;
+        default: col_ok[r] = '0;
+      endcase
+      if (!col_cand[r].valid || !hit) col_ok[r] = '0;
     end
   end
 

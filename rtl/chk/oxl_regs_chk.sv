@@ -13,7 +13,9 @@ module oxl_regs_chk
     input logic [     IRQ_W-1:0] int_status,
     input logic [     IRQ_W-1:0] int_enable,
     input logic                  commit_req,
-    input logic                  quiet
+    input logic                  quiet,
+    input logic [           7:0] raaimt,
+    input logic [          19:0] post_level
 );
 
   // APB response
@@ -40,6 +42,13 @@ module oxl_regs_chk
   a_commit_drop :
   assert property (@(posedge clk) disable iff (!rst_n) (commit_req && quiet) |=> !commit_req);
 
+  // Settings that writes may never reach
+  a_raaimt_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) raaimt != '0);
+
+  a_post_level_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) post_level != '0);
+
 endmodule
 
 bind oxl_regs oxl_regs_chk u_regs_chk (
@@ -54,5 +63,7 @@ bind oxl_regs oxl_regs_chk u_regs_chk (
     .int_status(int_status_q),
     .int_enable(int_enable_q),
     .commit_req(commit_req_q),
-    .quiet     (regs.quiet)
+    .quiet     (regs.quiet),
+    .raaimt    (cfg_q.raaimt),
+    .post_level(cfg_q.post_level)
 );

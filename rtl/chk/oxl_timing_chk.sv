@@ -5,6 +5,7 @@ module oxl_timing_chk
     parameter  int unsigned RANKS_P           = RANKS,
     parameter  int unsigned BANK_GROUPS_P     = BANK_GROUPS,
     parameter  int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
+    parameter  int unsigned RECOVERY_NCK_P    = 4095,
     localparam int unsigned BANKS_PER_RANK_P  = BANK_GROUPS_P * BANKS_PER_GROUP_P,
     localparam int unsigned BANKS_P           = RANKS_P * BANKS_PER_RANK_P
 ) (
@@ -120,6 +121,7 @@ module oxl_timing_chk
   // Shadow bank state and command times in nCK
   nck_t                                  now_q;
   logic [BANKS_P-1:0]                    open_q;
+  logic [BANKS_P-1:0]                    known_q;
   logic [BANKS_P-1:0][        ROW_W-1:0] row_q;
   nck_t [BANKS_P-1:0]                    act_time_q;
   logic [BANKS_P-1:0]                    act_seen_q;
@@ -201,7 +203,7 @@ module oxl_timing_chk
       ras_ok = since(act_seen_q[rb], act_time_q[rb], row_at, int'(tim.ras));
     end
     if (slot[1].valid) begin
-      if (!open_q[cb] || row_q[cb] != slot[1].row) state_ok = 1'b0;
+      if (!open_q[cb] || !known_q[cb] || row_q[cb] != slot[1].row) state_ok = 1'b0;
       rcd_ok = since(act_seen_q[cb], act_time_q[cb], col_at, int'(tim.rcd));
       need   = 0;
       for (int g = 0; g < BANK_GROUPS_P; g++) begin
@@ -223,7 +225,8 @@ module oxl_timing_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       now_q            <= '0;
-      open_q           <= '0;
+      open_q           <= '1;
+      known_q          <= '0;
       row_q            <= '0;
       act_time_q       <= '0;
       act_seen_q       <= '0;
@@ -241,6 +244,7 @@ module oxl_timing_chk
       now_q <= now_q + nck_t'(NCK_PER_CYCLE);
       if (slot[0].valid && slot[0].cmd == CMD_ACT) begin
         open_q[flat_bank(slot[0].rank, slot[0].bank)] <= 1'b1;
+        known_q[flat_bank(slot[0].rank, slot[0].bank)] <= 1'b1;
         row_q[flat_bank(slot[0].rank, slot[0].bank)] <= slot[0].row;
         act_time_q[flat_bank(slot[0].rank, slot[0].bank)] <= now_q + nck_t'(slot[0].phase);
         act_seen_q[flat_bank(slot[0].rank, slot[0].bank)] <= 1'b1;
@@ -267,7 +271,19 @@ module oxl_timing_chk
     end
   end
 
-  // The shadow does not time auto-precharges, so tRP is checked after an
+  // Recovery wait. The shadow clock starts at 4 nCK in the first cycle after
+  // reset, so a command at nCK now_q + phase lies now_q + phase - 4 after it.
+  logic recovery_ok;
+
+  assign recovery_ok = (!slot[0].valid || now_q + nck_t'(slot[0].phase) >=
+                        nck_t'(RECOVERY_NCK_P + NCK_PER_CYCLE)) &&
+      (!slot[1].valid || now_q + nck_t'(slot[1].phase) >= nck_t'(RECOVERY_NCK_P + NCK_PER_CYCLE));
+
+  a_recovery_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) recovery_ok);
+
+  // Banks start open with an unknown row, which takes only a PRE. The shadow
+  // does not time auto-precharges, so tRP is checked after an
   // explicit PRE only. The smoke and top-level DRAM model check the rest.
   a_bank_state :
   assert property (@(posedge clk) disable iff (!rst_n) state_ok);
@@ -291,7 +307,8 @@ endmodule
 bind oxl_timing oxl_timing_chk #(
     .RANKS_P          (RANKS_P),
     .BANK_GROUPS_P    (BANK_GROUPS_P),
-    .BANKS_PER_GROUP_P(BANKS_PER_GROUP_P)
+    .BANKS_PER_GROUP_P(BANKS_PER_GROUP_P),
+    .RECOVERY_NCK_P   (RECOVERY_NCK_P)
 ) u_timing_chk (
     .clk          (clk),
     .rst_n        (rst_n),
