@@ -113,6 +113,7 @@ module oxl_timing_fv
 
   assign cand.fin[0] = fin_in;
   assign cfg.tim = TIMING_FV;
+  assign cfg.tim_swap = 1'b0;
   assign cfg.cfg = '0;
 
   oxl_timing #(

@@ -541,6 +541,7 @@ module oxl_regs
   assign regs.tim = active_q;
   assign regs.pulse = pulse_q;
   assign regs.commit_req = commit_req_q;
+  assign regs.tim_swap = commit_swap;
 
   logic unused_host_st;
   assign unused_host_st = ^{regs.host_st.rob_used, regs.host_st.wq_used, regs.host_st.ar_used};

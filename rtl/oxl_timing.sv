@@ -35,8 +35,7 @@ module oxl_timing
   // Derived separations
   tconst_t tc;
   tconst_t tc_d;
-  timing_t tim_q;
-  logic    tim_stable;
+  logic    swap_q;
   logic    init_q;
 
   timing_t t;
@@ -76,21 +75,21 @@ module oxl_timing
     tc_d.drfm = tval_t'(t.drfm);
   end
 
-  // The derived set lags the active set by one cycle. Nothing issues in a
-  // cycle where the two differ, so no command is placed with a stale bound.
+  // The derived set lags the active set by one cycle. Nothing issues in the
+  // cycle after a swap, where the two differ, so no command is placed with a
+  // stale bound. The register file flags the swap a cycle ahead, which keeps
+  // a compare of the whole set off the issue path.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tc     <= '0;
-      tim_q  <= TIMING_DEFAULT;
+      swap_q <= 1'b0;
       init_q <= 1'b0;
     end else begin
       tc     <= tc_d;
-      tim_q  <= cfg.tim;
+      swap_q <= cfg.tim_swap;
       init_q <= phy_init_done;
     end
   end
-
-  assign tim_stable = (tim_q == cfg.tim);
 
   // Current broadcast
   issue_t [SLOTS-1:0] slot_q;
@@ -438,7 +437,7 @@ module oxl_timing
   logic issue_enable;
   logic fin_held;
 
-  assign issue_enable = init_q && tim_stable;
+  assign issue_enable = init_q && !swap_q;
 
   oxl_timing_issue #(
       .RANKS_P          (RANKS_P),
