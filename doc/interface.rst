@@ -685,15 +685,6 @@ then goes to DRAM (its RD follows the WR) and a W beat takes a new slot.
 The read latency is cut to one cycle, because only the order of returns
 matters here.
 
-The timing unit of the RTL registers its finalists on arrival, so a
-finalist of cycle ``k + 1`` is on the broadcast, or rejected, in cycle
-``k + 3``, one cycle later than in the table. The WR data fetch, the DRAM
-command and the slot free move with the broadcast, and ``locked`` still
-covers ``k + 1`` and ``k + 2``. A W beat compared in ``k + 3`` therefore
-meets either the broadcast, which frees the slot, or the reject, which
-unlocks it. Both models still step the timing of the table and were not run
-again with the extra cycle.
-
 Both models check the properties below. A model passes only when the checker
 reports no error and has proved the liveness property for every state.
 

@@ -437,18 +437,12 @@ module oxl_timing_fv
     else hist_q <= age_all(hist_end);
   end
 
-  // Finalists of two cycles ago, whose results are out now
+  // Finalists of the previous cycle
   cand_t [FIN_PER_RANK-1:0] fin_q;
-  cand_t [FIN_PER_RANK-1:0] fin_qq;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fin_q  <= '0;
-      fin_qq <= '0;
-    end else begin
-      fin_q  <= fin_in;
-      fin_qq <= fin_q;
-    end
+    if (!rst_n) fin_q <= '0;
+    else fin_q <= fin_in;
   end
 
   logic [FIN_PER_RANK-1:0] result_ok;
@@ -459,12 +453,12 @@ module oxl_timing_fv
     for (int k = 0; k < FIN_PER_RANK; k++) begin
       issue_t s;
       s = issue.slot[(k==FIN_COL)?1 : 0];
-      result_ok[k] = fin_qq[k].valid ? (cand.issued[0][k] ^ cand.rejected[0][k]) :
+      result_ok[k] = fin_q[k].valid ? (cand.issued[0][k] ^ cand.rejected[0][k]) :
           !(cand.issued[0][k] || cand.rejected[0][k]);
-      match_ok[k] = !cand.issued[0][k] || (s.valid && s.cmd == fin_qq[k].cmd &&
-          s.rank == '0 && s.bank == fin_qq[k].bank && s.row == fin_qq[k].row &&
-          (k != FIN_COL || (s.col == fin_qq[k].col && s.ap == fin_qq[k].ap &&
-                            s.tag == fin_qq[k].tag)));
+      match_ok[k] = !cand.issued[0][k] || (s.valid && s.cmd == fin_q[k].cmd &&
+          s.rank == '0 && s.bank == fin_q[k].bank && s.row == fin_q[k].row &&
+          (k != FIN_COL || (s.col == fin_q[k].col && s.ap == fin_q[k].ap &&
+                            s.tag == fin_q[k].tag)));
     end
     no_phantom = (!issue.slot[0].valid || cand.issued[0][FIN_ROW] || cand.issued[0][FIN_ALT]) &&
         (!issue.slot[1].valid || cand.issued[0][FIN_COL]) &&

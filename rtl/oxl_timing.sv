@@ -3,11 +3,9 @@
 // Counters in nCK for every rule are kept per bank, per bank group and per
 // rank. They hold all commands up to the previous broadcast, and the command
 // on the broadcast now is added through small phase masks, so the issue stage
-// of this cycle sees every command before the one it places. Finalists are
-// registered on arrival, and in the next cycle the issue stage picks one per
-// slot at its earliest legal phase and registers it as the broadcast, which
-// also drives the PHY command ports. A finalist offered in cycle k is thus on
-// the broadcast, or rejected, in cycle k + 2.
+// of this cycle sees every command before the one it places. The issue stage
+// picks one finalist per slot at its earliest legal phase and registers it as
+// the next broadcast, which also drives the PHY command ports.
 module oxl_timing
   import oxl_pkg::*;
   import oxl_timing_pkg::*;
@@ -32,9 +30,9 @@ module oxl_timing
   localparam logic [IDX_W-1:0] SET_MASK = IDX_W'(BANKS_PER_GROUP_P - 1);
   localparam int unsigned FAW_DEPTH = 4;
 
-  // Derived separations
-  tconst_t tc;
+  // Derived separations and their effect rows
   tconst_t tc_d;
+  ttable_t tab;
   logic    swap_q;
   logic    init_q;
 
@@ -75,17 +73,17 @@ module oxl_timing
     tc_d.drfm = tval_t'(t.drfm);
   end
 
-  // The derived set lags the active set by one cycle. Nothing issues in the
+  // The effect rows lag the active set by one cycle. Nothing issues in the
   // cycle after a swap, where the two differ, so no command is placed with a
   // stale bound. The register file flags the swap a cycle ahead, which keeps
   // a compare of the whole set off the issue path.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tc     <= '0;
+      tab    <= '0;
       swap_q <= 1'b0;
       init_q <= 1'b0;
     end else begin
-      tc     <= tc_d;
+      tab    <= make_table(tc_d);
       swap_q <= cfg.tim_swap;
       init_q <= phy_init_done;
     end
@@ -142,8 +140,8 @@ module oxl_timing
   ph_mask_t             bus_mask;
 
   always_comb begin
-    tval_t row_act_t;
-    tval_t row_ref_t;
+    effect_row_t row_act_row;
+    effect_row_t row_ref_row;
     logic row_bank_cmd;
     logic [PHASE_W-1:0] p0;
     logic [PHASE_W-1:0] p1;
@@ -152,50 +150,50 @@ module oxl_timing
     row_bank_cmd = is_act || is_pre || is_refsb || is_rfm || is_drfm;
     unique case (1'b1)
       is_act: begin
-        row_act_t = tc.act_act;
-        row_ref_t = tc.act_ref;
+        row_act_row = tab.act_act;
+        row_ref_row = tab.act_ref;
       end
       is_pre: begin
-        row_act_t = tc.rp;
-        row_ref_t = tc.rp;
+        row_act_row = tab.rp;
+        row_ref_row = tab.rp;
       end
       is_refsb: begin
-        row_act_t = tc.rfcsb;
-        row_ref_t = tc.rfcsb;
+        row_act_row = tab.rfcsb;
+        row_ref_row = tab.rfcsb;
       end
       is_rfm: begin
-        row_act_t = tc.rfm;
-        row_ref_t = tc.rfm;
+        row_act_row = tab.rfm;
+        row_ref_row = tab.rfm;
       end
       default: begin
-        row_act_t = tc.drfm;
-        row_ref_t = tc.drfm;
+        row_act_row = tab.drfm;
+        row_ref_row = tab.drfm;
       end
     endcase
 
-    act_effect[0] = make_effect(row_bank_cmd, row_act_t, p0);
-    ref_effect[0] = make_effect(row_bank_cmd, row_ref_t, p0);
-    pre_effect[0] = make_effect(is_act, tc.ras, p0);
-    cas_effect = make_effect(is_act, tc.rcd, p0);
-    own_act_effect = make_effect(is_act, tc.rrd_l, p0);
-    near_act_effect = make_effect(is_act, tc.rrd_s, p0);
-    faw_effect = make_effect(is_act, tc.faw, p0);
-    rank_any_effect = make_effect(is_refab, tc.rfc, p0);
-    rank_refresh_effect = make_effect(is_refsb, tc.rfcsb, p0);
+    act_effect[0] = pick_effect(row_bank_cmd, row_act_row, p0);
+    ref_effect[0] = pick_effect(row_bank_cmd, row_ref_row, p0);
+    pre_effect[0] = pick_effect(is_act, tab.ras, p0);
+    cas_effect = pick_effect(is_act, tab.rcd, p0);
+    own_act_effect = pick_effect(is_act, tab.rrd_l, p0);
+    near_act_effect = pick_effect(is_act, tab.rrd_s, p0);
+    faw_effect = pick_effect(is_act, tab.faw, p0);
+    rank_any_effect = pick_effect(is_refab, tab.rfc, p0);
+    rank_refresh_effect = pick_effect(is_refsb, tab.rfcsb, p0);
 
-    act_effect[1] = make_effect(is_cas && col_cmd.ap, is_rd ? tc.rtp_rp : tc.wr_rp, p1);
+    act_effect[1] = pick_effect(is_cas && col_cmd.ap, is_rd ? tab.rtp_rp : tab.wr_rp, p1);
     ref_effect[1] = act_effect[1];
-    pre_effect[1] = make_effect(is_cas, is_rd ? tc.rtp : tc.wr_pre, p1);
-    aprd_effect = make_effect(is_wr, tc.wr_aprd, p1);
-    own_rd_effect = make_effect(is_cas, is_rd ? tc.ccd_l : tc.wr_rd_l, p1);
-    own_wr_effect = make_effect(is_wr, tc.ccd_l, p1);
-    near_rd_effect = make_effect(is_cas, is_rd ? tc.ccd_s : tc.wr_rd_s, p1);
-    near_wr_effect = make_effect(is_wr, tc.ccd_s, p1);
-    same_rd_effect = make_effect(1'b0, '0, p1);
-    same_wr_effect = make_effect(is_rd, tc.rd_wr, p1);
-    other_rd_effect = make_effect(is_cas, is_rd ? tc.other_rank : tc.wr_rd_other, p1);
-    other_wr_effect = make_effect(is_cas, is_rd ? tc.rd_wr_other : tc.other_rank, p1);
-    busy_effect = make_effect(is_cas, is_rd ? tc.rd_busy : tc.wr_busy, p1);
+    pre_effect[1] = pick_effect(is_cas, is_rd ? tab.rtp : tab.wr_pre, p1);
+    aprd_effect = pick_effect(is_wr, tab.wr_aprd, p1);
+    own_rd_effect = pick_effect(is_cas, is_rd ? tab.ccd_l : tab.wr_rd_l, p1);
+    own_wr_effect = pick_effect(is_wr, tab.ccd_l, p1);
+    near_rd_effect = pick_effect(is_cas, is_rd ? tab.ccd_s : tab.wr_rd_s, p1);
+    near_wr_effect = pick_effect(is_wr, tab.ccd_s, p1);
+    same_rd_effect = pick_effect(1'b0, tab.rd_wr, p1);
+    same_wr_effect = pick_effect(is_rd, tab.rd_wr, p1);
+    other_rd_effect = pick_effect(is_cas, is_rd ? tab.other_rank : tab.wr_rd_other, p1);
+    other_wr_effect = pick_effect(is_cas, is_rd ? tab.rd_wr_other : tab.other_rank, p1);
+    busy_effect = pick_effect(is_cas, is_rd ? tab.rd_busy : tab.wr_busy, p1);
 
     bus_mask = MASK_ALL;
     if (row_cmd.valid) bus_mask = bus_mask & issue_mask(tval_t'(CMD_BUS_NCK), p0);
@@ -398,21 +396,34 @@ module oxl_timing
 
     // Four-deep tFAW window, newest first. The ACT on the broadcast now is
     // not in the window yet, so the bound for the next cycle is the third
-    // entry when it is this rank's ACT and the fourth otherwise.
+    // entry when it is this rank's ACT and the fourth otherwise. Both masks
+    // are registered from the next window.
+    tval_t    faw_d        [FAW_DEPTH];
+    ph_mask_t faw_third_q;
+    ph_mask_t faw_fourth_q;
+
+    always_comb begin
+      for (int i = 0; i < FAW_DEPTH; i++) begin
+        faw_d[i] = (faw_q[i] > tval_t'(NCK_PER_CYCLE)) ? faw_q[i] - tval_t'(NCK_PER_CYCLE) : '0;
+      end
+      if (row_hit && faw_effect.valid) begin
+        faw_d[0] = faw_effect.offset;
+        for (int i = 1; i < FAW_DEPTH; i++) begin
+          faw_d[i] = (faw_q[i-1] > tval_t'(NCK_PER_CYCLE)) ?
+              faw_q[i-1] - tval_t'(NCK_PER_CYCLE) : '0;
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         for (int i = 0; i < FAW_DEPTH; i++) faw_q[i] <= '0;
+        faw_third_q  <= MASK_ALL;
+        faw_fourth_q <= MASK_ALL;
       end else begin
-        for (int i = 0; i < FAW_DEPTH; i++) begin
-          faw_q[i] <= (faw_q[i] > tval_t'(NCK_PER_CYCLE)) ? faw_q[i] - tval_t'(NCK_PER_CYCLE) : '0;
-        end
-        if (row_hit && faw_effect.valid) begin
-          faw_q[0] <= faw_effect.offset;
-          for (int i = 1; i < FAW_DEPTH; i++) begin
-            faw_q[i] <= (faw_q[i-1] > tval_t'(NCK_PER_CYCLE)) ?
-                faw_q[i-1] - tval_t'(NCK_PER_CYCLE) : '0;
-          end
-        end
+        for (int i = 0; i < FAW_DEPTH; i++) faw_q[i] <= faw_d[i];
+        faw_third_q  <= count_mask(faw_d[FAW_DEPTH-2]);
+        faw_fourth_q <= count_mask(faw_d[FAW_DEPTH-1]);
       end
     end
 
@@ -423,11 +434,7 @@ module oxl_timing
       end
     end
 
-    assign faw_mask = (row_hit && faw_effect.valid) ? count_mask(
-        faw_q[FAW_DEPTH-2]
-    ) : count_mask(
-        faw_q[FAW_DEPTH-1]
-    );
+    assign faw_mask = (row_hit && faw_effect.valid) ? faw_third_q : faw_fourth_q;
     assign rank_act_mask[r] = faw_mask & any_mask;
     assign rank_any_mask[r] = any_mask;
     assign unused_busy = ^busy_mask;
@@ -435,7 +442,6 @@ module oxl_timing
 
   // Issue stage
   logic issue_enable;
-  logic fin_held;
 
   assign issue_enable = init_q && !swap_q;
 
@@ -467,14 +473,14 @@ module oxl_timing
       .bus_mask         (bus_mask[NCK_PER_CYCLE-1:0]),
       .slot_q           (slot_q),
       .issued_q         (cand.issued),
-      .rejected_q       (cand.rejected),
-      .held             (fin_held)
+      .rejected_q       (cand.rejected)
   );
 
   assign issue.slot = slot_q;
 
   // Readiness toward the scheduler. Bit MASK_AHEAD of each mask tells whether
-  // the command may go at phase 3 of the cycle after next.
+  // the command may go in the cycle after next, which is the cycle the
+  // scheduler's next finalists will be placed in.
   logic idle_q;
 
   always_ff @(posedge clk) begin
@@ -512,9 +518,8 @@ module oxl_timing
     end
   end
 
-  // The command chosen this cycle is on the broadcast when idle is read, and a
-  // held finalist may still issue
-  assign bank.idle = idle_q && !slot_q[0].valid && !slot_q[1].valid && !fin_held;
+  // The command chosen this cycle is on the broadcast when idle is read
+  assign bank.idle = idle_q && !slot_q[0].valid && !slot_q[1].valid;
 
   // Fields this unit does not read
   logic unused;

@@ -23,6 +23,8 @@ module oxl_timing_cnt
 
   logic [      W-1:0]        count_q;
   logic [      W-1:0]        count_dec;
+  logic [      W-1:0]        count_d;
+  ph_mask_t                  mask_q;
   logic [      W-1:0]        raise;
   logic                      raise_valid;
 
@@ -51,23 +53,31 @@ module oxl_timing_cnt
   end
 
   assign count_dec = (count_q > W'(NCK_PER_CYCLE)) ? count_q - W'(NCK_PER_CYCLE) : '0;
+  assign count_d = (raise_valid && raise > count_dec) ? raise : count_dec;
+
+  // The count mask is registered from the next count, so the issue stage
+  // reads it straight from flops and only ANDs in this cycle's broadcast.
+  function automatic ph_mask_t mask_of(input logic [W-1:0] count);
+    ph_mask_t m;
+    for (int q = 0; q < NCK_PER_CYCLE; q++) begin
+      m[q] = count <= W'(q);
+    end
+    m[MASK_AHEAD] = count <= W'(2 * NCK_PER_CYCLE - 1);
+    return m;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= W'(RESET_COUNT);
-    end else if (raise_valid && raise > count_dec) begin
-      count_q <= raise;
+      mask_q  <= mask_of(W'(RESET_COUNT));
     end else begin
-      count_q <= count_dec;
+      count_q <= count_d;
+      mask_q  <= mask_of(count_d);
     end
   end
 
-  // Mask from the count, then from this cycle's broadcast
   always_comb begin
-    for (int q = 0; q < NCK_PER_CYCLE; q++) begin
-      mask[q] = count_q <= W'(q);
-    end
-    mask[MASK_AHEAD] = count_q <= W'(2 * NCK_PER_CYCLE - 1);
+    mask = mask_q;
     for (int s = 0; s < SOURCES; s++) begin
       if (hit[s] && effect[s].valid) mask = mask & effect[s].mask;
     end

@@ -1,13 +1,11 @@
 // Issue stage of the timing unit
 //
-// Finalists are registered on arrival, so the choice starts from flops and
-// not from the far end of the scheduler's tree. Every held finalist gets a
-// mask of the phases at which it would be legal in the next cycle, taken from
-// per-bank masks that already count the commands on the broadcast now. The
-// column slot takes its best legal finalist, and the row slot then takes its
-// best finalist that can share the cycle with it at least 2 nCK apart. Both
-// commands and every finalist's result are registered, so they appear
-// together in the next cycle.
+// Every finalist gets a mask of the phases at which it would be legal in the
+// next cycle, built from bank, bank-group and rank masks that already count
+// the commands on the broadcast now. The column slot takes its best legal
+// finalist, and the row slot then takes its best finalist that can share the
+// cycle with it at least 2 nCK apart. Both commands and every finalist's
+// result are registered, so they appear together in the next cycle.
 module oxl_timing_issue
   import oxl_pkg::*;
   import oxl_timing_pkg::*;
@@ -44,8 +42,7 @@ module oxl_timing_issue
     // Next broadcast and finalist results
     output issue_t [  SLOTS-1:0]                   slot_q,
     output logic   [RANKS_P-1:0][FIN_PER_RANK-1:0] issued_q,
-    output logic   [RANKS_P-1:0][FIN_PER_RANK-1:0] rejected_q,
-    output logic                                   held
+    output logic   [RANKS_P-1:0][FIN_PER_RANK-1:0] rejected_q
 );
 
   localparam int unsigned PHASES = NCK_PER_CYCLE;
@@ -82,30 +79,15 @@ module oxl_timing_issue
     return 32'(bank) < BANKS_PER_RANK_P;
   endfunction
 
-  // Finalists are registered on arrival, so the choice starts from flops
-  cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] fin_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) fin_q <= '0;
-    else fin_q <= fin;
-  end
-
-  always_comb begin
-    held = 1'b0;
-    for (int r = 0; r < RANKS_P; r++) begin
-      for (int k = 0; k < FIN_PER_RANK; k++) held = held | fin_q[r][k].valid;
-    end
-  end
-
   cand_t [ROW_FINALISTS-1:0] row_cand;
   cand_t [      RANKS_P-1:0] col_cand;
 
   for (genvar i = 0; i < ROW_FINALISTS; i++) begin : g_row_cand
-    assign row_cand[i] = fin_q[row_rank(i)][row_fin(i)];
+    assign row_cand[i] = fin[row_rank(i)][row_fin(i)];
   end
 
   for (genvar r = 0; r < RANKS_P; r++) begin : g_col_cand
-    assign col_cand[r] = fin_q[r][FIN_COL];
+    assign col_cand[r] = fin[r][FIN_COL];
   end
 
   // Legal phases per bank and command, from state alone. These settle while
@@ -422,7 +404,7 @@ module oxl_timing_issue
       issued_q <= issued_d;
       for (int r = 0; r < RANKS_P; r++) begin
         for (int k = 0; k < FIN_PER_RANK; k++) begin
-          rejected_q[r][k] <= fin_q[r][k].valid && !issued_d[r][k];
+          rejected_q[r][k] <= fin[r][k].valid && !issued_d[r][k];
         end
       end
     end

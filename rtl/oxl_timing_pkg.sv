@@ -21,36 +21,7 @@ package oxl_timing_pkg;
   // blacklist in the scheduler's encoding
   localparam int unsigned PRIO_CLASS_W = 2;
 
-  // Separations derived from the active timing set, registered
-  typedef struct packed {
-    tval_t rcd;
-    tval_t rp;
-    tval_t ras;
-    tval_t act_act;
-    tval_t act_ref;
-    tval_t rtp;
-    tval_t rtp_rp;
-    tval_t wr_pre;
-    tval_t wr_aprd;
-    tval_t wr_rp;
-    tval_t rrd_s;
-    tval_t rrd_l;
-    tval_t faw;
-    tval_t ccd_s;
-    tval_t ccd_l;
-    tval_t other_rank;
-    tval_t rd_wr;
-    tval_t rd_wr_other;
-    tval_t wr_rd_s;
-    tval_t wr_rd_l;
-    tval_t wr_rd_other;
-    tval_t rd_busy;
-    tval_t wr_busy;
-    tval_t rfc;
-    tval_t rfcsb;
-    tval_t rfm;
-    tval_t drfm;
-  } tconst_t;
+
 
   // What one broadcast command does to one class of counter
   typedef struct packed {
@@ -85,11 +56,114 @@ package oxl_timing_pkg;
     end
   endfunction
 
-  function automatic effect_t make_effect(input logic valid, input tval_t t,
+  // Effects of one separation for a command at each phase. The rows are
+  // registered from the timing set, so a broadcast only picks one by phase.
+  typedef effect_t [NCK_PER_CYCLE-1:0] effect_row_t;
+
+  function automatic effect_row_t effect_row(input tval_t t);
+    for (int p = 0; p < NCK_PER_CYCLE; p++) begin
+      effect_row[p].valid  = 1'b1;
+      effect_row[p].mask   = issue_mask(t, PHASE_W'(p));
+      effect_row[p].offset = issue_offset(t, PHASE_W'(p));
+    end
+  endfunction
+
+  function automatic effect_t pick_effect(input logic valid, input effect_row_t row,
                                           input logic [PHASE_W-1:0] p);
-    make_effect.valid  = valid;
-    make_effect.mask   = issue_mask(t, p);
-    make_effect.offset = issue_offset(t, p);
+    pick_effect = row[p];
+    pick_effect.valid = valid;
+  endfunction
+
+  // Separations derived from the active timing set
+  typedef struct packed {
+    tval_t rcd;
+    tval_t rp;
+    tval_t ras;
+    tval_t act_act;
+    tval_t act_ref;
+    tval_t rtp;
+    tval_t rtp_rp;
+    tval_t wr_pre;
+    tval_t wr_aprd;
+    tval_t wr_rp;
+    tval_t rrd_s;
+    tval_t rrd_l;
+    tval_t faw;
+    tval_t ccd_s;
+    tval_t ccd_l;
+    tval_t other_rank;
+    tval_t rd_wr;
+    tval_t rd_wr_other;
+    tval_t wr_rd_s;
+    tval_t wr_rd_l;
+    tval_t wr_rd_other;
+    tval_t rd_busy;
+    tval_t wr_busy;
+    tval_t rfc;
+    tval_t rfcsb;
+    tval_t rfm;
+    tval_t drfm;
+  } tconst_t;
+
+  // The same separations as effect rows, registered
+  typedef struct packed {
+    effect_row_t rcd;
+    effect_row_t rp;
+    effect_row_t ras;
+    effect_row_t act_act;
+    effect_row_t act_ref;
+    effect_row_t rtp;
+    effect_row_t rtp_rp;
+    effect_row_t wr_pre;
+    effect_row_t wr_aprd;
+    effect_row_t wr_rp;
+    effect_row_t rrd_s;
+    effect_row_t rrd_l;
+    effect_row_t faw;
+    effect_row_t ccd_s;
+    effect_row_t ccd_l;
+    effect_row_t other_rank;
+    effect_row_t rd_wr;
+    effect_row_t rd_wr_other;
+    effect_row_t wr_rd_s;
+    effect_row_t wr_rd_l;
+    effect_row_t wr_rd_other;
+    effect_row_t rd_busy;
+    effect_row_t wr_busy;
+    effect_row_t rfc;
+    effect_row_t rfcsb;
+    effect_row_t rfm;
+    effect_row_t drfm;
+  } ttable_t;
+
+  function automatic ttable_t make_table(input tconst_t c);
+    make_table.rcd = effect_row(c.rcd);
+    make_table.rp = effect_row(c.rp);
+    make_table.ras = effect_row(c.ras);
+    make_table.act_act = effect_row(c.act_act);
+    make_table.act_ref = effect_row(c.act_ref);
+    make_table.rtp = effect_row(c.rtp);
+    make_table.rtp_rp = effect_row(c.rtp_rp);
+    make_table.wr_pre = effect_row(c.wr_pre);
+    make_table.wr_aprd = effect_row(c.wr_aprd);
+    make_table.wr_rp = effect_row(c.wr_rp);
+    make_table.rrd_s = effect_row(c.rrd_s);
+    make_table.rrd_l = effect_row(c.rrd_l);
+    make_table.faw = effect_row(c.faw);
+    make_table.ccd_s = effect_row(c.ccd_s);
+    make_table.ccd_l = effect_row(c.ccd_l);
+    make_table.other_rank = effect_row(c.other_rank);
+    make_table.rd_wr = effect_row(c.rd_wr);
+    make_table.rd_wr_other = effect_row(c.rd_wr_other);
+    make_table.wr_rd_s = effect_row(c.wr_rd_s);
+    make_table.wr_rd_l = effect_row(c.wr_rd_l);
+    make_table.wr_rd_other = effect_row(c.wr_rd_other);
+    make_table.rd_busy = effect_row(c.rd_busy);
+    make_table.wr_busy = effect_row(c.wr_busy);
+    make_table.rfc = effect_row(c.rfc);
+    make_table.rfcsb = effect_row(c.rfcsb);
+    make_table.rfm = effect_row(c.rfm);
+    make_table.drfm = effect_row(c.drfm);
   endfunction
 
   // Mask of a counter that is measured from the start of the decided cycle

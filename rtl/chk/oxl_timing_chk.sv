@@ -25,19 +25,16 @@ module oxl_timing_chk
 
   typedef logic [TIME_W-1:0] nck_t;
 
-  // Finalist results, two cycles after the finalists
+  // Finalist results
   cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] fin_q;
-  cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] fin_qq;
   logic                                  started_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fin_q     <= '0;
-      fin_qq    <= '0;
       started_q <= 1'b0;
     end else begin
       fin_q     <= fin;
-      fin_qq    <= fin_q;
       started_q <= 1'b1;
     end
   end
@@ -48,15 +45,15 @@ module oxl_timing_chk
 
       a_one_result :
       assert property (@(posedge clk) disable iff (!rst_n)
-          started_q |-> (fin_qq[r][k].valid ? (issued[r][k] ^ rejected[r][k]) :
+          started_q |-> (fin_q[r][k].valid ? (issued[r][k] ^ rejected[r][k]) :
                                              !(issued[r][k] || rejected[r][k])))
       else $error("finalist %0d/%0d: issued %0b rejected %0b", r, k, issued[r][k], rejected[r][k]);
 
       a_issued_on_broadcast :
       assert property (@(posedge clk) disable iff (!rst_n)
-          issued[r][k] |-> slot[S].valid && slot[S].cmd == fin_qq[r][k].cmd &&
-                           32'(slot[S].rank) == r && slot[S].bank == fin_qq[r][k].bank &&
-                           slot[S].tag == fin_qq[r][k].tag);
+          issued[r][k] |-> slot[S].valid && slot[S].cmd == fin_q[r][k].cmd &&
+                           32'(slot[S].rank) == r && slot[S].bank == fin_q[r][k].bank &&
+                           slot[S].tag == fin_q[r][k].tag);
     end
   end
 
