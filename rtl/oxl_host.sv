@@ -80,17 +80,16 @@ module oxl_host
   logic        [                    1:0]              s1_resp;
   logic                                               fwd_hit;
   logic        [           WQ_IDX_W-1:0]              fwd_slot;
-  logic                                               range_hold;
-  logic        [                    4:0]              ar_used;
+  logic        [                    7:0]              ar_used;
   logic        [        LINE_ADDR_W-1:0]              dec_rob_line;
 
   // Write side
-  logic                                               w_hold;
   logic                                               w_request;
   logic                                               w_fire;
   logic        [        LINE_ADDR_W-1:0]              w_line;
   logic        [           AXI_ID_W-1:0]              w_id;
   logic                                               wq_hold;
+  logic                                               w_fwd_wait;
   logic                                               pend_set;
   logic        [           WQ_IDX_W-1:0]              pend_slot;
   logic        [           WQ_DEPTH-1:0]              resolve;
@@ -120,11 +119,18 @@ module oxl_host
   err_record_t [                    1:0]              ev0_rec;
   logic        [$clog2(EV0_DEPTH+1)-1:0]              ev0_free;
   logic                                               ev0_dropped;
+  logic        [                    1:0]              ev0_drop_count;
   logic        [                    2:0]              ev1_push;
   err_record_t [                    2:0]              ev1_rec;
   logic        [$clog2(EV1_DEPTH+1)-1:0]              ev1_free;
   logic                                               ev1_dropped;
+  logic        [                    1:0]              ev1_drop_count;
+  logic        [                    2:0]              drop_add;
+  logic                                               evq_drop;
+  logic        [                   15:0]              evq_drop_count;
   logic                                               stray;
+  logic                                               post_reset;
+  logic        [                   15:0]              post_reset_count;
   logic        [                    6:0]              ret_pending;
   logic                                               dec_is_read;
   logic        [        LINE_ADDR_W-1:0]              dec_line;
@@ -146,7 +152,6 @@ module oxl_host
       .arburst       (s_axi_arburst),
       .arvalid       (s_axi_arvalid),
       .arready       (s_axi_arready),
-      .ev_room       (ev0_room),
       .ev_valid      (ev0_push[1]),
       .ev_rec        (ev0_rec[1]),
       .req_id_lsb    (cfg.cfg.req_id_lsb),
@@ -164,9 +169,8 @@ module oxl_host
       .s1_last       (s1_last),
       .s1_resp       (s1_resp),
       .fwd_hit       (fwd_hit),
-      .w_line        (w_line),
-      .w_request     (w_request),
-      .range_hold    (range_hold),
+      .tag_block     (w_fwd_wait),
+      .tag_block_line(w_line),
       .merge_valid   (merge_valid),
       .merge_slot    (merge_slot),
       .merge_line    (merge_line),
@@ -216,8 +220,6 @@ module oxl_host
   );
 
   // Write path
-  assign w_hold = wq_hold || range_hold;
-
   oxl_host_aw u_aw (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -237,7 +239,7 @@ module oxl_host
       .ev_room    (ev0_room),
       .ev_valid   (ev0_push[0]),
       .ev_rec     (ev0_rec[0]),
-      .w_hold     (w_hold),
+      .w_hold     (wq_hold),
       .w_request  (w_request),
       .w_fire     (w_fire),
       .w_line     (w_line),
@@ -259,6 +261,7 @@ module oxl_host
       .w_strb         (s_axi_wstrb),
       .w_data         (s_axi_wdata),
       .w_hold         (wq_hold),
+      .w_fwd_wait     (w_fwd_wait),
       .pend_set       (pend_set),
       .pend_slot      (pend_slot),
       .resolve        (resolve),
@@ -291,8 +294,6 @@ module oxl_host
       .enc_data       (ecc.enc_data),
       .dec_valid      (ecc.dec_valid),
       .dec            (ecc.dec),
-      .mark_valid     (ecc.mark_valid),
-      .mark_dev       (ecc.mark_dev),
       .dec_line       (dec_wq_line),
       .dec_scrub      (dec_wq_scrub),
       .merge_fail     (merge_fail),
@@ -318,6 +319,7 @@ module oxl_host
       .ret_valid    (ecc.ret_valid),
       .ret          (ecc.ret),
       .stray        (stray),
+      .post_reset   (post_reset),
       .pending      (ret_pending)
   );
 
@@ -346,7 +348,8 @@ module oxl_host
     end
   end
 
-  // AXI request errors; the ports stop before this queue could overflow
+  // AXI request errors. AW waits for two free entries and AR for none, so
+  // one entry is always free at the start of a cycle for the AR event.
   assign ev0_room = (ev0_free >= 2);
 
   oxl_host_evq #(
@@ -360,7 +363,8 @@ module oxl_host
       .out_valid (scrub.ev_valid[0]),
       .out_rec   (scrub.ev[0]),
       .free_count(ev0_free),
-      .dropped   (ev0_dropped)
+      .dropped   (ev0_dropped),
+      .drop_count(ev0_drop_count)
   );
 
   // PHY errors and failed merges
@@ -391,21 +395,49 @@ module oxl_host
       .out_valid (scrub.ev_valid[1]),
       .out_rec   (scrub.ev[1]),
       .free_count(ev1_free),
-      .dropped   (ev1_dropped)
+      .dropped   (ev1_dropped),
+      .drop_count(ev1_drop_count)
   );
+
+  // PHY events cannot wait and the decoder does not stall, so a full queue
+  // drops the newest events and counts them.
+  assign drop_add = 3'(ev0_drop_count) + 3'(ev1_drop_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evq_drop         <= 1'b0;
+      evq_drop_count   <= '0;
+      post_reset_count <= '0;
+    end else begin
+      evq_drop <= (drop_add != '0);
+      if (cfg.pulse.cnt_clear) begin
+        evq_drop_count   <= '0;
+        post_reset_count <= '0;
+      end else begin
+        if ((17'(evq_drop_count) + 17'(drop_add)) > 17'hffff) evq_drop_count <= 16'hffff;
+        else evq_drop_count <= evq_drop_count + 16'(drop_add);
+        if (post_reset && (post_reset_count != 16'hffff))
+          post_reset_count <= post_reset_count + 1'b1;
+      end
+    end
+  end
 
   // Status
   always_comb begin
+    cfg.host_st = '0;
     cfg.host_st.rob_used = rob_used;
     cfg.host_st.wq_used = wq_used;
     cfg.host_st.ar_used = ar_used;
+    cfg.host_st.evq_drop = evq_drop;
+    cfg.host_st.evq_drop_count = evq_drop_count;
+    cfg.host_st.post_reset_count = post_reset_count;
     cfg.host_st.idle     = (rob_used == '0) && (wq_used == '0) && (ar_used == '0) && aw_idle &&
                            (ret_pending == '0) && !s1_valid && !req.rd_valid && !req.wr_valid;
   end
 
   logic unused_host;
-  assign unused_host = ^{s_axi_wlast, cfg.pulse, ev0_free, ev1_free, ev0_dropped, ev1_dropped,
+  assign unused_host = ^{s_axi_wlast, cfg.pulse, ev1_free, ev0_dropped, ev1_dropped,
                         issue.slot[0], col_cmd.bank, col_cmd.row, col_cmd.col, col_cmd.ap,
-                        col_cmd.phase};
+                        col_cmd.phase, ecc.mark_valid, ecc.mark_dev};
 
 endmodule

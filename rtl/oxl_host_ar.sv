@@ -1,11 +1,11 @@
-// Read burst table, line splitter and read request port
+// Read burst queues, line splitter and read request port
 //
-// Accepted AR bursts wait in a 16-entry table that holds only address,
-// length, ID and requester. The splitter serves the requesters in turn, takes
-// one line a cycle from the oldest burst of the chosen requester and gives it
-// a reorder-buffer tag. In the next stage the write queue says whether an
-// unissued slot will forward the line; if not, the line goes to oxl_map from
-// the output stage, which it shares with the merge reads of the write queue.
+// Accepted AR bursts wait in a queue of their own requester, sixteen bursts
+// each, as address, length and ID only. The splitter serves the requesters in
+// turn, one line a cycle from the head burst of the chosen requester, and gives
+// the line a reorder-buffer tag, which is where the read is ordered. In the
+// next cycle the write queue says whether an unissued slot forwards the line.
+// If not, the line goes straight to oxl_map, sharing the port with merge reads.
 module oxl_host_ar
   import oxl_pkg::*;
 (
@@ -20,7 +20,6 @@ module oxl_host_ar
     input  logic                  arvalid,
     output logic                  arready,
 
-    input  logic        ev_room,
     output logic        ev_valid,
     output err_record_t ev_rec,
 
@@ -42,9 +41,8 @@ module oxl_host_ar
     output logic [            1:0] s1_resp,
     input  logic                   fwd_hit,
 
-    input  logic [LINE_ADDR_W-1:0] w_line,
-    input  logic                   w_request,
-    output logic                   range_hold,
+    input logic                   tag_block,
+    input logic [LINE_ADDR_W-1:0] tag_block_line,
 
     input  logic                   merge_valid,
     input  logic [   WQ_IDX_W-1:0] merge_slot,
@@ -55,53 +53,59 @@ module oxl_host_ar
     output logic      rd_valid,
     output line_req_t rd,
 
-    output logic [4:0] ar_used
+    output logic [7:0] ar_used
 );
 
-  localparam int unsigned AR_PTR_W = $clog2(AR_TABLE_DEPTH);
+  localparam int unsigned FIFO_DEPTH = AR_QUEUE_DEPTH - 1;
+  localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(AR_QUEUE_DEPTH + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]    id;
-    logic [REQ_W-1:0]       requester;
     logic [LINE_ADDR_W-1:0] line;
     logic [7:0]             remaining;
     logic [5:0]             wrap_mask;
     logic [1:0]             resp;
-    logic [5:0]             low_first;
-    logic [5:0]             low_last;
-  } ar_entry_t;
+  } burst_t;
 
-  ar_entry_t                                          entry        [AR_TABLE_DEPTH];
-  logic      [AR_TABLE_DEPTH-1:0]                     entry_valid;
-  logic      [AR_TABLE_DEPTH-1:0][AR_TABLE_DEPTH-1:0] older;
+  // AR accept and skid register
+  logic   [            1:0]              ar_resp;
+  logic   [LINE_ADDR_W-1:0]              ar_line;
+  logic   [            5:0]              ar_wrap_mask;
+  logic                                  ar_fire;
+  logic   [            7:0]              id_shifted;
+  logic   [      REQ_W-1:0]              ar_requester;
+  burst_t                                ar_burst;
+  logic                                  skid_valid;
+  logic   [      REQ_W-1:0]              skid_requester;
+  burst_t                                skid;
+  logic                                  in_valid;
+  logic   [      REQ_W-1:0]              in_requester;
+  burst_t                                in_burst;
 
-  logic      [               1:0]                     ar_resp;
-  logic      [   LINE_ADDR_W-1:0]                     ar_line;
-  logic      [               5:0]                     ar_wrap_mask;
-  logic                                               ar_fire;
-  logic      [      AR_PTR_W-1:0]                     alloc_idx;
-  logic                                               table_full;
-  logic      [               7:0]                     id_shifted;
-  logic      [         REQ_W-1:0]                     ar_requester;
+  // Queues: a head register in front of a FIFO
+  logic   [ REQUESTERS-1:0]              head_valid;
+  burst_t                                head           [REQUESTERS];
+  logic   [ REQUESTERS-1:0][COUNT_W-1:0] queued;
+  logic   [ REQUESTERS-1:0]              room;
 
-  logic      [AR_TABLE_DEPTH-1:0]                     head;
-  logic      [    REQUESTERS-1:0]                     has_burst;
-  logic      [    REQUESTERS-1:0]                     req_ready;
-  logic      [    REQUESTERS-1:0]                     req_blocking;
-  logic      [    REQUESTERS-1:0]                     req_pick;
-  logic      [AR_TABLE_DEPTH-1:0]                     range_match;
-  logic      [AR_TABLE_DEPTH-1:0]                     blocking;
-  logic      [         REQ_W-1:0]                     rr_ptr;
-  logic      [         REQ_W-1:0]                     grant;
-  logic                                               grant_any;
-  logic      [AR_TABLE_DEPTH-1:0]                     pick;
-  ar_entry_t                                          sel;
-  logic      [               5:0]                     sel_low_next;
-  logic                                               sel_done;
-  logic                                               merge_starve;
-  logic                                               s1_dram;
+  // Splitter
+  logic   [ REQUESTERS-1:0]              blocked;
+  logic   [ REQUESTERS-1:0]              req_ready;
+  logic   [      REQ_W-1:0]              rr_ptr;
+  logic   [      REQ_W-1:0]              grant;
+  logic                                  grant_any;
+  burst_t                                sel;
+  logic   [            5:0]              sel_low_next;
+  logic                                  sel_done;
+  logic                                  merge_starve;
+  logic                                  s1_dram;
+
+  function automatic logic [FIFO_PTR_W-1:0] ptr_next(input logic [FIFO_PTR_W-1:0] ptr);
+    return (ptr == FIFO_PTR_W'(FIFO_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
 
   // AR accept
   oxl_host_axchk u_archk (
@@ -114,20 +118,52 @@ module oxl_host_ar
       .wrap_mask(ar_wrap_mask)
   );
 
-  assign table_full = &entry_valid;
-  assign arready = !table_full && ev_room;
-  assign ar_fire = arvalid && arready;
-  assign id_shifted = arid >> req_id_lsb;
+  assign id_shifted   = arid >> req_id_lsb;
   assign ar_requester = id_shifted[REQ_W-1:0];
 
   logic unused_id;
   assign unused_id = ^id_shifted[7:REQ_W];
 
+  assign ar_burst = '{
+          id: arid,
+          line: ar_line,
+          remaining: arlen,
+          wrap_mask: ar_wrap_mask,
+          resp: ar_resp
+      };
+
+  // ARREADY is the inverted skid valid. The skid only drains on registered
+  // queue counts, so nothing from the AR inputs reaches ARREADY.
+  assign arready = !skid_valid;
+  assign ar_fire = arvalid && arready;
+
   always_comb begin
-    alloc_idx = '0;
-    for (int e = AR_TABLE_DEPTH - 1; e >= 0; e--) begin
-      if (!entry_valid[e]) alloc_idx = AR_PTR_W'(e);
+    in_valid     = 1'b0;
+    in_requester = ar_requester;
+    in_burst     = ar_burst;
+    if (skid_valid) begin
+      in_valid     = room[skid_requester];
+      in_requester = skid_requester;
+      in_burst     = skid;
+    end else if (ar_fire) begin
+      in_valid = room[ar_requester];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid     <= 1'b0;
+      skid_requester <= '0;
+    end else if (skid_valid) begin
+      if (room[skid_requester]) skid_valid <= 1'b0;
+    end else if (ar_fire && !room[ar_requester]) begin
+      skid_valid     <= 1'b1;
+      skid_requester <= ar_requester;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!skid_valid && ar_fire) skid <= ar_burst;
   end
 
   assign ev_valid = ar_fire && (ar_resp != RESP_OKAY);
@@ -137,42 +173,21 @@ module oxl_host_ar
     ev_rec.addr = araddr;
   end
 
-  // Oldest burst of each requester
-  always_comb begin
-    for (int e = 0; e < AR_TABLE_DEPTH; e++) begin
-      logic [AR_TABLE_DEPTH-1:0] same;
-      for (int f = 0; f < AR_TABLE_DEPTH; f++) begin
-        same[f] = entry_valid[f] && (entry[f].requester == entry[e].requester);
-      end
-      head[e] = entry_valid[e] && ((older[e] & same) == '0);
-    end
-  end
-
-  always_comb begin
-    has_burst = '0;
-    for (int e = 0; e < AR_TABLE_DEPTH; e++) begin
-      if (head[e]) has_burst[entry[e].requester] = 1'b1;
-    end
-    req_blocking = '0;
-    for (int e = 0; e < AR_TABLE_DEPTH; e++) begin
-      if (blocking[e] && entry_valid[e]) req_blocking[entry[e].requester] = 1'b1;
-    end
-    for (int r = 0; r < REQUESTERS; r++) begin
-      req_ready[r] = has_burst[r] && ({1'b0, rob_used[r]} < {1'b0, rob_cap});
-    end
-    // Requesters whose bursts hold a W beat go first, so a write is not starved
-    // by reads that keep arriving behind it.
-    req_pick = ((req_ready & req_blocking) != '0) ? (req_ready & req_blocking) : req_ready;
-  end
-
   // Round-robin over requesters
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      blocked[r]   = tag_block && (head[r].line == tag_block_line);
+      req_ready[r] = head_valid[r] && !blocked[r] && ({1'b0, rob_used[r]} < {1'b0, rob_cap});
+    end
+  end
+
   always_comb begin
     grant = '0;
     grant_any = 1'b0;
     for (int i = REQUESTERS - 1; i >= 0; i--) begin
       logic [REQ_W-1:0] candidate;
       candidate = rr_ptr + REQ_W'(i);
-      if (req_pick[candidate]) begin
+      if (req_ready[candidate]) begin
         grant = candidate;
         grant_any = 1'b1;
       end
@@ -180,87 +195,74 @@ module oxl_host_ar
   end
 
   assign split_take = grant_any && rob_free_valid && !merge_starve;
-  assign split_req  = grant;
-
-  always_comb begin
-    sel = '0;
-    for (int e = 0; e < AR_TABLE_DEPTH; e++) begin
-      pick[e] = head[e] && (entry[e].requester == grant);
-      if (pick[e]) sel = sel | entry[e];
-    end
-  end
-
+  assign split_req = grant;
+  assign sel = head[grant];
   assign sel_done = (sel.remaining == 8'd0);
   assign sel_low_next = (sel.line[5:0] & ~sel.wrap_mask) | ((sel.line[5:0] + 6'd1) & sel.wrap_mask);
 
-  // Untagged line ranges hold W beats
-  always_comb begin
-    for (int e = 0; e < AR_TABLE_DEPTH; e++) begin
-      range_match[e] = entry_valid[e] && (entry[e].resp == RESP_OKAY) &&
-                       (entry[e].line[LINE_ADDR_W-1:6] == w_line[LINE_ADDR_W-1:6]) &&
-                       (w_line[5:0] >= entry[e].low_first) && (w_line[5:0] <= entry[e].low_last);
-    end
-  end
-  assign range_hold = |range_match;
-
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      blocking <= '0;
-    end else begin
-      blocking <= w_request ? range_match : '0;
-    end
+    if (!rst_n) rr_ptr <= '0;
+    else if (split_take) rr_ptr <= grant + 1'b1;
   end
 
-  // Burst table
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_valid <= '0;
-      older       <= '0;
-      rr_ptr      <= '0;
-      ar_used     <= '0;
-    end else begin
-      if (split_take) begin
-        rr_ptr <= grant + 1'b1;
-        for (int e = 0; e < AR_TABLE_DEPTH; e++) begin
-          if (pick[e]) begin
-            if (sel_done) begin
-              entry_valid[e] <= 1'b0;
-            end else begin
-              entry[e].remaining <= sel.remaining - 1'b1;
-              entry[e].line[5:0] <= sel_low_next;
-              if (sel.wrap_mask == 6'h3f) entry[e].low_first <= sel_low_next;
-            end
-          end
-        end
-      end
+  // Burst queues
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_queue
+    burst_t                  entry        [FIFO_DEPTH];
+    burst_t                  head_q;
+    logic                    head_valid_q;
+    logic   [FIFO_PTR_W-1:0] rd_ptr;
+    logic   [FIFO_PTR_W-1:0] wr_ptr;
+    logic   [   COUNT_W-1:0] count;
+    logic                    push;
+    logic                    step;
+    logic                    done;
+    logic                    head_free;
+    logic                    pop;
+    logic                    push_fifo;
 
-      if (ar_fire) begin
-        entry[alloc_idx] <= '{
-            id: arid,
-            requester: ar_requester,
-            line: ar_line,
-            remaining: arlen,
-            wrap_mask: ar_wrap_mask,
-            resp: ar_resp,
-            low_first: (ar_wrap_mask == 6'h3f) ? ar_line[5:0] : (ar_line[5:0] & ~ar_wrap_mask),
-            low_last:
-            (
-            ar_wrap_mask == 6'h3f
-            ) ?
-            (ar_line[5:0] + arlen[5:0])
-            : (
-            ar_line[5:0] | ar_wrap_mask
-            )
-        };
-        entry_valid[alloc_idx] <= 1'b1;
-        for (int e = 0; e < AR_TABLE_DEPTH; e++) begin
-          older[e][alloc_idx] <= 1'b0;
-        end
-        older[alloc_idx] <= entry_valid;
-      end
+    assign push          = in_valid && (in_requester == REQ_W'(r));
+    assign step          = split_take && (grant == REQ_W'(r));
+    assign done          = step && sel_done;
+    assign head_free     = !head_valid_q || done;
+    assign pop           = head_free && (count != '0);
+    assign push_fifo     = push && !(head_free && (count == '0));
 
-      ar_used <= ar_used + 5'(ar_fire) - 5'(split_take && sel_done);
+    assign head[r]       = head_q;
+    assign head_valid[r] = head_valid_q;
+    assign queued[r]     = count + COUNT_W'(head_valid_q);
+    assign room[r]       = (queued[r] != COUNT_W'(AR_QUEUE_DEPTH));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head_valid_q <= 1'b0;
+        rd_ptr       <= '0;
+        wr_ptr       <= '0;
+        count        <= '0;
+      end else begin
+        if (head_free) head_valid_q <= pop || push;
+        if (pop) rd_ptr <= ptr_next(rd_ptr);
+        if (push_fifo) wr_ptr <= ptr_next(wr_ptr);
+        count <= count + COUNT_W'(push_fifo) - COUNT_W'(pop);
+      end
     end
+
+    always_ff @(posedge clk) begin
+      if (pop) begin
+        head_q <= entry[rd_ptr];
+      end else if (head_free && push) begin
+        head_q <= in_burst;
+      end else if (step) begin
+        head_q.remaining <= sel.remaining - 1'b1;
+        head_q.line[5:0] <= sel_low_next;
+      end
+      if (push_fifo) entry[wr_ptr] <= in_burst;
+    end
+  end
+
+  // Accepted bursts that still have lines without a tag, skid included
+  always_ff @(posedge clk) begin
+    if (!rst_n) ar_used <= '0;
+    else ar_used <= ar_used + 8'(ar_fire) - 8'(split_take && sel_done);
   end
 
   // Split stage register
@@ -286,30 +288,28 @@ module oxl_host_ar
 
   assign s1_mem = s1_valid && (s1_resp == RESP_OKAY);
 
-  // Output stage: DRAM reads and merge reads share the rd port
+  // Request port, shared with merge reads. It is driven from the split stage
+  // without a register of its own, because oxl_map registers it on entry.
   assign s1_dram = s1_mem && !fwd_hit;
   assign merge_take = merge_valid && !s1_dram;
+  assign rd_valid = s1_dram || merge_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_valid     <= 1'b0;
-      rd           <= '0;
-      merge_starve <= 1'b0;
-    end else begin
-      rd_valid <= s1_dram || merge_valid;
-      if (s1_dram) begin
-        rd <= '{tag: TAG_W'(s1_tag), kind: KIND_READ, axi_id: s1_id, line: s1_line};
-      end else if (merge_valid) begin
-        rd <= '{
-            tag: MERGE_TAG_BASE | TAG_W'(merge_slot),
-            kind: KIND_MERGE,
-            axi_id: merge_id,
-            line: merge_line
-        };
-      end
-      // A waiting merge makes the splitter skip a cycle
-      merge_starve <= merge_valid && s1_dram;
+  always_comb begin
+    rd = '{tag: TAG_W'(s1_tag), kind: KIND_READ, axi_id: s1_id, line: s1_line};
+    if (!s1_dram) begin
+      rd = '{
+          tag: MERGE_TAG_BASE | TAG_W'(merge_slot),
+          kind: KIND_MERGE,
+          axi_id: merge_id,
+          line: merge_line
+      };
     end
+  end
+
+  // A merge that lost the port makes the splitter skip a cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) merge_starve <= 1'b0;
+    else merge_starve <= merge_valid && s1_dram;
   end
 
 endmodule

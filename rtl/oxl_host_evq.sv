@@ -5,7 +5,8 @@ module oxl_host_evq
     parameter  int unsigned DEPTH  = 4,
     parameter  int unsigned PUSHES = 2,
     localparam int unsigned PTR_W  = $clog2(DEPTH),
-    localparam int unsigned CNT_W  = $clog2(DEPTH + 1)
+    localparam int unsigned CNT_W  = $clog2(DEPTH + 1),
+    localparam int unsigned DROP_W = $clog2(PUSHES + 1)
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -14,7 +15,8 @@ module oxl_host_evq
     output logic                     out_valid,
     output err_record_t              out_rec,
     output logic        [ CNT_W-1:0] free_count,
-    output logic                     dropped
+    output logic                     dropped,
+    output logic        [DROP_W-1:0] drop_count
 );
 
   err_record_t              mem    [ DEPTH];
@@ -44,6 +46,7 @@ module oxl_host_evq
   end
 
   assign dropped = |(push_valid & ~keep);
+  assign drop_count = DROP_W'($countones(push_valid & ~keep));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -3,7 +3,9 @@
 // Every RD on the broadcast pushes its tag, rank and the cycle its data is
 // due. A PHY valid is accepted only in the due cycle of the head. A head whose
 // cycle passes without a valid goes to the decoder as lost, and a valid with
-// no head due is dropped and reported as stray.
+// no head due is dropped and reported as stray. Until the first RD after
+// reset such a valid belongs to an RD from before the reset, so it is
+// reported as a post-reset return instead.
 module oxl_host_ret
   import oxl_pkg::*;
 (
@@ -17,6 +19,7 @@ module oxl_host_ret
     output logic                   ret_valid,
     output ret_info_t              ret,
     output logic                   stray,
+    output logic                   post_reset,
     output logic      [       6:0] pending
 );
 
@@ -37,6 +40,7 @@ module oxl_host_ret
   logic       [   TIME_W-1:0] behind;
   ret_entry_t                 head;
   logic                       head_due;
+  logic                       rd_seen;
 
   // The head is due once the time since its due cycle is not negative; that
   // also catches a head left behind by a lower RD_LATENCY written meanwhile.
@@ -46,7 +50,8 @@ module oxl_host_ret
 
   assign ret_valid = head_due;
   assign ret = '{tag: head.tag, rank: head.rank, lost: !phy_rd_valid};
-  assign stray = phy_rd_valid && !head_due;
+  assign stray = phy_rd_valid && !head_due && rd_seen;
+  assign post_reset = phy_rd_valid && !rd_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -54,7 +59,9 @@ module oxl_host_ret
       wr_ptr  <= '0;
       now     <= '0;
       pending <= '0;
+      rd_seen <= 1'b0;
     end else begin
+      if (rd_issue) rd_seen <= 1'b1;
       now <= now + 1'b1;
       if (rd_issue) wr_ptr <= wr_ptr + 1'b1;
       if (head_due) rd_ptr <= rd_ptr + 1'b1;

@@ -4,7 +4,8 @@
 // beat leaves. Slots of one ARID form a chain in request order, and only the
 // head of a chain may return, so beats keep AR order per ID and interleave
 // across IDs. Data comes from the decoder or, for forwarded reads, is copied
-// from the write queue when the write port is not taken by a decoded line.
+// from the write queue when the write port is not taken by a decoded line. A
+// decoded line whose slot heads its chain goes straight into the R queue.
 module oxl_host_rob
   import oxl_pkg::*;
 (
@@ -104,6 +105,10 @@ module oxl_host_rob
   r_meta_t                      rq_meta          [QUEUE_DEPTH];
   logic       [ AXI_DATA_W-1:0] rq_data          [QUEUE_DEPTH];
   logic                         r_pop;
+  logic       [            1:0] rq_busy;
+  logic       [  ROB_IDX_W-1:0] byp_tag;
+  logic                         bypass;
+  r_meta_t                      byp_meta;
 
   logic       [  ROB_DEPTH-1:0] fwd_cand;
   logic       [  ROB_IDX_W-1:0] fwd_sel;
@@ -143,7 +148,8 @@ module oxl_host_rob
     tail_idx = '0;
     for (int t = ROB_DEPTH - 1; t >= 0; t--) begin
       tail_match[t] = linked[t] && !has_next[t] && (slot_id[t] == s1_id) &&
-                      !(r_take && (r_sel == ROB_IDX_W'(t)));
+                      !(r_take && (r_sel == ROB_IDX_W'(t))) &&
+                      !(bypass && (byp_tag == ROB_IDX_W'(t)));
       if (tail_match[t]) tail_idx = ROB_IDX_W'(t);
     end
   end
@@ -168,9 +174,20 @@ module oxl_host_rob
     r_sel = upper_any ? upper_sel : lower_sel;
   end
 
-  // Two-entry R queue; the pick counts the beat leaving this cycle
-  assign r_pop  = rvalid && rready;
-  assign r_take = r_any && ((rq_count + 2'(r_inflight) - 2'(r_pop)) < 2'(QUEUE_DEPTH));
+  // Two-entry R queue. The bypass goes first, and each pick counts the beats
+  // already on their way and the one leaving this cycle.
+  assign r_pop = rvalid && rready;
+  assign rq_busy = rq_count + 2'(r_inflight) - 2'(r_pop);
+  assign byp_tag = dec.tag[ROB_IDX_W-1:0];
+  assign bypass   = dec_write && head[byp_tag] && (state[byp_tag] == RS_WAIT) &&
+                    (rq_busy < 2'(QUEUE_DEPTH));
+  assign r_take = r_any && ((rq_busy + 2'(bypass)) < 2'(QUEUE_DEPTH));
+  assign byp_meta = '{
+          id: slot_id[byp_tag],
+          resp: (dec.status == LS_POISONED) ? RESP_SLVERR : RESP_OKAY,
+          last: slot_last[byp_tag],
+          zero: 1'b0
+      };
 
   // Forward copy pick
   always_comb begin
@@ -281,6 +298,15 @@ module oxl_host_rob
         has_next[r_sel] <= 1'b0;
         if (has_next[r_sel]) head[next_slot[r_sel]] <= 1'b1;
       end
+
+      if (bypass) begin
+        state[byp_tag]    <= RS_FREE;
+        pending[byp_tag]  <= 1'b0;
+        linked[byp_tag]   <= 1'b0;
+        head[byp_tag]     <= 1'b0;
+        has_next[byp_tag] <= 1'b0;
+        if (has_next[byp_tag]) head[next_slot[byp_tag]] <= 1'b1;
+      end
     end
   end
 
@@ -292,9 +318,11 @@ module oxl_host_rob
     end else begin
       for (int r = 0; r < REQUESTERS; r++) begin
         used_req[r] <= used_req[r] + (ROB_IDX_W + 1)'(split_take && (split_req == REQ_W'(r))) -
-                       (ROB_IDX_W + 1)'(r_take && (requester[r_sel] == REQ_W'(r)));
+                       (ROB_IDX_W + 1)'(r_take && (requester[r_sel] == REQ_W'(r))) -
+                       (ROB_IDX_W + 1)'(bypass && (requester[byp_tag] == REQ_W'(r)));
       end
-      used <= used + (ROB_IDX_W + 1)'(split_take) - (ROB_IDX_W + 1)'(r_take);
+      used <= used + (ROB_IDX_W + 1)'(split_take) - (ROB_IDX_W + 1)'(r_take) -
+              (ROB_IDX_W + 1)'(bypass);
     end
   end
 
@@ -309,13 +337,22 @@ module oxl_host_rob
     end else begin
       r_inflight <= r_take;
       if (r_take) r_ptr <= r_sel + 1'b1;
-      if (r_inflight) begin
-        rq_meta[rq_wr_ptr] <= r_inflight_meta;
-        rq_data[rq_wr_ptr] <= r_inflight_meta.zero ? '0 : ram_rd_data;
-        rq_wr_ptr          <= !rq_wr_ptr;
-      end
+      rq_wr_ptr <= rq_wr_ptr ^ r_inflight ^ bypass;
       if (r_pop) rq_rd_ptr <= !rq_rd_ptr;
-      rq_count <= rq_count + 2'(r_inflight) - 2'(r_pop);
+      rq_count <= rq_count + 2'(r_inflight) + 2'(bypass) - 2'(r_pop);
+    end
+  end
+
+  // The beat read from the RAM goes ahead of a bypass in the same cycle,
+  // because the bypassed slot may be the next of its chain.
+  always_ff @(posedge clk) begin
+    if (r_inflight) begin
+      rq_meta[rq_wr_ptr] <= r_inflight_meta;
+      rq_data[rq_wr_ptr] <= r_inflight_meta.zero ? '0 : ram_rd_data;
+    end
+    if (bypass) begin
+      rq_meta[rq_wr_ptr^r_inflight] <= byp_meta;
+      rq_data[rq_wr_ptr^r_inflight] <= dec.data;
     end
   end
 
@@ -368,6 +405,6 @@ module oxl_host_rob
   assign dec_line = slot_line[dec.tag[ROB_IDX_W-1:0]];
 
   logic unused_dec;
-  assign unused_dec = ^{dec.rank, dec.lost, dec.dev_mask};
+  assign unused_dec = ^{dec.rank, dec.lost, dec.dev_mask, dec.marked, dec.mark_dev};
 
 endmodule

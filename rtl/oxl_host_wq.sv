@@ -20,6 +20,7 @@ module oxl_host_wq
     input  logic [ AXI_STRB_W-1:0] w_strb,
     input  logic [ AXI_DATA_W-1:0] w_data,
     output logic                   w_hold,
+    output logic                   w_fwd_wait,
     output logic                   pend_set,
     output logic [   WQ_IDX_W-1:0] pend_slot,
     output logic [   WQ_DEPTH-1:0] resolve,
@@ -57,13 +58,11 @@ module oxl_host_wq
     output logic                enc_valid,
     output logic [  LINE_W-1:0] enc_data,
 
-    input  logic                                  dec_valid,
-    input  dec_out_t                              dec,
-    input  logic     [      RANKS-1:0]            mark_valid,
-    input  logic     [      RANKS-1:0][DEV_W-1:0] mark_dev,
-    output logic     [LINE_ADDR_W-1:0]            dec_line,
-    output logic                                  dec_scrub,
-    output logic                                  merge_fail,
+    input  logic                       dec_valid,
+    input  dec_out_t                   dec,
+    output logic     [LINE_ADDR_W-1:0] dec_line,
+    output logic                       dec_scrub,
+    output logic                       merge_fail,
 
     output logic [WQ_DEPTH-1:0] eligible,
     output logic [WQ_DEPTH-1:0] cancel,
@@ -110,7 +109,10 @@ module oxl_host_wq
   logic                                   scrub_go;
   logic                                   scrub_alloc;
   logic  [   WQ_DEPTH-1:0]                live;
+  logic  [   WQ_DEPTH-1:0]                line_eq_w;
+  logic  [   WQ_DEPTH-1:0]                line_eq_s;
   logic  [   WQ_DEPTH-1:0]                line_eq;
+  logic  [   WQ_DEPTH-1:0]                counted;
   logic  [   WQ_DEPTH-1:0]                hit;
   logic                                   hit_any;
   logic  [   WQ_IDX_W-1:0]                hit_idx;
@@ -182,19 +184,27 @@ module oxl_host_wq
   assign scrub_go   = scrub_turn && sreq_valid;
   assign alloc_line = scrub_turn ? sreq_line : w_line;
 
+  // The W line is compared on its own, so the tag block below holds in
+  // scrub turns as well.
   always_comb begin
     hit_idx  = '0;
     free_idx = '0;
-    fwd_busy = 1'b0;
     for (int s = WQ_DEPTH - 1; s >= 0; s--) begin
-      live[s]    = valid[s] && !issued[s] && !doomed[s];
-      line_eq[s] = (line[s] == alloc_line);
-      hit[s]     = live[s] && line_eq[s];
+      live[s]      = valid[s] && !issued[s] && !doomed[s];
+      counted[s]   = valid[s] && (fwd_count[s] != '0);
+      line_eq_w[s] = (line[s] == w_line);
+      line_eq_s[s] = (line[s] == sreq_line);
+      line_eq[s]   = scrub_turn ? line_eq_s[s] : line_eq_w[s];
+      hit[s]       = live[s] && line_eq[s];
       if (hit[s]) hit_idx = WQ_IDX_W'(s);
       if (!valid[s]) free_idx = WQ_IDX_W'(s);
-      if (valid[s] && line_eq[s] && (fwd_count[s] != '0)) fwd_busy = 1'b1;
     end
   end
+
+  assign fwd_busy = |(counted & line_eq);
+
+  // A beat waiting on a forward count stops new tags for its line
+  assign w_fwd_wait = w_request && (|(counted & line_eq_w));
 
   assign hit_any = |hit;
   assign free_any = !(&valid);
@@ -258,8 +268,9 @@ module oxl_host_wq
   // Merge result
   assign m_poison = (dec.status == LS_POISONED);
   assign m_strb_full = &strb[dec_slot];
-  assign m_mark_onehot = DEVICES'(1) << mark_dev[dec.rank];
-  assign m_marked_only = mark_valid[dec.rank] && ((dec.dev_mask & ~m_mark_onehot) == '0);
+  // The cancel uses the mark the line was decoded with, not the current one
+  assign m_mark_onehot = DEVICES'(1) << dec.mark_dev;
+  assign m_marked_only = dec.marked && ((dec.dev_mask & ~m_mark_onehot) == '0);
   assign m_fill = dec_merge && !m_poison && !m_strb_full;
   assign m_drop = dec_merge && m_poison && !m_strb_full;
   assign m_scrub_cancel = dec_merge && scrub[dec_slot] && !m_poison &&
@@ -270,7 +281,7 @@ module oxl_host_wq
 
   // a lost line arrives poisoned, which is all the merge needs to know
   logic unused_lost;
-  assign unused_lost = dec.lost;
+  assign unused_lost = ^{dec.lost, dec.rank};
 
   always_comb begin
     resolve     = '0;
@@ -434,18 +445,14 @@ module oxl_host_wq
       .wr_mask(ram_wr_mask)
   );
 
+  // The fetch stages have no reset, so a WR broadcast just before reset
+  // still gets its data. Reset stops new WRs at the broadcast, and the
+  // minimum reset length flushes these stages after power-up.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_v1   <= 1'b0;
-      fetch_slot <= '0;
-      fetch_v2   <= 1'b0;
-      enc_v      <= 1'b0;
-    end else begin
-      fetch_v1   <= wr_issue;
-      fetch_slot <= wr_issue_slot;
-      fetch_v2   <= fetch_v1;
-      enc_v      <= fetch_v2;
-    end
+    fetch_v1   <= wr_issue;
+    fetch_slot <= wr_issue_slot;
+    fetch_v2   <= fetch_v1;
+    enc_v      <= fetch_v2;
   end
 
   always_ff @(posedge clk) begin

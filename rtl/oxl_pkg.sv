@@ -50,7 +50,6 @@ package oxl_pkg;
   localparam int unsigned ROB_IDX_W = 6;
   localparam logic [TAG_W-1:0] MERGE_TAG_BASE = 7'd64;
   localparam logic [TAG_W-1:0] WQ_TAG_BASE = 7'd96;
-  localparam int unsigned AR_TABLE_DEPTH = 16;
   localparam int unsigned AR_QUEUE_DEPTH = 16;
 
   localparam int unsigned REQUESTERS = 8;

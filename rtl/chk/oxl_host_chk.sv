@@ -1,7 +1,9 @@
 // Checks for oxl_host
 module oxl_host_chk
   import oxl_pkg::*;
-(
+#(
+    parameter int unsigned AR_COUNT_W = 5
+) (
     input logic clk,
     input logic rst_n,
 
@@ -56,7 +58,29 @@ module oxl_host_chk
     input logic                fetch_read,
     input logic [WQ_IDX_W-1:0] fetch_slot,
     input logic                ev0_dropped,
-    input logic                ev1_dropped
+    input logic                ev1_dropped,
+    input logic                evq_drop,
+    input logic                post_reset,
+
+    input logic                                   arready,
+    input logic                                   skid_valid,
+    input logic [      REQ_W-1:0]                 skid_requester,
+    input logic [ REQUESTERS-1:0][AR_COUNT_W-1:0] ar_queued,
+    input logic [ REQUESTERS-1:0]                 ar_head_valid,
+    input logic [            7:0]                 ar_used,
+    input logic                                   split_take,
+    input logic [LINE_ADDR_W-1:0]                 split_line,
+
+    input logic                   w_request,
+    input logic                   w_fire,
+    input logic [LINE_ADDR_W-1:0] w_line,
+    input logic [   WQ_IDX_W-1:0] w_slot,
+    input logic [LINE_ADDR_W-1:0] slot_line [WQ_DEPTH],
+    input logic [    ROB_IDX_W:0] fwd_count [WQ_DEPTH],
+    input logic                   alloc,
+    input logic [LINE_ADDR_W-1:0] alloc_line,
+    input logic                   s1_mem,
+    input logic [LINE_ADDR_W-1:0] s1_line
 );
 
   default clocking @(posedge clk);
@@ -93,10 +117,24 @@ module oxl_host_chk
   a_fetch_no_beat_pending :
   assert property (fetch_read |-> !w_pending[fetch_slot]);
 
+  // Write data pipeline, checked through reset as well. The history only
+  // counts once it holds three broadcasts from after the start of
+  // simulation, so its fill count starts from an initial value instead of a
+  // reset, which this checker must see through.
+  logic [2:0] wr_history;
+  /* verilator lint_off PROCASSINIT */
+  logic [1:0] history_fill = '0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    wr_history <= {wr_history[1:0], wr_issue};
+    if (history_fill != 2'd3) history_fill <= history_fill + 1'b1;
+  end
+
   a_enc_after_wr :
-  assert property (wr_issue |-> ##3 enc_valid);
+  assert property (disable iff (1'b0) wr_issue |-> ##3 enc_valid);
   a_enc_has_wr :
-  assert property (enc_valid |-> $past(wr_issue, 3));
+  assert property (disable iff (1'b0) (history_fill == 2'd3) |-> (enc_valid == wr_history[2]));
 
   for (genvar s = 0; s < WQ_DEPTH; s++) begin : g_slot
     a_cancel_held :
@@ -121,6 +159,48 @@ module oxl_host_chk
   assert property ((resolve_err & ~resolve) == '0);
   a_fwd_source_ready :
   assert property (fwd_launch |-> src_ready[fwd_launch_slot]);
+  // a forward copy never reads a slot with a beat between compare and RAM
+  a_fwd_no_beat_in_flight :
+  assert property (fwd_launch |->
+      !w_pending[fwd_launch_slot] && !(w_fire && (w_slot == fwd_launch_slot)));
+
+  // Tag-time ordering
+  logic w_line_counted;
+  always_comb begin
+    w_line_counted = 1'b0;
+    for (int s = 0; s < WQ_DEPTH; s++) begin
+      if (slot_valid[s] && (slot_line[s] == w_line) && (fwd_count[s] != '0)) w_line_counted = 1'b1;
+    end
+  end
+
+  a_no_tag_while_w_waits :
+  assert property (w_request && w_line_counted |-> !(split_take && (split_line == w_line)));
+  // a new write slot sees every tagged read, the one in the split stage by the hold
+  a_alloc_after_split_stage :
+  assert property (alloc |-> !(s1_mem && (s1_line == alloc_line)));
+
+  // Read burst queues
+  a_arready_skid :
+  assert property (arready == !skid_valid);
+  a_skid_waits_for_room :
+  assert property (skid_valid && (ar_queued[skid_requester] == AR_COUNT_W'(AR_QUEUE_DEPTH)) |=>
+      skid_valid && $stable(
+      skid_requester
+  ));
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
+    a_queue_limit :
+    assert property (ar_queued[r] <= AR_COUNT_W'(AR_QUEUE_DEPTH));
+    a_head_first :
+    assert property ((ar_queued[r] != '0) |-> ar_head_valid[r]);
+  end
+
+  logic [7:0] queued_total;
+  always_comb begin
+    queued_total = 8'(skid_valid);
+    for (int r = 0; r < REQUESTERS; r++) queued_total = queued_total + 8'(ar_queued[r]);
+  end
+  a_ar_used_total :
+  assert property (ar_used == queued_total);
 
   // Read return
   a_ret_or_stray :
@@ -131,8 +211,12 @@ module oxl_host_chk
   // Error events
   a_axi_events_kept :
   assert property (!ev0_dropped);
-  a_phy_events_kept :
-  assert property (!ev1_dropped);
+  a_phy_drop_counted :
+  assert property (ev1_dropped |=> evq_drop);
+  a_drop_flag_has_drop :
+  assert property (evq_drop |-> $past(ev0_dropped || ev1_dropped));
+  a_post_reset_not_stray :
+  assert property (!(post_reset && stray));
 
 endmodule
 
@@ -186,5 +270,25 @@ bind oxl_host oxl_host_chk u_host_chk (
     .fetch_read     (u_wq.fetch_v1),
     .fetch_slot     (u_wq.fetch_slot),
     .ev0_dropped    (ev0_dropped),
-    .ev1_dropped    (ev1_dropped)
+    .ev1_dropped    (ev1_dropped),
+    .evq_drop       (evq_drop),
+    .post_reset     (post_reset),
+    .arready        (s_axi_arready),
+    .skid_valid     (u_ar.skid_valid),
+    .skid_requester (u_ar.skid_requester),
+    .ar_queued      (u_ar.queued),
+    .ar_head_valid  (u_ar.head_valid),
+    .ar_used        (ar_used),
+    .split_take     (split_take),
+    .split_line     (u_ar.sel.line),
+    .w_request      (w_request),
+    .w_fire         (w_fire),
+    .w_line         (w_line),
+    .w_slot         (u_wq.hit_any ? u_wq.hit_idx : u_wq.free_idx),
+    .slot_line      (u_wq.line),
+    .fwd_count      (u_wq.fwd_count),
+    .alloc          (u_wq.alloc),
+    .alloc_line     (alloc_line),
+    .s1_mem         (s1_mem),
+    .s1_line        (s1_line)
 );
