@@ -117,15 +117,20 @@ which it does after restoring ``HOST_CFG.RD_LATENCY``, the timing set and the
 hammer registers. AXI requests that arrive earlier are accepted and wait in
 the queues. Maintenance and recovery commands do not wait for the enable.
 
-The write-data pipeline, from the write-queue read to ``phy_wr_data``, holds
-no reset. Reset only stops new WRs from entering it, so every WR issued
-before the reset still gets its data ``WRDATA_DELAY`` cycles after the WR.
-``rst_n`` must be held low for at least ``WRDATA_DELAY`` + 2 cycles, so the
-pipeline is empty when reset ends.
+The write-data pipeline, from the write-queue read to ``phy_wr_data``, is a
+chain of ``WRDATA_DELAY`` stages that hold no reset. Reset only stops new WRs
+from entering it, so every WR issued before the reset, including one issued
+in a cycle in which ``rst_n`` is low, still gets its data ``WRDATA_DELAY``
+cycles after the WR. ``rst_n`` must be held low for at least ``WRDATA_DELAY``
++ 1 cycles (five), so that the chain is empty when reset ends, also after
+power-up, when its stages start with unknown values.
 
 A read-data valid that arrives after reset while no RD has issued since the
 reset is a post-reset return. Its word is dropped and counted in
-CNT_POST_RESET, with no record and no interrupt.
+CNT_POST_RESET, with no record and no interrupt. Once an RD has issued, a
+valid outside its due cycle is a PHY protocol error again. Recovery keeps
+every rank idle for longer than any read latency, so every return of an RD
+from before the reset arrives while no RD has issued.
 
 The bounds on refresh postponement and on victim counts (`Row-hammer
 accounting`_) are stated for operation without reset. A reset can add to
@@ -602,6 +607,9 @@ No W beat waits for a read burst, so WREADY never depends on the R channel.
 A W beat to a line with reads waiting to forward from its write-queue slot
 is held until their copies are in the reorder buffer, which needs no R
 handshake, and while it is held the splitter tags no new read of that line.
+The wait is therefore bounded by the copies already counted. A read tagged
+in the cycle before a W beat's compare holds that beat for one cycle, until
+the read's forward decision is made.
 
 .. list-table::
    :header-rows: 1
@@ -797,15 +805,26 @@ and the RTL must follow them.
        the whole line with a fresh codeword or is dropped on an
        uncorrectable merge, where scrub would not write back either
    * - a scrub request whose line is in the untagged range of a burst
-     - it is held until those lines have tags, like a W beat
+     - it is accepted at once. A scrub carries no new data, so a line
+       tagged later either forwards from the scrub slot and takes the
+       merge's data and status, or goes to DRAM, where the line holds the
+       same data with or without the write-back
+   * - a W beat waits on a forward count
+     - the splitter skips the requester whose head burst is at that line
+       and serves the others, so no new read of the line gets a tag until
+       the beat is accepted
    * - a W beat or a read meets a cancelled slot
      - a cancelled slot is left out of every compare. The W beat takes a new
        slot, and the read goes to DRAM
    * - the write-after-read compare
-     - it looks at AXI reads whose RD has not issued. Merge reads belong to
-       the slot itself, and forwarded reads are left out
+     - it looks at AXI reads whose RD has not issued, from the cycle after
+       the read's tag, so reads that are not yet in the scheduler's pool are
+       seen. In the cycle right after the tag the read's W beats are held
+       instead. Merge reads belong to the slot itself, and forwarded reads
+       are left out
    * - a forward copy and a W beat in flight to the same slot
-     - the copy waits for the beat's RAM write
+     - the copy waits for the beat's RAM write, also while merge fills of
+       other slots keep the write port
    * - a W beat and a merge fill want the write-queue RAM write port
      - the fill wins and the beat waits a cycle, with WREADY low
 
@@ -872,13 +891,17 @@ Bursts
 ------
 
 Accepted read bursts wait in a queue per requester of 16 bursts. A burst
-leaves its queue when its last line has a tag. The interconnect must keep at
-most 16 read bursts of one requester outstanding, from the AR handshake to
-RLAST. Under that limit a queue never fills, so ARREADY never drops for one
-requester because of another. If the limit is broken, ARREADY stays low
-while the queue of the waiting AR's requester is full, which stalls the AR
-channel and loses nothing. One requester keeps at most 16 lines in flight,
-so a stream of single-line probes needs at least four active requesters to
+leaves its queue when its last line has a tag. The splitter serves the
+requesters with a burst in turn, one line a cycle, and skips a requester
+that holds ``HOST_CFG.ROB_CAP`` reorder-buffer slots. The interconnect must
+keep at most 16 read bursts of one requester outstanding, from the AR
+handshake to RLAST. Under that limit a queue never fills, so ARREADY never
+drops for one requester because of another. If the limit is broken, the AR
+that finds its queue full is still accepted and waits in a one-entry skid
+register, and ARREADY is low from the next cycle until that AR has moved
+into its queue. This stalls the AR channel and loses nothing. ARREADY comes
+from that register only. One requester keeps at most 16 lines in flight, so
+a stream of single-line probes needs at least four active requesters to
 reach the activation bound.
 
 Only ``AxSIZE`` = 6 (64 bytes) is served, with INCR bursts of 1 to 256 beats
@@ -914,8 +937,8 @@ Errors
      - that read poisoned, record, ``IRQ_PHY_ERR``
    * - record FIFO full
      - record dropped, overflow flag set, drop counted, ``IRQ_REC_OVERFLOW``
-   * - host event queue full (PHY errors, merge results)
-     - event counted in CNT_EVENT_DROP, ``IRQ_EVENT_DROP``
+   * - host event queue full (stray and missing read-data valids, uncorrectable merge reads)
+     - event counted in CNT_EVENT_DROP, ``IRQ_EVENT_DROP``. AXI request errors are never dropped, because AW waits for room and one entry is always free for an AR error
    * - read-data valid after reset before any RD
      - word dropped, counted in CNT_POST_RESET
    * - frequent-row table spillover at the post level
