@@ -811,8 +811,8 @@ and the RTL must follow them.
        same data with or without the write-back
    * - a W beat waits on a forward count
      - the splitter skips the requester whose head burst is at that line
-       and serves the others, so no new read of the line gets a tag until
-       the beat is accepted
+       and serves the others, so no new read of the line gets a tag while
+       the count is not zero
    * - a W beat or a read meets a cancelled slot
      - a cancelled slot is left out of every compare. The W beat takes a new
        slot, and the read goes to DRAM
