@@ -4,19 +4,21 @@
 // the parity of the tapped bits enters at bit 31). An ACT on the broadcast is
 // sampled when the low half of the XOR of the two states is below the
 // programmed probability. A seed write loads its register in the cycle of the
-// pulse, and a zero seed is replaced by SEED_RESET so that neither register
-// can sit in the all-zero state.
+// pulse, and a zero seed is replaced by that register's reset value so that
+// neither register can sit in the all-zero state.
 module oxl_refresh_sampler #(
-    parameter int unsigned              LFSR_W     = 32,
-    parameter int unsigned              PROB_W     = 16,
+    parameter int unsigned              LFSR_W       = 32,
+    parameter int unsigned              PROB_W       = 16,
     // x^32 + x^22 + x^2 + x + 1 and x^32 + x^26 + x^23 + x^22 + x^16 + x^12
     // + x^11 + x^10 + x^8 + x^7 + x^5 + x^4 + x^2 + x + 1, octal 40020000007
     // and 40460216667 in Table A-1 of the pseudorandom code generation thesis
     // (Appendix A, Octal Representation of Primitive Generator Polynomials)
-    parameter logic        [  LFSR_W:0] POLY_A     = 33'o40020000007,
-    parameter logic        [  LFSR_W:0] POLY_B     = 33'o40460216667,
-    // Reset value of the seed registers, also loaded in place of a zero seed
-    parameter logic        [LFSR_W-1:0] SEED_RESET = 32'h0000_0001
+    parameter logic        [  LFSR_W:0] POLY_A       = 33'o40020000007,
+    parameter logic        [  LFSR_W:0] POLY_B       = 33'o40460216667,
+    // Reset values, also loaded in place of a zero seed. Both are dense in
+    // ones, so the low bits of the XOR are uniform from the first cycle.
+    parameter logic        [LFSR_W-1:0] SEED_A_RESET = 32'h6A09_E667,
+    parameter logic        [LFSR_W-1:0] SEED_B_RESET = 32'hBB67_AE85
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -47,10 +49,10 @@ module oxl_refresh_sampler #(
   // Step or load
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lfsr_a_q    <= SEED_RESET;
+      lfsr_a_q    <= SEED_A_RESET;
       seed_a_zero <= 1'b0;
     end else if (seed_a_load) begin
-      lfsr_a_q    <= (seed_a == '0) ? SEED_RESET : seed_a;
+      lfsr_a_q    <= (seed_a == '0) ? SEED_A_RESET : seed_a;
       seed_a_zero <= (seed_a == '0);
     end else begin
       lfsr_a_q <= {feedback_a, lfsr_a_q[LFSR_W-1:1]};
@@ -59,10 +61,10 @@ module oxl_refresh_sampler #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lfsr_b_q    <= SEED_RESET;
+      lfsr_b_q    <= SEED_B_RESET;
       seed_b_zero <= 1'b0;
     end else if (seed_b_load) begin
-      lfsr_b_q    <= (seed_b == '0) ? SEED_RESET : seed_b;
+      lfsr_b_q    <= (seed_b == '0) ? SEED_B_RESET : seed_b;
       seed_b_zero <= (seed_b == '0);
     end else begin
       lfsr_b_q <= {feedback_b, lfsr_b_q[LFSR_W-1:1]};
