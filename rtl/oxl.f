@@ -30,7 +30,7 @@ rtl/oxl_host_rob.sv
 rtl/oxl_host_wq.sv
 rtl/oxl_map.sv
 rtl/oxl_refresh.sv
-rtl/oxl_refresh_drfmq.sv
+rtl/oxl_refresh_drfm.sv
 rtl/oxl_refresh_frt.sv
 rtl/oxl_refresh_raa.sv
 rtl/oxl_refresh_sampler.sv

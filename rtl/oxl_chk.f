@@ -3,7 +3,6 @@ rtl/chk/oxl_host_chk.sv
 rtl/chk/oxl_map_chk.sv
 rtl/chk/oxl_ram_1r1w_chk.sv
 rtl/chk/oxl_refresh_chk.sv
-rtl/chk/oxl_refresh_drfmq_chk.sv
 rtl/chk/oxl_refresh_hammer_chk.sv
 rtl/chk/oxl_refresh_raa_chk.sv
 rtl/chk/oxl_refresh_sampler_chk.sv

@@ -1,13 +1,13 @@
 // Refresh unit: owed refreshes, RAA counters, DRFM targets and the
 // maintenance request of each rank
 //
-// One interval timer starts when phy_init_done rises and adds an owed refresh
-// to every rank each tREFI. A rank's refresh is pending while it owes one and
-// turns urgent when it owes POSTPONE + 1, which leaves the scheduler a whole
-// tREFI before the bound would break. RAA counters raise RFM requests, and the
-// frequent-row table and the sampler queue DRFM targets per rank. Each rank
-// posts one maintenance request at a time and holds it until its command
-// appears on the broadcast.
+// One interval timer starts when phy_init_done is seen high and adds an owed
+// refresh to every rank each tREFI. A rank's refresh is pending while it owes
+// one and turns urgent at POSTPONE + 1, which is also where every reset
+// starts it, so refreshes hidden by a reset are paid before the first ACT.
+// RAA counters raise RFM requests, and the frequent-row table and the sampler
+// post DRFMs into per-bank pending registers. Each rank shows one request at
+// a time and holds it until its command appears on the broadcast.
 module oxl_refresh
   import oxl_pkg::*;
   import oxl_refresh_pkg::*;
@@ -31,6 +31,8 @@ module oxl_refresh
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned BANKS_PER_RANK_P = BANK_GROUPS_P * BANKS_PER_GROUP_P;
   localparam int unsigned IDX_W = (BANKS_PER_RANK_P > 1) ? $clog2(BANKS_PER_RANK_P) : 1;
+  localparam int unsigned NUM_BANKS = RANKS_P * BANKS_PER_RANK_P;
+  localparam int unsigned FLAT_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
 
   typedef enum logic [1:0] {
     SEL_NONE = 2'd0,
@@ -70,16 +72,26 @@ module oxl_refresh
     end
   end
 
-  // Sampler and frequent-row table, shared by the ranks
-  logic              act_seen;
-  logic              sample;
-  logic [      31:0] gold;
-  logic              seed_a_zero;
-  logic              seed_b_zero;
-  logic              post_valid;
-  logic [RANK_W-1:0] post_rank;
-  logic [BANK_W-1:0] post_bank;
-  logic [ ROW_W-1:0] post_row;
+  // Refresh commands on the broadcast
+  logic [RANKS_P-1:0] refab_seen;
+  logic [RANKS_P-1:0] refsb_seen;
+  logic [RANKS_P-1:0] rfm_seen;
+  logic [RANKS_P-1:0] drfm_seen;
+  logic [RANKS_P-1:0] same_bank;
+
+  for (genvar r = 0; r < RANKS_P; r++) begin : g_seen
+    assign refab_seen[r] = row_cmd.valid && row_cmd.cmd == CMD_REFAB && 32'(row_cmd.rank) == r;
+    assign refsb_seen[r] = row_cmd.valid && row_cmd.cmd == CMD_REFSB && 32'(row_cmd.rank) == r;
+    assign rfm_seen[r]   = row_cmd.valid && row_cmd.cmd == CMD_RFM && 32'(row_cmd.rank) == r;
+    assign drfm_seen[r]  = row_cmd.valid && row_cmd.cmd == CMD_DRFM && 32'(row_cmd.rank) == r;
+  end
+
+  // Sampler
+  logic        act_seen;
+  logic        sample;
+  logic [31:0] gold;
+  logic        seed_a_zero;
+  logic        seed_b_zero;
 
   assign act_seen = row_cmd.valid && row_cmd.cmd == CMD_ACT;
 
@@ -99,37 +111,86 @@ module oxl_refresh
       .seed_b_zero(seed_b_zero)
   );
 
+  // Frequent-row table and DRFM pending registers
+  logic                             post_valid;
+  logic [   FLAT_W-1:0]             post_flat;
+  logic [    ROW_W-1:0]             post_row;
+  logic                             post_table;
+  logic                             post_saturated;
+  logic [NUM_BANKS-1:0]             in_flight;
+  logic [   FLAT_W-1:0]             due_flat;
+  logic                             due_take;
+  logic                             due_valid;
+  logic [    ROW_W-1:0]             due_row;
+  logic [NUM_BANKS-1:0]             drfm_pending;
+  logic                             drfm_merge;
+  logic [  RANKS_P-1:0]             drfm_req_valid;
+  logic [  RANKS_P-1:0][BANK_W-1:0] drfm_req_bank;
+  logic [  RANKS_P-1:0][ ROW_W-1:0] drfm_req_row;
+
   oxl_refresh_frt #(
+      .RANKS_P          (RANKS_P),
+      .BANK_GROUPS_P    (BANK_GROUPS_P),
+      .BANKS_PER_GROUP_P(BANKS_PER_GROUP_P)
+  ) u_frt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .act_valid        (act_seen),
+      .act_rank         (row_cmd.rank),
+      .act_bank         (row_cmd.bank),
+      .act_row          (row_cmd.row),
+      .act_sample       (sample),
+      .refresh_all      (refab_seen),
+      .refresh_set      (refsb_seen),
+      .refresh_set_index(SET_W'(row_cmd.bank)),
+      .same_bank        (same_bank),
+      .window_log2      (cfg.cfg.frt_window_log2),
+      .post_level       (cfg.cfg.post_level),
+      .drfm_enable      (cfg.cfg.drfm_enable),
+      .due_flat         (due_flat),
+      .due_take         (due_take),
+      .due_valid        (due_valid),
+      .due_row          (due_row),
+      .post_valid       (post_valid),
+      .post_flat        (post_flat),
+      .post_row         (post_row),
+      .post_table       (post_table),
+      .post_saturated   (post_saturated),
+      .in_flight        (in_flight)
+  );
+
+  oxl_refresh_drfm #(
       .RANKS_P         (RANKS_P),
       .BANKS_PER_RANK_P(BANKS_PER_RANK_P)
-  ) u_frt (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .act_valid  (act_seen),
-      .act_rank   (row_cmd.rank),
-      .act_bank   (row_cmd.bank),
-      .act_row    (row_cmd.row),
-      .act_sample (sample),
-      .window_tick(tick),
-      .drfm_enable(cfg.cfg.drfm_enable),
-      .threshold  (cfg.cfg.drfm_threshold),
-      .window     (cfg.cfg.frt_window),
-      .post_valid (post_valid),
-      .post_rank  (post_rank),
-      .post_bank  (post_bank),
-      .post_row   (post_row)
+  ) u_drfm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .post_valid(post_valid),
+      .post_flat (post_flat),
+      .post_row  (post_row),
+      .drfm_valid(|drfm_seen),
+      .drfm_rank (row_cmd.rank),
+      .drfm_bank (row_cmd.bank),
+      .due_flat  (due_flat),
+      .due_take  (due_take),
+      .due_valid (due_valid),
+      .due_row   (due_row),
+      .pending   (drfm_pending),
+      .merge     (drfm_merge),
+      .req_valid (drfm_req_valid),
+      .req_bank  (drfm_req_bank),
+      .req_row   (drfm_req_row)
   );
+
+  logic [NUM_BANKS-1:0] raa_block;
+
+  assign maint.act_block = raa_block | drfm_pending | in_flight;
 
   // Per-rank request sources and the choice among them
   maint_t [RANKS_P-1:0]             ref_req;
   maint_t [RANKS_P-1:0]             rfm_req;
   maint_t [RANKS_P-1:0]             drfm_req;
   logic   [RANKS_P-1:0][OWED_W-1:0] owed_q;
-  logic   [RANKS_P-1:0]             refab_seen;
-  logic   [RANKS_P-1:0]             refsb_seen;
-  logic   [RANKS_P-1:0]             rfm_seen;
-  logic   [RANKS_P-1:0]             drfm_seen;
-  logic   [RANKS_P-1:0]             drfm_drop;
 
   for (genvar r = 0; r < RANKS_P; r++) begin : g_rank
     logic   [ SET_W-1:0] set_q;
@@ -144,20 +205,18 @@ module oxl_refresh
     maint_t              held;
     logic                held_done;
 
-    assign refab_seen[r] = row_cmd.valid && row_cmd.cmd == CMD_REFAB && 32'(row_cmd.rank) == r;
-    assign refsb_seen[r] = row_cmd.valid && row_cmd.cmd == CMD_REFSB && 32'(row_cmd.rank) == r;
     assign set_seen = refsb_seen[r] && SET_W'(row_cmd.bank) == set_q;
-    assign rfm_seen[r] = row_cmd.valid && row_cmd.cmd == CMD_RFM && 32'(row_cmd.rank) == r;
-    assign drfm_seen[r] = row_cmd.valid && row_cmd.cmd == CMD_DRFM && 32'(row_cmd.rank) == r;
+    assign same_bank[r] = same_bank_q;
 
     // Owed count. In same-bank mode the owed refresh is paid by the REFsb
-    // of the last bank set.
+    // of the last bank set. Reset loads the limit from the register file,
+    // which holds its reset value of POSTPONE from the first reset cycle.
     assign paid = same_bank_q ? set_seen && set_q == SET_W'(SETS - 1) : refab_seen[r];
     assign urgent_at = OWED_W'(cfg.cfg.ref_postpone) + OWED_W'(1);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        owed_q[r] <= '0;
+        owed_q[r] <= urgent_at;
       end else if (!cfg.cfg.ref_enable) begin
         owed_q[r] <= '0;
       end else if (tick && !paid) begin
@@ -223,7 +282,7 @@ module oxl_refresh
         .rfm_valid        (rfm_valid),
         .rfm_urgent       (rfm_urgent),
         .rfm_set          (rfm_set),
-        .act_block        (maint.act_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P])
+        .act_block        (raa_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P])
     );
 
     always_comb begin
@@ -235,47 +294,42 @@ module oxl_refresh
       else rfm_req[r].level = MAINT_PENDING;
     end
 
-    // DRFM queue. A full queue turns its head urgent so that it drains
-    // before posts are lost.
-    logic              drfm_head_valid;
-    logic [BANK_W-1:0] drfm_head_bank;
-    logic [ ROW_W-1:0] drfm_head_row;
-    logic              drfm_full;
+    // DRFM of the lowest-numbered pending bank, always urgent. Its bank and
+    // row are kept from the cycle it is chosen, because a lower bank may
+    // post meanwhile.
+    logic [BANK_W-1:0] drfm_bank_q;
+    logic [ ROW_W-1:0] drfm_row_q;
+    logic              drfm_held;
     logic              drfm_done;
 
-    assign drfm_done = drfm_seen[r] && drfm_head_valid && row_cmd.bank == drfm_head_bank &&
-        row_cmd.row == drfm_head_row;
-
-    oxl_refresh_drfmq #(
-        .DEPTH(DRFMQ_DEPTH)
-    ) u_drfmq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push      (post_valid && 32'(post_rank) == r),
-        .push_bank (post_bank),
-        .push_row  (post_row),
-        .pop       (drfm_done),
-        .head_valid(drfm_head_valid),
-        .head_bank (drfm_head_bank),
-        .head_row  (drfm_head_row),
-        .full      (drfm_full),
-        .drop      (drfm_drop[r])
-    );
+    assign drfm_held = sel_q == SEL_DRFM;
 
     always_comb begin
-      drfm_req[r].cmd  = CMD_DRFM;
-      drfm_req[r].bank = drfm_head_bank;
-      drfm_req[r].row  = drfm_head_row;
-      if (!drfm_head_valid) drfm_req[r].level = MAINT_IDLE;
-      else if (drfm_full) drfm_req[r].level = MAINT_URGENT;
-      else drfm_req[r].level = MAINT_PENDING;
+      drfm_req[r].cmd   = CMD_DRFM;
+      drfm_req[r].level = drfm_req_valid[r] ? MAINT_URGENT : MAINT_IDLE;
+      drfm_req[r].bank  = drfm_req_bank[r];
+      drfm_req[r].row   = drfm_req_row[r];
+      if (drfm_held) begin
+        drfm_req[r].level = MAINT_URGENT;
+        drfm_req[r].bank  = drfm_bank_q;
+        drfm_req[r].row   = drfm_row_q;
+      end
     end
 
-    // Choice among refresh, RFM and DRFM: urgent requests first in the order
-    // REF, RFM, DRFM, then pending RFM and DRFM ahead of a pending REF, which
-    // may still be postponed. A free rank shows its best source at once, and
-    // the choice is held from the next cycle until the command is on the
-    // broadcast.
+    assign drfm_done = drfm_seen[r] && row_cmd.bank == drfm_req[r].bank &&
+        row_cmd.row == drfm_req[r].row;
+
+    always_ff @(posedge clk) begin
+      if (sel_d == SEL_DRFM && !drfm_held) begin
+        drfm_bank_q <= drfm_req[r].bank;
+        drfm_row_q  <= drfm_req[r].row;
+      end
+    end
+
+    // Choice in the order urgent refresh, urgent RFM, DRFM, pending RFM and
+    // pending refresh, which may still be postponed. A free rank shows its
+    // best source at once, and the choice is held from the next cycle until
+    // the command is on the broadcast.
     always_comb begin
       if (ref_req[r].level == MAINT_URGENT) begin
         choice = SEL_REF;
@@ -285,8 +339,6 @@ module oxl_refresh
         choice = SEL_DRFM;
       end else if (rfm_req[r].level == MAINT_PENDING) begin
         choice = SEL_RFM;
-      end else if (drfm_req[r].level == MAINT_PENDING) begin
-        choice = SEL_DRFM;
       end else if (ref_req[r].level == MAINT_PENDING) begin
         choice = SEL_REF;
       end else begin
@@ -296,8 +348,8 @@ module oxl_refresh
 
     assign sel_now = (sel_q == SEL_NONE) ? choice : sel_q;
 
-    // A held RFM or DRFM turns urgent while a refresh is urgent behind it, so
-    // the scheduler closes its banks instead of letting row hits delay the
+    // A held RFM turns urgent while a refresh is urgent behind it, so the
+    // scheduler closes its banks instead of letting row hits delay the
     // refresh.
     always_comb begin
       unique case (sel_now)
@@ -306,8 +358,7 @@ module oxl_refresh
         SEL_DRFM: held = drfm_req[r];
         default:  held = '{level: MAINT_IDLE, cmd: CMD_NOP, bank: '0, row: '0};
       endcase
-      if (sel_now != SEL_REF && held.level == MAINT_PENDING &&
-          ref_req[r].level == MAINT_URGENT) begin
+      if (sel_now == SEL_RFM && held.level == MAINT_PENDING && ref_req[r].level == MAINT_URGENT) begin
         held.level = MAINT_URGENT;
       end
     end
@@ -334,11 +385,17 @@ module oxl_refresh
     assign maint.req[r] = held;
   end
 
-  // Maintenance counters
+  // Maintenance and hammer counters
   logic [COUNT_W-1:0] refab_count_q;
   logic [COUNT_W-1:0] refsb_count_q;
   logic [COUNT_W-1:0] rfm_count_q;
   logic [COUNT_W-1:0] drfm_count_q;
+  logic [COUNT_W-1:0] sat_count_q;
+  logic [COUNT_W-1:0] merge_count_q;
+  logic               sat_q;
+  logic               sat_event;
+
+  assign sat_event = post_valid && post_table && post_saturated;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.pulse.cnt_clear) begin
@@ -346,11 +403,17 @@ module oxl_refresh
       refsb_count_q <= '0;
       rfm_count_q   <= '0;
       drfm_count_q  <= '0;
+      sat_count_q   <= '0;
+      merge_count_q <= '0;
+      sat_q         <= 1'b0;
     end else begin
       if (|refab_seen && refab_count_q != '1) refab_count_q <= refab_count_q + COUNT_W'(1);
       if (|refsb_seen && refsb_count_q != '1) refsb_count_q <= refsb_count_q + COUNT_W'(1);
       if (|rfm_seen && rfm_count_q != '1) rfm_count_q <= rfm_count_q + COUNT_W'(1);
       if (|drfm_seen && drfm_count_q != '1) drfm_count_q <= drfm_count_q + COUNT_W'(1);
+      if (sat_event && sat_count_q != '1) sat_count_q <= sat_count_q + COUNT_W'(1);
+      if (drfm_merge && merge_count_q != '1) merge_count_q <= merge_count_q + COUNT_W'(1);
+      if (sat_event) sat_q <= 1'b1;
     end
   end
 
@@ -363,20 +426,22 @@ module oxl_refresh
     cfg.refresh_st = '0;
     cfg.refresh_st.owed_r0 = owed_status(owed_q[0]);
     if (RANKS_P > 1) cfg.refresh_st.owed_r1 = owed_status(owed_q[RANKS_P-1]);
-    cfg.refresh_st.seed_a_zero = seed_a_zero;
-    cfg.refresh_st.seed_b_zero = seed_b_zero;
-    cfg.refresh_st.refab_count = refab_count_q;
-    cfg.refresh_st.refsb_count = refsb_count_q;
-    cfg.refresh_st.rfm_count   = rfm_count_q;
-    cfg.refresh_st.drfm_count  = drfm_count_q;
+    cfg.refresh_st.seed_a_zero      = seed_a_zero;
+    cfg.refresh_st.seed_b_zero      = seed_b_zero;
+    cfg.refresh_st.refab_count      = refab_count_q;
+    cfg.refresh_st.refsb_count      = refsb_count_q;
+    cfg.refresh_st.rfm_count        = rfm_count_q;
+    cfg.refresh_st.drfm_count       = drfm_count_q;
+    cfg.refresh_st.frt_sat          = sat_q;
+    cfg.refresh_st.frt_sat_event    = sat_event;
+    cfg.refresh_st.frt_sat_count    = sat_count_q;
+    cfg.refresh_st.drfm_merge_count = merge_count_q;
   end
 
   // Maintenance commands run through the commit, and the column slot, the
-  // command fields past the row and the other settings are not needed here.
-  // The status has no field for dropped DRFM posts, so the drop strobes end
-  // here as well.
+  // command fields past the row and the other settings are not needed here
   logic unused;
   assign unused = ^{cfg.commit_req, issue.slot[1], row_cmd.col, row_cmd.ap, row_cmd.phase,
-                    row_cmd.tag, cfg.cfg, cfg.tim, cfg.pulse, gold, drfm_drop};
+                    row_cmd.tag, cfg.cfg, cfg.tim, cfg.pulse, gold};
 
 endmodule

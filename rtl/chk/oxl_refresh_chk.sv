@@ -3,19 +3,102 @@ module oxl_refresh_chk
   import oxl_pkg::*;
 #(
     parameter  int unsigned RANKS_P           = RANKS,
+    parameter  int unsigned BANKS_PER_RANK_P  = BANKS_PER_RANK,
     parameter  int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
+    localparam int unsigned NUM_BANKS         = RANKS_P * BANKS_PER_RANK_P,
+    localparam int unsigned FLAT_W            = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
     localparam int unsigned OWED_W            = 5
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             ref_enable,
-    input logic   [        3:0]             ref_postpone,
-    input logic   [RANKS_P-1:0][OWED_W-1:0] owed,
-    input maint_t [RANKS_P-1:0]             req,
-    input issue_t                           row_cmd
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               ref_enable,
+    input logic   [          3:0]             ref_postpone,
+    input logic   [  RANKS_P-1:0][OWED_W-1:0] owed,
+    input maint_t [  RANKS_P-1:0]             req,
+    input issue_t                             row_cmd,
+    input logic   [NUM_BANKS-1:0]             drfm_pending,
+    input logic   [NUM_BANKS-1:0][ ROW_W-1:0] drfm_row,
+    input logic   [NUM_BANKS-1:0]             in_flight,
+    input logic                               post_valid,
+    input logic   [   FLAT_W-1:0]             post_flat,
+    input logic   [    ROW_W-1:0]             post_row,
+    input logic                               post_table,
+    input logic                               sat_event,
+    input logic                               sat,
+    input logic                               cnt_clear
 );
 
   localparam int unsigned SET_BITS = (BANKS_PER_GROUP_P > 1) ? $clog2(BANKS_PER_GROUP_P) : 1;
+  localparam int unsigned IDX_W = (BANKS_PER_RANK_P > 1) ? $clog2(BANKS_PER_RANK_P) : 1;
+
+  logic [FLAT_W-1:0] cmd_flat;
+  logic              act_seen;
+  logic              drfm_seen;
+
+  assign cmd_flat = FLAT_W'(row_cmd.rank) * FLAT_W'(BANKS_PER_RANK_P) + FLAT_W'(IDX_W'(row_cmd.bank));
+  assign act_seen = row_cmd.valid && row_cmd.cmd == CMD_ACT;
+  assign drfm_seen = row_cmd.valid && row_cmd.cmd == CMD_DRFM;
+
+  // A bank whose DRFM is pending, or whose last ACT is still in the table,
+  // takes no ACT
+  a_no_act_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) act_seen |-> !drfm_pending[cmd_flat])
+  else $error("ACT to bank %0d while its DRFM is pending", cmd_flat);
+
+  a_no_act_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) act_seen |-> !in_flight[cmd_flat])
+  else $error("ACT to bank %0d while its last ACT is still in the table", cmd_flat);
+
+  // Every post lands in its bank's register. A table post never meets a set
+  // register, so none is merged away.
+  a_post_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid |=> drfm_pending[$past(
+      post_flat
+  )])
+  else $error("DRFM post to bank %0d lost", $past(post_flat));
+
+  a_table_post_not_merged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_valid && post_table |-> !drfm_pending[post_flat])
+  else $error("table post to bank %0d met a pending DRFM", post_flat);
+
+  a_post_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      post_valid && !drfm_pending[post_flat] |=> drfm_row[$past(
+      post_flat
+  )] == $past(
+      post_row
+  ));
+
+  // One DRFM per bank: a pending register keeps its row until its DRFM
+  // issues, and a DRFM goes only to a pending bank and row
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_pending_row_held :
+    assert property (@(posedge clk) disable iff (!rst_n) drfm_pending[b] && $past(
+        drfm_pending[b]
+    ) |-> $stable(
+        drfm_row[b]
+    ));
+
+    a_pending_until_drfm :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        drfm_pending[b]
+    ) && !drfm_pending[b] |-> $past(
+        drfm_seen && 32'(cmd_flat) == b
+    ));
+  end
+
+  a_drfm_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drfm_seen |-> drfm_pending[cmd_flat] && drfm_row[cmd_flat] == row_cmd.row)
+  else $error("DRFM to bank %0d row 0x%04h, which has no pending DRFM", cmd_flat, row_cmd.row);
+
+  // Saturation status
+  a_sat_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(sat) && !$past(cnt_clear) |-> sat);
+
+  a_sat_set :
+  assert property (@(posedge clk) disable iff (!rst_n) sat_event |=> sat || $past(cnt_clear));
 
   // The request match reads the command, rank, bank and row
   logic unused;
@@ -80,12 +163,17 @@ module oxl_refresh_chk
     a_level_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
         req[r].level inside {MAINT_IDLE, MAINT_PENDING, MAINT_URGENT});
+
+    a_drfm_urgent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req[r].level != MAINT_IDLE && req[r].cmd == CMD_DRFM |-> req[r].level == MAINT_URGENT);
   end
 
 endmodule
 
 bind oxl_refresh oxl_refresh_chk #(
     .RANKS_P          (RANKS_P),
+    .BANKS_PER_RANK_P (BANKS_PER_RANK_P),
     .BANKS_PER_GROUP_P(BANKS_PER_GROUP_P)
 ) u_refresh_chk (
     .clk         (clk),
@@ -94,5 +182,15 @@ bind oxl_refresh oxl_refresh_chk #(
     .ref_postpone(cfg.cfg.ref_postpone),
     .owed        (owed_q),
     .req         (maint.req),
-    .row_cmd     (row_cmd)
+    .row_cmd     (row_cmd),
+    .drfm_pending(drfm_pending),
+    .drfm_row    (u_drfm.row_q),
+    .in_flight   (in_flight),
+    .post_valid  (post_valid),
+    .post_flat   (post_flat),
+    .post_row    (post_row),
+    .post_table  (post_table),
+    .sat_event   (sat_event),
+    .sat         (sat_q),
+    .cnt_clear   (cfg.pulse.cnt_clear)
 );
