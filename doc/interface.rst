@@ -130,7 +130,9 @@ CNT_POST_RESET, with no record and no interrupt.
 The bounds on refresh postponement and on victim counts (`Row-hammer
 accounting`_) are stated for operation without reset. A reset can add to
 them the refreshes that fall due during the reset and recovery, and a row
-period that contains a reset may give a victim up to 2 T.
+period that contains a reset may give a victim up to
+``T x (R / F + 2) / (R / F + 1)``, at most 1.5 ``T`` (see `Hammer
+management`_).
 
 Address map
 -----------
@@ -428,9 +430,12 @@ owed are those due minus the smallest count of REFsb over the four sets. A
 REFab pays one refresh in either mode. A rank owes at most
 ``REF_CFG.POSTPONE`` + 1 refreshes at any time, so no refresh is postponed
 more than ``POSTPONE`` intervals. This holds during write drains, timing
-commits and any traffic. A refresh is pending while one is owed, and no ACT
-goes to a rank (all-bank mode) or bank set (same-bank mode) whose refresh is
-pending. It turns urgent when the owed count reaches the limit.
+commits and any traffic. A rank takes a new value of REF_SAME_BANK only
+while it shows no refresh request and has issued the same number of REFsb to
+every bank set, so a shown REFab never turns into a REFsb or back. A
+refresh is pending while one is owed, and no ACT goes to a rank (all-bank
+mode) or bank set (same-bank mode) whose refresh is pending. It turns urgent
+when the owed count reaches the limit.
 
 Scheduling
 ----------
@@ -501,35 +506,49 @@ refreshes of a bank with ``CTRL.REF_SAME_BANK`` = 0, 16,384 with it set) and
 A WINDOW_LOG2 above log2 ``R`` is taken as log2 ``R``. For example, in normal
 mode at the reset window of 64 refreshes ``R / F + 1`` is 129, so ``T`` =
 131,072 gives ``P`` = 508, the reset value. In same-bank mode at the same
-window it is 257, and the same ``T`` gives 255. The refresh mode and P must
-be changed together.
+window it is 257, and the same ``T`` gives 255. The refresh mode, the window
+and P are changed together, in the order given at the end of this section.
 
 The table holds 16 entries (row, count) and a spillover count per bank,
-counts of 20 bits. For an ACT of row ``r`` the table of its bank is updated as
-follows:
+with counts of 20 bits that stop at 1,048,575. An empty table has every entry
+at row 0 with count 0, equal to the spillover count. For an ACT of row ``r``
+the table of its bank is updated as follows:
 
-- If an entry holds ``r``, its count rises by one.
+- If an entry holds ``r`` (the lowest-numbered one, if several hold it), its
+  count rises by one.
 - Otherwise the lowest-numbered entry whose count equals the spillover count
-  takes ``r`` with the spillover count plus one. Every entry starts at 0,
-  equal to the spillover count.
+  takes ``r`` with the spillover count plus one.
 - Otherwise the spillover count rises by one.
 
-An entry's count is therefore never below the ACTs of its row in the
-window, and a row without an entry has had at most the spillover count.
-When ``CTRL.DRFM_ENABLE`` is set and the updated count reaches ``P``, a DRFM
-of ``r`` is posted. When the spillover count has reached ``P``, every ACT of
-a row without an entry posts a DRFM of its row (a saturation post), which is
-counted in CNT_FRT_SAT and sets STATUS.FRT_SATURATED and ``IRQ_FRT_SAT``.
+The ACT's updated count is the new count of its entry in the first two cases
+and the new spillover count in the third. An entry's count is therefore
+never below the ACTs of its row in the window, and a row without an entry
+has had at most the spillover count. When ``CTRL.DRFM_ENABLE`` is set and
+the updated count is at least ``P``, a DRFM of ``r`` is posted. A post for
+an ACT whose row had no entry is a saturation post. It happens once the
+spillover count has reached ``P - 1``, and from then on every ACT of a row
+without an entry posts. Saturation posts are counted in CNT_FRT_SAT, and each
+sets STATUS.FRT_SATURATED and ``IRQ_FRT_SAT``.
 
-A bank's table is emptied at every F-th refresh of that bank, counting the
-REFab of its rank and the REFsb of its bank set. Windows are counted in
-refresh commands, so postponement cannot stretch them. An ACT in the cycle
-of the emptying refresh counts in the new window.
+Refreshes are counted per bank set from 0 at reset, every REFab of the rank
+and every REFsb of the set adding one. A bank's table is emptied at each
+refresh that brings its set's count to a multiple of ``F``. Windows are
+counted in refresh commands, so postponement cannot stretch them. ACTs and
+refreshes take effect in command order, so an ACT before the emptying
+refresh is emptied with its window. When a rank takes a new refresh mode
+(see `Refresh`_) or the effective WINDOW_LOG2 changes, every table of the
+rank is emptied and its counts restart at 0.
 
 A post sets the bank's DRFM pending register to the row. While it is set,
-the bank takes no ACT, and its DRFM request is urgent within the
-MAINT_HIT limit. When the DRFM issues the register clears and the entry's
-count returns to the spillover count of the bank. No post is ever dropped.
+the bank takes no ACT, and its DRFM request is urgent within the MAINT_HIT
+limit. When the DRFM issues the register clears, and at the bank's next ACT,
+before that ACT is counted, the lowest-numbered entry holding the row returns
+to the spillover count. No post is ever dropped. A bank also takes no ACT in
+the four cycles after each of its ACTs, while its table update is in flight,
+so every post is in its register before the bank's next ACT and a post never
+finds its bank's register set. If an ACT reached a pending bank anyway, its
+post would be merged with the register, which keeps its row, and counted in
+CNT_DRFM_MERGE. CNT_DRFM_MERGE therefore reads 0 in operation.
 
 The sampler XORs two 32-bit Fibonacci LFSRs with feedback polynomials
 x^32 + x^22 + x^2 + x + 1 (A) and x^32 + x^26 + x^23 + x^22 + x^16 + x^12 +
@@ -546,13 +565,31 @@ enough that the low bits of the XOR are uniform from the first cycle. An ACT
 is sampled when ``CTRL.SAMPLER_ENABLE`` is set and bits 15:0 of the XOR in
 its broadcast cycle are below ``SAMPLER_PROB.PROB``. A sampled ACT posts a
 DRFM of its row when DRFM_ENABLE is set, unless the table posts for the same
-ACT. A sampler post to a bank whose DRFM pending register is already set is
-merged with it and counted in CNT_DRFM_MERGE.
+ACT. A sampler post is handled like a table post, and its DRFM brings the
+row's entry back to the spillover count in the same way.
 
 Each rank shows one maintenance request at a time. A free rank takes, in
 this order, an urgent refresh, an urgent RFM, a DRFM of its lowest-numbered
 pending bank, a pending RFM and a pending refresh, and keeps it until its
-command is on the broadcast. A DRFM request is always urgent.
+command is on the broadcast. A DRFM request is always urgent, and it keeps
+its bank and row even if a lower-numbered bank posts while it waits. A post
+can be offered from the sixth cycle after the broadcast cycle of its ACT. A
+held RFM is shown urgent while the rank's refresh is urgent.
+
+A controller reset, a refresh-mode change or a window change restarts the
+windows with empty tables, and a reset also clears every DRFM pending
+register. A row period that contains one such restart has at most
+``R / F + 2`` windows, and in each of them an aggressor takes at most ``P``
+ACTs before it posts or its window ends. Across a reset that leaves the mode
+and window as they were, a victim therefore takes at most
+``2 x (R / F + 2) x P`` ACTs, which is at most
+``T x (R / F + 2) / (R / F + 1)``. In normal mode at the reset window that is
+132,080 for ``T`` = 131,072 (1.008 ``T``), and at ``F`` = ``R`` it is 1.5
+``T``. Across a mode or window change the parts of the period before and after
+the change each give a victim at most ``T``, so the bound is 2 ``T``, provided
+the smaller of the old and new ``P`` is in force at every moment. Software
+therefore writes POST_LEVEL before the change when ``P`` falls and after it
+when ``P`` rises. Each further reset within one row period adds ``2 P``.
 
 Row-hammer accounting
 ---------------------
