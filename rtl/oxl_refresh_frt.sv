@@ -125,6 +125,7 @@ module oxl_refresh_frt
   logic      [      ROW_W-1:0] s2_row_q;
   logic                        s2_sample_q;
   logic                        s2_live_q;
+  logic                        s2_forward_q;
   logic                        s2_kill_q;
   logic                        s2_due_q;
   logic      [      ROW_W-1:0] s2_due_row_q;
@@ -145,9 +146,7 @@ module oxl_refresh_frt
   logic      [     FLAT_W-1:0] s4_flat_q;
 
   // Written word, kept one cycle for a younger ACT of the same bank
-  logic                        forward_valid_q;
   logic                        forward_live_q;
-  logic      [     FLAT_W-1:0] forward_flat_q;
   frt_word_t                   forward_word_q;
 
   // Stage 0: RAM read. An ACT whose bank is being written in this cycle
@@ -214,6 +213,7 @@ module oxl_refresh_frt
       s2_sample_q  <= s1_sample_q;
       s2_word_q    <= s1_forward_q ? forward_word_q : rd_word;
       s2_live_q    <= !s1_clear_q && (s1_forward_q ? forward_live_q : s1_fresh_q);
+      s2_forward_q <= s3_valid_q && s3_flat_q == s1_flat_q;
       s2_kill_q    <= bank_clear[s1_flat_q];
       s2_due_q     <= due_valid;
       s2_due_row_q <= due_row;
@@ -221,7 +221,6 @@ module oxl_refresh_frt
   end
 
   // Stage 2: newest copy of the word, DRFM return and matches
-  logic                                         s2_forward;
   frt_word_t                                    word;
   logic      [FRT_ENTRIES-1:0]                  match;
   logic      [FRT_ENTRIES-1:0]                  due_match;
@@ -233,10 +232,10 @@ module oxl_refresh_frt
   frt_word_t                                    word_returned;
   logic      [FRT_COUNT_W-1:0]                  count_before;
 
-  assign s2_forward = forward_valid_q && forward_flat_q == s2_flat_q;
-
+  // The forward match is found a stage early, because the word mux fans out
+  // to every compare
   always_comb begin
-    if (s2_forward) begin
+    if (s2_forward_q) begin
       word = forward_live_q ? forward_word_q : EMPTY;
     end else begin
       word = s2_live_q ? s2_word_q : EMPTY;
@@ -323,20 +322,17 @@ module oxl_refresh_frt
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      forward_valid_q <= 1'b0;
-      forward_live_q  <= 1'b0;
-      fresh_q         <= '0;
+      forward_live_q <= 1'b0;
+      fresh_q        <= '0;
     end else begin
-      forward_valid_q <= s3_valid_q;
-      forward_live_q  <= !killed;
-      fresh_q         <= fresh_q & ~bank_clear;
+      forward_live_q <= !killed;
+      fresh_q        <= fresh_q & ~bank_clear;
       if (wr_en) fresh_q[s3_flat_q] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s3_valid_q) begin
-      forward_flat_q <= s3_flat_q;
       forward_word_q <= next_word;
     end
   end
