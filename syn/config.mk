@@ -3,8 +3,10 @@
 OXL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = oxl_top
-export DESIGN_NICKNAME = oxl_top
+# make synth takes the whole controller, make synth-units one unit at a time
+OXL_TOP ?= oxl_top
+export DESIGN_NAME = $(OXL_TOP)
+export DESIGN_NICKNAME = $(OXL_TOP)
 
 # RTL only, checkers are left out
 OXL_RTL_F := $(shell cat $(OXL_ROOT)/rtl/oxl.f)
@@ -15,6 +17,10 @@ export SDC_FILE = $(OXL_ROOT)/syn/constraint.sdc
 # Front end
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Units have interface ports, which become flat ports named after the modport
+# member (ecc.dec, cfg.cfg). The whole controller has none, so the flag is a
+# no-op there.
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export VERILOG_DEFINES = -DOXL_ASAP7_MACROS
 
 # No full-adder extraction, so adders keep the flow's carry-lookahead mapping

@@ -1,6 +1,6 @@
 # Oxlip-DMC timing constraints (ps and fF, the units of the ASAP7 cell libraries)
 
-current_design oxl_top
+current_design $::env(DESIGN_NAME)
 
 set clk_name clk
 set clk_port_name clk

@@ -27,11 +27,19 @@ report_checks -path_delay max -corner $corner -group_path_count 10 \
 # Endpoints by unit
 #
 # The netlist is flat, so a unit is the first part of a cell name
-# (u_host.u_rob...). Output ports form a group of their own.
+# (u_host.u_rob...). When a unit is synthesized alone, the same rule groups
+# its endpoints by submodule. Flops whose name carries no instance (the
+# unit's own, or flops that Yosys renamed) form the group other, and output
+# ports form a group of their own. Port names of a unit contain
+# dots too (ecc.dec), so ports are told apart by the missing pin separator.
 proc unit_of { name } {
-  set dot [string first . $name]
-  if { $dot < 0 } {
+  if { [string first / $name] < 0 } {
     return ports
+  }
+  set dot [string first . $name]
+  set slash [string first / $name]
+  if { $dot < 0 || $dot > $slash } {
+    return other
   }
   return [string range $name 0 [expr { $dot - 1 }]]
 }
@@ -54,6 +62,23 @@ foreach pin [sta::endpoints] {
 }
 close $tsv
 
+# Cells on a path, counted by their driven output pins. The launching flop's
+# output is not counted, so a path from an input port and a path from a flop
+# through the same gates have the same depth.
+proc logic_depth { path } {
+  set depth 0
+  foreach point [get_property $path points] {
+    set pin [get_property $point pin]
+    if { ![$pin is_top_level_port] && [get_property $pin direction] == "output" } {
+      incr depth
+    }
+  }
+  if { ![[get_property $path startpoint] is_top_level_port] } {
+    incr depth -1
+  }
+  return $depth
+}
+
 # Worst paths of each unit
 set tsv [open $out/paths.tsv w]
 foreach unit [lsort [array names unit_pins]] {
@@ -63,7 +88,7 @@ foreach unit [lsort [array names unit_pins]] {
   foreach path $unit_paths {
     set start [get_full_name [get_property $path startpoint]]
     set end [get_full_name [get_property $path endpoint]]
-    puts $tsv "$unit\t$start\t$end\t[get_property $path slack]"
+    puts $tsv "$unit\t$start\t$end\t[get_property $path slack]\t[logic_depth $path]"
   }
 }
 close $tsv
