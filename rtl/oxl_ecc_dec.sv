@@ -212,6 +212,8 @@ module oxl_ecc_dec
       dec.rank     <= chk_info.rank;
       dec.status   <= chk_status;
       dec.lost     <= chk_info.lost;
+      dec.marked   <= chk_erase;
+      dec.mark_dev <= chk_dev;
       dec.dev_mask <= chk_mask;
       dec.data     <= chk_line;
     end else if (take_fast) begin
@@ -219,6 +221,8 @@ module oxl_ecc_dec
       dec.rank     <= in_info.rank;
       dec.status   <= in_info.lost ? LS_POISONED : LS_CLEAN;
       dec.lost     <= in_info.lost;
+      dec.marked   <= in_erase;
+      dec.mark_dev <= in_dev;
       dec.dev_mask <= '0;
       dec.data     <= in_line;
     end

@@ -39,7 +39,7 @@ endef
 
 $(ECC_BIN): $(ECC_SOURCES)
 	@mkdir -p $(ECC_BUILD)
-	verilator --binary --timing --assert -j 4 -Wno-fatal --top-module oxl_ecc_tb \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal --top-module oxl_ecc_tb \
 	  -Mdir $(ECC_BUILD)/obj -o Voxl_ecc_tb $(ECC_SOURCES) > $(ECC_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(ECC_BUILD)/build.log; exit 1; }
 

@@ -276,6 +276,8 @@ module oxl_ecc_tb;
     logic [TAG_W-1:0]   tag;
     logic               rank;
     logic               lost;
+    logic               marked;
+    logic [DEV_W-1:0]   mark_dev;
     line_status_e       status;
     logic [DEVICES-1:0] mask;
     line_t              data;
@@ -317,6 +319,15 @@ module oxl_ecc_tb;
           fail($sformatf("tag %0d left at cycle %0d, expected %0d", e.tag, cycle, e.due));
         end
         if (ecc_if.dec.lost != e.lost) fail($sformatf("tag %0d lost flag wrong", e.tag));
+        if (ecc_if.dec.marked != e.marked || (e.marked && ecc_if.dec.mark_dev != e.mark_dev))
+          fail($sformatf(
+               "tag %0d decoded with mark %0b device %0d, entered with mark %0b device %0d",
+               e.tag,
+               ecc_if.dec.marked,
+               ecc_if.dec.mark_dev,
+               e.marked,
+               e.mark_dev
+               ));
         if (e.target) begin
           target_lines++;
           unique case (ecc_if.dec.status)
@@ -404,10 +415,12 @@ module oxl_ecc_tb;
     phy_rd_data       = lost ? word_t'({20{stim.rand32()}}) : word;
     slow              = (dirty && !lost) || (last_slow >= 0 && cycle - last_slow <= SLOW_SPAN);
     if (slow) last_slow = cycle;
-    e.tag  = next_tag;
+    e.tag = next_tag;
     e.rank = rank;
     e.lost = lost;
-    e.due  = cycle + longint'(slow ? SLOW_LATENCY : FAST_LATENCY);
+    e.marked = mark_valid[rank] && (int'(mark_dev[rank]) < DEVICES);
+    e.mark_dev = mark_dev[rank];
+    e.due = cycle + longint'(slow ? SLOW_LATENCY : FAST_LATENCY);
     expected.push_back(e);
     next_tag++;
   endtask

@@ -72,27 +72,42 @@ module oxl_ecc_chk
   logic unused_fields;
   assign unused_fields = ^{ret.lost, dec.data};
 
-  // Lines leave once each, in arrival order
-  logic [  DEPTH-1:0][TAG_W:0] order_tag;
-  logic [COUNT_W-1:0]          order_count;
+  // Lines leave once each, in arrival order, with the mark of their entry
+  localparam int unsigned ENTRY_W = 1 + DEV_W + RANK_W + TAG_W;
+
+  typedef struct packed {
+    logic              marked;
+    logic [DEV_W-1:0]  mark_dev;
+    logic [RANK_W-1:0] rank;
+    logic [TAG_W-1:0]  tag;
+  } entry_t;
+
+  entry_t               arrival;
+  entry_t [  DEPTH-1:0] order;
+  logic   [COUNT_W-1:0] order_count;
+
+  assign arrival.marked   = mark_valid[ret.rank] && (32'(mark_dev[ret.rank]) < DEVICES);
+  assign arrival.mark_dev = mark_dev[ret.rank];
+  assign arrival.rank     = ret.rank;
+  assign arrival.tag      = ret.tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       order_count <= '0;
     end else begin
-      logic [  DEPTH-1:0][TAG_W:0] next_tag;
-      logic [COUNT_W-1:0]          next_count;
-      next_tag   = order_tag;
+      entry_t [  DEPTH-1:0] next_order;
+      logic   [COUNT_W-1:0] next_count;
+      next_order = order;
       next_count = order_count;
       if (dec_valid && next_count != '0) begin
-        next_tag   = next_tag >> (TAG_W + 1);
+        next_order = next_order >> ENTRY_W;
         next_count = next_count - 1'b1;
       end
       if (ret_valid && 32'(next_count) < DEPTH) begin
-        next_tag[next_count] = {ret.rank, ret.tag};
-        next_count           = next_count + 1'b1;
+        next_order[next_count] = arrival;
+        next_count             = next_count + 1'b1;
       end
-      order_tag   <= next_tag;
+      order       <= next_order;
       order_count <= next_count;
     end
   end
@@ -102,10 +117,18 @@ module oxl_ecc_chk
 
   a_order_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_valid && (order_count != '0) |-> (order_tag[0] == {dec.rank, dec.tag}));
+    dec_valid && (order_count != '0) |-> ({order[0].rank, order[0].tag} == {dec.rank, dec.tag}));
 
   a_order_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) < DEPTH);
+
+  a_entry_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_valid && (order_count != '0) |-> (dec.marked == order[0].marked));
+
+  a_entry_mark_dev :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_valid && (order_count != '0) && dec.marked |-> (dec.mark_dev == order[0].mark_dev));
 
 endmodule
 
