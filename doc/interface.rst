@@ -997,7 +997,10 @@ any bounded-distance Reed-Solomon decoder gives the same codeword results.
 The mark is sampled in the cycle the line enters the decoder (``ret_valid``),
 from ``mark_valid`` and ``mark_dev`` of the line's rank, and it applies to all
 four codewords of that line. A change of the mark affects only lines that
-enter later. A ``mark_dev`` value of 10 to 15 counts as no mark.
+enter later. A ``mark_dev`` value of 10 to 15 counts as no mark. Every
+decoded line carries the mark it was decoded with, on both paths, as
+``marked`` and ``mark_dev`` of ``dec``. ``marked`` is 0 when there was no
+mark, and ``mark_dev`` then has no meaning.
 
 The corrections of the four codewords then go through the line check:
 
@@ -1448,16 +1451,23 @@ no further effect.
 Scrub and marking
 ~~~~~~~~~~~~~~~~~
 
-Every corrected AXI read whose corrections are not all in the marked device
-of its rank queues its line for a demand scrub (when DEMAND_ENABLE is set).
-The queue holds 8 lines. A line that finds it full is dropped and counted in
-CNT_DEMAND_DROP, and the patrol reaches it later. The patrol starts at line
+Every line is judged against the mark it was decoded with, which its report
+carries (``marked`` and ``mark_dev``, sampled at the decoder input). The
+rank's mark when the report arrives may differ, because a mark can change
+while reads are in flight, and it is not used for this. A line is "in the
+mark" when it was decoded with a mark and every device it corrected is the
+marked one.
+
+Every corrected AXI read that is not in the mark queues its line for a demand
+scrub (when DEMAND_ENABLE is set). The queue holds 8 lines. A line that finds
+it full is dropped and counted in CNT_DEMAND_DROP, and the patrol reaches it
+later. The patrol starts at line
 0 after reset and asks for the next line, in line order and wrapping after
 line 2^29 - 1, once per PATROL_INTERVAL cycles while PATROL_ENABLE is set.
 Demand lines go ahead of the patrol. At most one patrol line is owed at a
 time, so a patrol that the host holds off for many intervals does not catch
-up with a burst of lines afterwards. A scrub line whose corrections are not
-all in the marked device is written back and counted in CNT_SCRUB_WRITE.
+up with a burst of lines afterwards. A corrected scrub line that is not in
+the mark is written back and counted in CNT_SCRUB_WRITE.
 
 Each of the twenty devices (ten per rank) has an 8-bit bucket. It rises by
 one for every corrected line with a correction in that device, saturating at
@@ -1467,10 +1477,27 @@ BUCKET_THRESHOLD. In a rank with no mark and with AUTO_MARK_ENABLE set, the
 lowest-numbered device that crosses is marked (DEV_MARKED). Any other device
 that crosses on the same line, and any device other than the marked one that
 crosses in a marked rank, gives one SECOND_DEV record with those devices in
-its mask. The mark takes effect three cycles after the report of the line
-that crossed, and lines already past the decoder input keep their mode.
+its mask. Whether a crossing marks a device or gives SECOND_DEV depends on
+the rank's mark in the cycle of the crossing, so a rank is never marked
+twice. The mark takes effect three cycles after the report of the line that
+crossed, and lines already past the decoder input keep their mode.
+
+A second device that fails completely in a marked rank makes every line of
+that rank uncorrectable, so it gives poisoned lines and no corrections. Each
+rank therefore also has an 8-bit bucket of poisoned lines. It rises by one
+for every poisoned line of the rank that was decoded with a mark, from any
+source (AXI read, merge read or scrub read) but never for a lost line, and
+it saturates, leaks and crosses like a device bucket, with the same
+BUCKET_THRESHOLD and BUCKET_LEAK. A crossing gives one SECOND_DEV record with
+the rank and the line's address. Its device mask is empty, because a
+poisoned line does not show which device failed. For example, with
+BUCKET_THRESHOLD at 12 and no leak step in between, the twelfth poisoned
+read of a marked rank gives the record, and the first eleven give only
+their UNCORR_READ records. Poisoned lines decoded without a mark never
+count, because before a mark one failing device plus a stray error already
+poisons a line, which says nothing about a second device.
 
 A MARK write acts when ``pstrb[0]`` is set. SET marks DEVICE in RANK,
 replacing any mark there, and is ignored for a DEVICE above 9. CLEAR removes
-the mark of RANK and empties its ten buckets. When both are set, SET wins
-unless it is ignored. Software marks raise no record or interrupt.
+the mark of RANK and empties its ten device buckets and its poisoned-line
+bucket. When both are set, SET wins unless it is ignored. Software marks raise no record or interrupt.

@@ -62,14 +62,20 @@ module oxl_scrub
   logic                                  rep_poisoned;
   logic         [DEVICES-1:0]            rep_mark_bit;
   logic                                  rep_in_mark;
+  logic                                  rep_poisoned_marked;
   logic         [  RANKS-1:0]            mark_valid;
   logic         [  RANKS-1:0][DEV_W-1:0] mark_dev;
 
-  assign rep           = scrub.rep;
-  assign rep_corrected = scrub.rep_valid && !rep.lost && (rep.status == LS_CORRECTED);
-  assign rep_poisoned  = scrub.rep_valid && !rep.lost && (rep.status == LS_POISONED);
-  assign rep_mark_bit  = DEVICES'(1) << mark_dev[rep.rank];
-  assign rep_in_mark   = mark_valid[rep.rank] && ((rep.dev_mask & ~rep_mark_bit) == '0);
+  assign rep                 = scrub.rep;
+  assign rep_corrected       = scrub.rep_valid && !rep.lost && (rep.status == LS_CORRECTED);
+  assign rep_poisoned        = scrub.rep_valid && !rep.lost && (rep.status == LS_POISONED);
+
+  // Lines are judged against the mark they were decoded with, which can
+  // differ from the rank's mark by now when a mark changed under reads in
+  // flight.
+  assign rep_mark_bit        = DEVICES'(1) << rep.mark_dev;
+  assign rep_in_mark         = rep.marked && ((rep.dev_mask & ~rep_mark_bit) == '0);
+  assign rep_poisoned_marked = rep_poisoned && rep.marked;
 
   // Scrub write-backs are counted with the host's cancel rule, so a scrub line
   // corrected only in the marked device is not counted.
@@ -154,6 +160,7 @@ module oxl_scrub
       .clk             (clk),
       .rst_n           (rst_n),
       .hit_valid       (rep_corrected),
+      .poison_valid    (rep_poisoned_marked),
       .hit_rank        (rep.rank),
       .hit_dev_mask    (rep.dev_mask),
       .hit_line        (rep.line),

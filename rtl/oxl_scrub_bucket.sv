@@ -5,14 +5,18 @@
 // leak interval. When a bucket rises to the threshold in a rank without a
 // mark, we mark that device if auto-marking is on. A device other than the
 // marked one that reaches the threshold is reported as a second failing
-// device. A software clear also empties the buckets of its rank, so that
-// detection starts afresh after a repair.
+// device. A second device that dies outright in a marked rank gives poisoned
+// lines and no corrections, so each rank also has a bucket of poisoned lines
+// decoded with a mark, which reports a second device the same way. A software
+// clear also empties the buckets of its rank, so that detection starts afresh
+// after a repair.
 module oxl_scrub_bucket
   import oxl_pkg::*;
 (
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     hit_valid,
+    input  logic                                     poison_valid,
     input  logic        [     RANK_W-1:0]            hit_rank,
     input  logic        [    DEVICES-1:0]            hit_dev_mask,
     input  logic        [LINE_ADDR_W-1:0]            hit_line,
@@ -41,20 +45,23 @@ module oxl_scrub_bucket
 
   // Input stage
   logic                   hit_q;
+  logic                   poison_hit_q;
   logic [     RANK_W-1:0] hit_rank_q;
   logic [    DEVICES-1:0] hit_mask_q;
   logic [LINE_ADDR_W-1:0] hit_line_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hit_q <= 1'b0;
+      hit_q        <= 1'b0;
+      poison_hit_q <= 1'b0;
     end else begin
-      hit_q <= hit_valid;
+      hit_q        <= hit_valid;
+      poison_hit_q <= poison_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (hit_valid) begin
+    if (hit_valid || poison_valid) begin
       hit_rank_q <= hit_rank;
       hit_mask_q <= hit_dev_mask;
       hit_line_q <= hit_line;
@@ -87,12 +94,17 @@ module oxl_scrub_bucket
   end
 
   // Bucket update
-  bucket_t                   bucket_q     [RANKS] [DEVICES];
-  logic    [    DEVICES-1:0] inc          [RANKS];
-  logic    [    DEVICES-1:0] dec          [RANKS];
-  logic    [    DEVICES-1:0] rise         [RANKS];
+  bucket_t                   bucket_q       [RANKS] [DEVICES];
+  logic    [    DEVICES-1:0] inc            [RANKS];
+  logic    [    DEVICES-1:0] dec            [RANKS];
+  logic    [    DEVICES-1:0] rise           [RANKS];
   logic    [      RANKS-1:0] clear_rank;
+  bucket_t                   poison_bucket_q[RANKS];
+  logic    [      RANKS-1:0] poison_inc;
+  logic    [      RANKS-1:0] poison_dec;
+  logic    [      RANKS-1:0] poison_rise;
   logic                      cross_q;
+  logic                      poison_cross_q;
   logic    [     RANK_W-1:0] cross_rank_q;
   logic    [    DEVICES-1:0] cross_mask_q;
   logic    [LINE_ADDR_W-1:0] cross_line_q;
@@ -111,6 +123,11 @@ module oxl_scrub_bucket
         rise[rank][device] = inc[rank][device] && !dec[rank][device] &&
             ({1'b0, bucket_q[rank][device]} + 9'd1 == {1'b0, threshold});
       end
+      poison_inc[rank] = poison_hit_q && (32'(hit_rank_q) == rank) &&
+          (poison_bucket_q[rank] != BUCKET_MAX);
+      poison_dec[rank] = leak && (poison_bucket_q[rank] != '0);
+      poison_rise[rank] = poison_inc[rank] && !poison_dec[rank] &&
+          ({1'b0, poison_bucket_q[rank]} + 9'd1 == {1'b0, threshold});
     end
   end
 
@@ -125,19 +142,28 @@ module oxl_scrub_bucket
           bucket_q[rank][device] <= bucket_q[rank][device] - 1'b1;
         end
       end
+      if (!rst_n || clear_rank[rank]) begin
+        poison_bucket_q[rank] <= '0;
+      end else if (poison_inc[rank] && !poison_dec[rank]) begin
+        poison_bucket_q[rank] <= poison_bucket_q[rank] + 1'b1;
+      end else if (poison_dec[rank] && !poison_inc[rank]) begin
+        poison_bucket_q[rank] <= poison_bucket_q[rank] - 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cross_q <= 1'b0;
+      cross_q        <= 1'b0;
+      poison_cross_q <= 1'b0;
     end else begin
-      cross_q <= hit_q && (rise[hit_rank_q] != '0);
+      cross_q        <= hit_q && (rise[hit_rank_q] != '0);
+      poison_cross_q <= poison_hit_q && poison_rise[hit_rank_q];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (hit_q) begin
+    if (hit_q || poison_hit_q) begin
       cross_rank_q <= hit_rank_q;
       cross_mask_q <= rise[hit_rank_q];
       cross_line_q <= hit_line_q;
@@ -153,6 +179,7 @@ module oxl_scrub_bucket
   logic                          sw_hits_rank;
   logic                          auto_mark;
   logic [DEVICES-1:0]            second_mask;
+  logic                          poison_second;
 
   assign rank_marked  = mark_valid_q[cross_rank_q];
   assign marked_bit   = device_bit(mark_dev_q[cross_rank_q]);
@@ -168,10 +195,13 @@ module oxl_scrub_bucket
   end
 
   // A software mark or clear of this rank in the same cycle wins, and the
-  // crossing is not reported because its meaning changes with the mark.
+  // crossing is not reported because its meaning changes with the mark. The
+  // mark of the rank now, not the one its line was decoded with, decides
+  // between marking and a second device, so a rank is never marked twice.
   always_comb begin
-    auto_mark   = 1'b0;
-    second_mask = '0;
+    auto_mark     = 1'b0;
+    second_mask   = '0;
+    poison_second = poison_cross_q && !sw_hits_rank;
     if (cross_q && !sw_hits_rank) begin
       if (rank_marked) begin
         second_mask = cross_mask_q & ~marked_bit;
@@ -203,13 +233,16 @@ module oxl_scrub_bucket
   end
 
   // Marking records
+  //
+  // A poisoned line does not tell which device failed, so its SECOND_DEV
+  // record carries the rank and line with an empty device mask.
   assign marked_valid        = auto_mark;
   assign marked_rec.kind     = EV_DEV_MARKED;
   assign marked_rec.addr     = line_to_addr(cross_line_q);
   assign marked_rec.rank     = cross_rank_q;
   assign marked_rec.dev_mask = device_bit(first_device);
 
-  assign second_valid        = (second_mask != '0);
+  assign second_valid        = (second_mask != '0) || poison_second;
   assign second_rec.kind     = EV_SECOND_DEV;
   assign second_rec.addr     = line_to_addr(cross_line_q);
   assign second_rec.rank     = cross_rank_q;

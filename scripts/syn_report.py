@@ -35,7 +35,8 @@ def to_float(text, where):
 
 def read_stat(path, design):
     text = read_text(path)
-    cells = re.findall(r"^\s*(\d+)\s+[\d.]+\s+cells\s*$", text, re.M)
+    # Yosys prints the area beside the count in plain or exponent form (1.71E+03)
+    cells = re.findall(r"^\s*(\d+)\s+[\d.]+(?:[eE][+-]?\d+)?\s+cells\s*$", text, re.M)
     area = re.findall(rf"Chip area for module '\\?{re.escape(design)}': ([\d.]+)", text)
     if not cells or not area:
         raise ReportError(f"{path}: no cell count or chip area for {design}")

@@ -21,7 +21,10 @@ module oxl_scrub_chk
     input logic                               demand_push,
     input logic                               demand_pop,
     input logic [       RANKS-1:0]            mark_valid,
-    input logic [       RANKS-1:0][DEV_W-1:0] mark_dev
+    input logic [       RANKS-1:0][DEV_W-1:0] mark_dev,
+    input logic                               poisoned_marked,
+    input logic                               second_valid,
+    input logic [     DEVICES-1:0]            second_mask
 );
 
   // FIFO occupancy
@@ -65,25 +68,35 @@ module oxl_scrub_chk
       mark_valid[rank] |-> (32'(mark_dev[rank]) < DEVICES));
   end
 
+  // A SECOND_DEV record without devices comes from a poisoned marked line
+  a_second_from_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    second_valid && (second_mask == '0) |-> $past(
+      poisoned_marked, 2
+  ));
+
 endmodule
 
 bind oxl_scrub oxl_scrub_chk #(
     .REC_DEPTH   (REC_DEPTH),
     .DEMAND_DEPTH(DEMAND_DEPTH)
 ) u_scrub_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .sreq_valid  (scrub.sreq_valid),
-    .sreq_line   (scrub.sreq_line),
-    .sreq_ready  (scrub.sreq_ready),
-    .rec_used    (rec_used),
-    .rec_pop     (u_rec.do_pop),
-    .rec_free    (u_rec.free_q),
-    .rec_accepted(u_rec.accepted),
-    .rec_dropped (u_rec.dropped),
-    .demand_used (demand_used),
-    .demand_push (demand_push),
-    .demand_pop  (demand_pop),
-    .mark_valid  (mark_valid),
-    .mark_dev    (mark_dev)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sreq_valid     (scrub.sreq_valid),
+    .sreq_line      (scrub.sreq_line),
+    .sreq_ready     (scrub.sreq_ready),
+    .rec_used       (rec_used),
+    .rec_pop        (u_rec.do_pop),
+    .rec_free       (u_rec.free_q),
+    .rec_accepted   (u_rec.accepted),
+    .rec_dropped    (u_rec.dropped),
+    .demand_used    (demand_used),
+    .demand_push    (demand_push),
+    .demand_pop     (demand_pop),
+    .mark_valid     (mark_valid),
+    .mark_dev       (mark_dev),
+    .poisoned_marked(rep_poisoned_marked),
+    .second_valid   (second_valid),
+    .second_mask    (second_rec.dev_mask)
 );
