@@ -12,7 +12,7 @@ SUMMARY_KEYS = ("corner", "clock_period_ps", "instances", "macros", "registers",
                 "endpoints", "worst_slack_ps", "tns_ps")
 WORST_PATHS = 10
 PATHS_PER_UNIT = 3
-PATHS_PER_UNIT_TOP = 5
+UNIT_TOP_PATHS = 5
 
 
 class ReportError(Exception):
@@ -98,6 +98,8 @@ def read_unit(folder, unit):
     endpoints = read_tsv(timing / "endpoints.tsv", 3)
     paths = read_tsv(timing / "paths.tsv", 5)
     setup_check = read_text(timing / "check_setup.rpt").strip()
+    if not (timing / "paths_wc.rpt").is_file():
+        raise ReportError(f"{timing / 'paths_wc.rpt'} is missing")
     violating = 0
     unconstrained = 0
     for _, pin, slack_text in endpoints:
@@ -163,7 +165,7 @@ def report_units(folder, units):
     for unit in units:
         if unit not in results:
             continue
-        for slack, depth, start, end in results[unit]["paths"][:PATHS_PER_UNIT_TOP]:
+        for slack, depth, start, end in results[unit]["paths"][:UNIT_TOP_PATHS]:
             print(f"  {unit:<12} {slack:9.1f} {depth:4d}  {short_name(start)} -> {short_name(end)}")
     print()
 
