@@ -108,16 +108,16 @@ def read_unit(folder, unit):
             unconstrained += 1
         elif slack < 0:
             violating += 1
+    ranked = sorted(((to_float(slack_text, end), int(to_float(depth_text, end)), start, end)
+                     for _, start, end, slack_text, depth_text in paths),
+                    key=lambda path: path[0])
     worst_paths = []
     seen = set()
-    for _, start, end, slack_text, depth_text in paths:
-        key = (bus_name(start), bus_name(end))
-        if key in seen:
-            continue
-        seen.add(key)
-        depth = to_float(depth_text, end)
-        worst_paths.append((to_float(slack_text, end), int(depth), start, end))
-    worst_paths.sort(key=lambda path: path[0])
+    for path in ranked:
+        key = (bus_name(path[2]), bus_name(path[3]))
+        if key not in seen:
+            seen.add(key)
+            worst_paths.append(path)
     return {
         "cells": cells,
         "area": area,
