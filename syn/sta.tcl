@@ -45,7 +45,9 @@ proc unit_of { name } {
 }
 
 # The timing graph also counts unconnected cell outputs (a spare adder sum, for
-# example) as endpoints, so those are dropped here.
+# example) and the clock pins of the register-file macros, which carry no
+# check, as endpoints, so those are dropped here. Every other unconstrained
+# endpoint is kept and fails the report.
 set endpoints {}
 array set unit_pins {}
 set tsv [open $out/endpoints.tsv w]
@@ -54,10 +56,14 @@ foreach pin [sta::endpoints] {
   if { [string first / $name] >= 0 && [get_property $pin direction] == "output" } {
     continue
   }
+  set slack [get_property $pin slack_max]
+  if { [string first / $name] >= 0 && abs($slack) >= 1e20
+       && [get_property [get_cells -of_objects $pin] ref_name] == "fakeregfile_64x64" } {
+    continue
+  }
   lappend endpoints $pin
   set unit [unit_of $name]
   lappend unit_pins($unit) $pin
-  set slack [get_property $pin slack_max]
   puts $tsv "$unit\t$name\t$slack"
 }
 close $tsv
