@@ -5,7 +5,8 @@
 // two-step tree per rank turns those into the finalists that timing picks
 // from. We keep our own copy of the bank states from the issue broadcast,
 // mask a bank while its finalist is out, and drop every copy of a bank's
-// candidate still in the tree once a command to that bank issues.
+// candidate still in the tree once a command to that bank issues. After reset
+// every bank of the copy is open with an unknown row, so it takes a PRE first.
 module oxl_sched
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
@@ -40,6 +41,7 @@ module oxl_sched
   logic [NUM_BANKS-1:0] row_issue_hit;
   logic [NUM_BANKS-1:0] col_issue_hit;
   logic [NUM_BANKS-1:0] kill;
+  logic [NUM_BANKS-1:0] act_issue_hit;
   logic [RANKS_P-1:0] maint_issued;
   logic drop_valid_q;
   logic [NUM_BANKS-1:0] drop_bank_q;
@@ -57,6 +59,7 @@ module oxl_sched
       // A drop reloads the write head without a broadcast, and its slot can
       // be reused at once, so copies of the old head must die here as well.
       kill[b] = row_issue_hit[b] || col_issue_hit[b] || (drop_valid_q && drop_bank_q[b]);
+      act_issue_hit[b] = row_issue_hit[b] && issue.slot[0].cmd == CMD_ACT;
     end
     for (int r = 0; r < RANKS_P; r++) begin
       maint_issued[r] = issue.slot[0].valid && is_maint_cmd(issue.slot[0].cmd) &&
@@ -66,30 +69,37 @@ module oxl_sched
 
   // Bank states
   logic [NUM_BANKS-1:0] open;
+  logic [NUM_BANKS-1:0] row_unknown;
   logic [NUM_BANKS-1:0][ROW_W-1:0] open_row;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open <= '0;
+      open <= '1;
+      row_unknown <= '1;
       open_row <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (row_issue_hit[b] && issue.slot[0].cmd == CMD_ACT) begin
+        if (act_issue_hit[b]) begin
           open[b] <= 1'b1;
           open_row[b] <= issue.slot[0].row;
         end else if (row_issue_hit[b] || (col_issue_hit[b] && issue.slot[1].ap)) begin
           open[b] <= 1'b0;
         end
+        if (row_issue_hit[b]) row_unknown[b] <= 1'b0;
       end
     end
   end
 
   // Queues
+  logic drain;
+  logic [REQUESTERS-1:0] blacklist;
+  logic [REQUESTERS-1:0] blacklist_active;
   logic  [NUM_BANKS-1:0] rd_enq_bank;
   logic  [NUM_BANKS-1:0] wr_enq_bank;
   logic  [ WQ_IDX_W-1:0] drop_slot_q;
   head_t [NUM_BANKS-1:0] rd_head;
   head_t [NUM_BANKS-1:0] wr_head;
+  logic                  read_waited;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -114,8 +124,11 @@ module oxl_sched
       .cas_pop_bank  (col_issue_hit),
       .drop_pop_valid(drop_valid_q),
       .drop_pop_bank (drop_bank_q),
+      .blacklist     (blacklist_active),
+      .rd_age_limit  (cfg.cfg.rd_age_limit),
       .rd_head       (rd_head),
-      .wr_head       (wr_head)
+      .wr_head       (wr_head),
+      .read_waited   (read_waited)
   );
 
   // Write slot state
@@ -162,10 +175,7 @@ module oxl_sched
     end
   end
 
-  // Mode and blacklist
-  logic drain;
-  logic [REQUESTERS-1:0] blacklist;
-  logic [REQUESTERS-1:0] blacklist_active;
+  // Blacklist
   logic [15:0] blacklist_count;
   logic grant_valid;
   logic [REQ_W-1:0] grant_requester;
@@ -197,29 +207,58 @@ module oxl_sched
   );
 
   // Bank candidates
+  // A read that arrives at an empty read queue is offered in its arrival
+  // cycle, one cycle before it reaches the head register.
   bank_cand_t [NUM_BANKS-1:0] bank_cand;
+  head_t [NUM_BANKS-1:0] rd_offer;
+  head_t rd_fresh;
+
+  assign rd_fresh = '{
+          valid: 1'b1,
+          tag: desc.rd.tag,
+          row: desc.rd.row,
+          col: desc.rd.col,
+          requester: desc.rd.requester,
+          merge: desc.rd.kind == KIND_MERGE,
+          age: '0,
+          next_hit: 1'b0,
+          mixed: 1'b0
+      };
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rd_offer[b] = rd_head[b];
+      if (!rd_head[b].valid && desc.rd_valid && rd_enq_bank[b]) rd_offer[b] = rd_fresh;
+    end
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     oxl_sched_cand u_cand (
         .clk          (clk),
         .rst_n        (rst_n),
-        .rd_head      (rd_head[b]),
+        .rd_head      (rd_offer[b]),
         .wr_head      (wr_head[b]),
         .wr_allowed   (wr_allowed_q[wr_head[b].tag[WQ_IDX_W-1:0]]),
         .open         (open[b]),
+        .row_unknown  (row_unknown[b]),
         .open_row     (open_row[b]),
         .act_ok       (bank.act_ok[b]),
         .rd_ok        (bank.rd_ok[b]),
         .wr_ok        (bank.wr_ok[b]),
         .pre_ok       (bank.pre_ok[b]),
-        .drain        (drain),
-        .blacklist    (blacklist_active),
-        .maint_pending(maint_pending[b]),
-        .maint_urgent (maint_urgent[b]),
-        .act_block    (maint.act_block[b]),
-        .quiesce      (cfg.commit_req),
-        .kill         (kill[b]),
-        .cand_q       (bank_cand[b])
+        .enable         (cfg.cfg.sched_enable),
+        .drain          (drain),
+        .blacklist      (blacklist_active),
+        .maint_pending  (maint_pending[b]),
+        .maint_urgent   (maint_urgent[b]),
+        .act_block      (maint.act_block[b]),
+        .quiesce        (cfg.commit_req),
+        .row_hit_limit  (cfg.cfg.row_hit_limit),
+        .maint_hit_limit(cfg.cfg.maint_hit_limit),
+        .act_issued     (act_issue_hit[b]),
+        .cas_issued     (col_issue_hit[b]),
+        .kill           (kill[b]),
+        .cand_q         (bank_cand[b])
     );
   end
 
@@ -260,7 +299,7 @@ module oxl_sched
     always_comb begin
       for (int i = 0; i < RANK_BANKS; i++) begin
         act_allowed[i] = !maint.act_block[r*RANK_BANKS+i] && !maint_pending[r*RANK_BANKS+i] &&
-            !cfg.commit_req;
+            !cfg.commit_req && cfg.cfg.sched_enable;
       end
     end
 
@@ -274,7 +313,7 @@ module oxl_sched
         .cand       (bank_cand[r*RANK_BANKS+:RANK_BANKS]),
         .kill       (kill[r*RANK_BANKS+:RANK_BANKS]),
         .act_allowed(act_allowed),
-        .cas_allowed(!cfg.commit_req),
+        .cas_allowed(!cfg.commit_req && cfg.cfg.sched_enable),
         .wr_allowed (wr_allowed_now),
         .maint_valid(maint_valid[r]),
         .maint      (maint_cand[r]),
@@ -351,34 +390,83 @@ module oxl_sched
   assign wq.drop_slot  = drop_slot_q;
 
   // Write drain mode
-  logic [5:0] writes_queued;
   logic write_aged;
+  logic rd_issued;
   logic [15:0] drain_count;
+
+  assign rd_issued = issue.slot[1].valid && issue.slot[1].cmd == CMD_RD;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      writes_queued <= '0;
       write_aged <= 1'b0;
-      drain <= 1'b0;
-      drain_count <= '0;
     end else begin
-      writes_queued <= writes_queued + 6'(desc.wr_valid) - 6'(wr_issued) - 6'(drop_valid_q);
-
       write_aged <= 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (wr_head[b].valid && wr_head[b].age >= cfg.cfg.wr_age_limit) write_aged <= 1'b1;
       end
+    end
+  end
 
-      if (!drain) begin
-        if (writes_queued >= cfg.cfg.wq_high || write_aged) drain <= 1'b1;
-      end else if (writes_queued <= cfg.cfg.wq_low && !write_aged) begin
-        drain <= 1'b0;
+  // A drain ends on the low watermark, on its WR count, or on an old read once
+  // the minimum WR count has issued. The read-age exit waits for both the read
+  // and the drain to pass the limit, which counts a read's wait from the later
+  // of its arrival and the drain start. A drain that ended on its WR count or
+  // a read owes the reads RD_MIN RDs before the next drain may start.
+  logic [5:0] writes_queued;
+  logic [TAG_W:0] reads_queued;
+  logic [7:0] drain_writes;
+  logic [7:0] drain_writes_now;
+  logic [AGE_W-1:0] drain_cycles;
+  logic [7:0] reads_owed;
+  logic [7:0] wr_cap;
+  logic drain_start;
+  logic end_low;
+  logic end_count;
+  logic end_read;
+
+  assign wr_cap = (cfg.cfg.drain_wr_max == '0) ? 8'd1 : cfg.cfg.drain_wr_max;
+  assign drain_start = !drain && (writes_queued >= cfg.cfg.wq_high || write_aged) &&
+      (reads_owed == '0 || reads_queued == '0);
+  assign drain_writes_now = drain_writes + 8'(wr_issued && !(&drain_writes));
+  assign end_low = writes_queued <= cfg.cfg.wq_low && !write_aged;
+  assign end_count = drain_writes_now >= wr_cap;
+  assign end_read = drain_writes_now >= cfg.cfg.drain_wr_min && read_waited &&
+      drain_cycles > cfg.cfg.rd_age_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_queued <= '0;
+      reads_queued <= '0;
+      drain <= 1'b0;
+      drain_writes <= '0;
+      drain_cycles <= '0;
+      reads_owed <= '0;
+      drain_count <= '0;
+    end else begin
+      writes_queued <= writes_queued + 6'(desc.wr_valid) - 6'(wr_issued) - 6'(drop_valid_q);
+      reads_queued <= reads_queued + (TAG_W + 1)'(desc.rd_valid) - (TAG_W + 1)'(rd_issued);
+
+      if (drain_start) begin
+        drain <= 1'b1;
+        drain_writes <= '0;
+        drain_cycles <= '0;
+      end else if (drain) begin
+        drain_writes <= drain_writes_now;
+        drain_cycles <= age_step(drain_cycles);
+        if (end_low || end_count || end_read) drain <= 1'b0;
+      end
+
+      if (drain && !end_low && (end_count || end_read)) begin
+        reads_owed <= cfg.cfg.drain_rd_min;
+      end else if (reads_queued == '0) begin
+        reads_owed <= '0;
+      end else if (rd_issued && reads_owed != '0) begin
+        reads_owed <= reads_owed - 8'd1;
       end
 
       if (cfg.pulse.cnt_clear) begin
         drain_count <= '0;
-      end else if (!drain && (writes_queued >= cfg.cfg.wq_high || write_aged) &&
-                   !(&drain_count)) begin
+      end else if (drain_start && !(&drain_count)) begin
         drain_count <= drain_count + 16'd1;
       end
     end
@@ -438,7 +526,7 @@ module oxl_sched
           blacklist: blacklist_active,
           drain_count: drain_count,
           bl_count: blacklist_count,
-          recovery: 1'b0
+          recovery: |(open & row_unknown)
       };
 
 endmodule

@@ -2,9 +2,11 @@
 //
 // The bank picks the head of its active queue (writes in drain mode, reads
 // otherwise, the other queue when the active one has nothing eligible) and
-// turns it into ACT, RD, WR or PRE against the open row. Maintenance and the
-// timing commit suppress ACTs and force precharges. The candidate is
-// registered as the first stage of the arbitration tree.
+// turns it into ACT, RD, WR or PRE against the open row. We count the column
+// commands since the ACT and since ACTs to the bank were blocked, so the
+// row-hit limits end a run with auto-precharge. A bank whose row is unknown
+// after reset only offers its recovery PRE. The candidate is registered as the
+// first stage of the arbitration tree.
 module oxl_sched_cand
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
@@ -17,6 +19,7 @@ module oxl_sched_cand
     input logic  wr_allowed,
 
     input logic             open,
+    input logic             row_unknown,
     input logic [ROW_W-1:0] open_row,
 
     input logic act_ok,
@@ -24,17 +27,44 @@ module oxl_sched_cand
     input logic wr_ok,
     input logic pre_ok,
 
+    input logic                  enable,
     input logic                  drain,
     input logic [REQUESTERS-1:0] blacklist,
     input logic                  maint_pending,
     input logic                  maint_urgent,
     input logic                  act_block,
     input logic                  quiesce,
+    input logic [           7:0] row_hit_limit,
+    input logic [           7:0] maint_hit_limit,
+
+    input logic act_issued,
+    input logic cas_issued,
 
     input  logic       kill,
     output bank_cand_t cand_q
 );
 
+  // Column commands in this row
+  logic [7:0] row_hits;
+  logic [7:0] blocked_hits;
+  logic blocked;
+
+  assign blocked = maint_pending || act_block;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_hits <= '0;
+      blocked_hits <= '0;
+    end else begin
+      if (act_issued) row_hits <= '0;
+      else if (cas_issued && !(&row_hits)) row_hits <= row_hits + 8'd1;
+
+      if (!blocked) blocked_hits <= '0;
+      else if (cas_issued && !(&blocked_hits)) blocked_hits <= blocked_hits + 8'd1;
+    end
+  end
+
+  // Head selection
   logic rd_avail;
   logic wr_avail;
   logic use_wr;
@@ -42,15 +72,35 @@ module oxl_sched_cand
   head_t sel;
   logic hit;
   logic act_suppress;
-  bank_cand_t cand;
 
   assign rd_avail = rd_head.valid;
   assign wr_avail = wr_head.valid && wr_allowed;
   assign use_wr = drain ? wr_avail : wr_avail && !rd_avail;
   assign sel = use_wr ? wr_head : rd_head;
   assign have = use_wr || sel.valid;
-  assign hit = open && sel.row == open_row;
-  assign act_suppress = maint_pending || act_block || quiesce;
+  assign hit = open && !row_unknown && sel.row == open_row;
+  assign act_suppress = maint_pending || act_block || quiesce || !enable;
+
+  // Row-hit limits; a limit of 0 still lets the next column command go, with auto-precharge
+  logic miss_waiting;
+  logic [7:0] row_cap;
+  logic [7:0] blocked_cap;
+  logic row_spent;
+  logic row_last;
+  logic blocked_spent;
+  logic blocked_last;
+
+  assign miss_waiting = (rd_head.valid && (rd_head.row != open_row || rd_head.mixed)) ||
+      (wr_head.valid && (wr_head.row != open_row || wr_head.mixed));
+  assign row_cap = (row_hit_limit == '0) ? 8'd1 : row_hit_limit;
+  assign blocked_cap = (maint_hit_limit == '0) ? 8'd1 : maint_hit_limit;
+  assign row_spent = miss_waiting && row_hits >= row_cap;
+  assign row_last = miss_waiting && row_hits + 8'd1 >= row_cap;
+  assign blocked_spent = blocked && blocked_hits >= blocked_cap;
+  assign blocked_last = blocked && blocked_hits + 8'd1 >= blocked_cap;
+
+  bank_cand_t cand;
+  logic bare_pre;
 
   always_comb begin
     cand = '{
@@ -59,12 +109,13 @@ module oxl_sched_cand
         cmd: CMD_NOP,
         row: sel.row,
         col: sel.col,
-        ap: !sel.next_hit,
+        ap: !sel.next_hit || row_last || blocked_last,
         tag: sel.tag
     };
     cand.prio[PRIO_CLEAN] = !(have && blacklist[sel.requester]);
     cand.prio[PRIO_PREFER] = drain ? use_wr || sel.merge : !use_wr;
     cand.prio[PRIO_AGE_W-1:0] = age_bucket(sel.age);
+    bare_pre = 1'b0;
 
     if (!open) begin
       if (have && !act_suppress) begin
@@ -72,32 +123,37 @@ module oxl_sched_cand
         cand.cmd = CMD_ACT;
         cand.prio[PRIO_READY] = act_ok;
       end
-    end else if (maint_urgent || quiesce) begin
+    end else if (row_unknown || quiesce) begin
       cand.valid = 1'b1;
       cand.cmd = CMD_PRE;
-      cand.prio[PRIO_URGENT] = maint_urgent;
-      cand.prio[PRIO_READY] = pre_ok;
-    end else if (have && hit) begin
+      bare_pre = 1'b1;
+    end else if (have && hit && enable && !row_spent && !blocked_spent) begin
       cand.valid = 1'b1;
       cand.cmd = use_wr ? CMD_WR : CMD_RD;
       cand.prio[PRIO_READY] = use_wr ? wr_ok : rd_ok;
-    end else if (have || maint_pending) begin
+    end else if ((have && enable) || blocked) begin
       cand.valid = 1'b1;
       cand.cmd = CMD_PRE;
-      cand.prio[PRIO_READY] = pre_ok;
+      bare_pre = !(have && enable);
     end
 
-    // Precharges with no request behind them close a bank for maintenance
-    // or the commit, so they go ahead of ordinary requests of any age.
+    // Precharges for maintenance, recovery or the commit go ahead of
+    // ordinary requests of any age, and urgent maintenance goes first.
     if (cand.cmd == CMD_PRE) begin
       cand.row = open_row;
-      if (!have || maint_urgent || quiesce) begin
+      cand.prio[PRIO_READY] = pre_ok;
+      cand.prio[PRIO_URGENT] = maint_urgent;
+      if (bare_pre || maint_urgent) begin
         cand.prio[PRIO_CLEAN] = 1'b1;
         cand.prio[PRIO_PREFER] = 1'b1;
         cand.prio[PRIO_AGE_W-1:0] = '1;
       end
     end
   end
+
+  // The selected head's mixed flag is read through rd_head and wr_head
+  logic unused;
+  assign unused = sel.mixed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -5,7 +5,10 @@
 // by the queue an entry is linked into, so the pool does not store them. The head of each queue is
 // copied into its own register so arbitration never reads the pool. A pop
 // reloads the head from the pool entry its next pointer names, and at most
-// one CAS pop and one drop pop happen per cycle, on different queues.
+// one CAS pop and one drop pop happen per cycle, on different queues. Each
+// queue also counts the neighbours in it that differ in row, which tells the
+// row-hit limit whether a miss waits behind the head, and every queued read
+// is compared against the read age limit for the drain exit.
 module oxl_sched_queue
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
@@ -28,12 +31,17 @@ module oxl_sched_queue
     input logic                 drop_pop_valid,
     input logic [NUM_BANKS-1:0] drop_pop_bank,
 
+    input logic [REQUESTERS-1:0] blacklist,
+    input logic [     AGE_W-1:0] rd_age_limit,
+
     output head_t [NUM_BANKS-1:0] rd_head,
-    output head_t [NUM_BANKS-1:0] wr_head
+    output head_t [NUM_BANKS-1:0] wr_head,
+    output logic                  read_waited
 );
 
   localparam int unsigned QUEUES = 2 * NUM_BANKS;
   localparam int unsigned POOL = 2 ** TAG_W;
+  localparam int unsigned BREAK_W = TAG_W + 1;
 
   // Pool
   logic [POOL-1:0][ROW_W-1:0] pool_row;
@@ -117,7 +125,8 @@ module oxl_sched_queue
         requester: pool_requester[cas_next],
         merge: pool_merge[cas_next],
         age: age_step(pool_age[cas_next]),
-        next_hit: pool_next_hit[cas_next]
+        next_hit: pool_next_hit[cas_next],
+        mixed: 1'b0
     };
     drop_refill = '{
         valid: 1'b1,
@@ -127,7 +136,8 @@ module oxl_sched_queue
         requester: pool_requester[drop_next],
         merge: pool_merge[drop_next],
         age: age_step(pool_age[drop_next]),
-        next_hit: pool_next_hit[drop_next]
+        next_hit: pool_next_hit[drop_next],
+        mixed: 1'b0
     };
     cas_refill_next = pool_next[cas_next];
     drop_refill_next = pool_next[drop_next];
@@ -191,7 +201,8 @@ module oxl_sched_queue
             requester: in.requester,
             merge: in.kind == KIND_MERGE,
             age: '0,
-            next_hit: 1'b0
+            next_hit: 1'b0,
+            mixed: 1'b0
         };
 
     always_ff @(posedge clk) begin
@@ -233,11 +244,61 @@ module oxl_sched_queue
     end
   end
 
+  // Row changes between neighbours
+  logic [QUEUES-1:0][BREAK_W-1:0] breaks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      breaks <= '0;
+    end else begin
+      for (int q = 0; q < QUEUES; q++) begin
+        logic same_row;
+        logic leaving;
+        same_row = (q < NUM_BANKS) ? rd_same_row : wr_same_row;
+        leaving = (pop_cas[q] || pop_drop[q]) && !single[q] && !head[q].next_hit;
+        breaks[q] <= breaks[q] + BREAK_W'(link[q] && !same_row) - BREAK_W'(leaving);
+      end
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       rd_head[b] = head[b];
       wr_head[b] = head[NUM_BANKS+b];
+      rd_head[b].mixed = |breaks[b];
+      wr_head[b].mixed = |breaks[NUM_BANKS+b];
     end
   end
+
+  // Read age for the drain exit
+  logic [TAG_W-1:0] rd_pop_tag;
+  logic rd_pop;
+  logic [POOL-1:0] read_queued;
+  logic [POOL-1:0] read_old;
+
+  always_comb begin
+    rd_pop_tag = '0;
+    rd_pop = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rd_pop |= pop_cas[b];
+      rd_pop_tag |= pop_cas[b] ? head[b].tag : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_queued <= '0;
+      read_old <= '0;
+    end else begin
+      if (rd_pop) read_queued[rd_pop_tag] <= 1'b0;
+      if (rd_enq_valid) read_queued[rd_enq.tag] <= 1'b1;
+      for (int e = 0; e < POOL; e++) begin
+        read_old[e] <= read_queued[e] && pool_age[e] > rd_age_limit &&
+            !blacklist[pool_requester[e]];
+      end
+    end
+  end
+
+  assign read_waited = |read_old;
 
 endmodule

@@ -7,7 +7,7 @@ module oxl_sched_chk
     parameter int unsigned BANK_GROUPS_P = BANK_GROUPS,
     parameter int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
     parameter int unsigned MAX_WAIT = 100000,
-    parameter int unsigned BL_SERVE_BOUND = 4096,
+    parameter int unsigned BL_SERVE_BOUND = 24,
     localparam int unsigned RANK_BANKS = BANK_GROUPS_P * BANKS_PER_GROUP_P,
     localparam int unsigned NUM_BANKS = RANKS_P * RANK_BANKS,
     localparam int unsigned POOL = 2 ** TAG_W
@@ -42,6 +42,7 @@ module oxl_sched_chk
     input logic [NUM_BANKS-1:0] drop_bank,
 
     input logic [NUM_BANKS-1:0]            open,
+    input logic [NUM_BANKS-1:0]            row_unknown,
     input logic [NUM_BANKS-1:0][ROW_W-1:0] open_row,
     input logic [NUM_BANKS-1:0]            bank_open,
     input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row,
@@ -49,7 +50,15 @@ module oxl_sched_chk
     input logic                  commit_req,
     input logic                  quiet,
     input logic [REQUESTERS-1:0] blacklist,
-    input logic [          15:0] bl_interval
+    input logic [          15:0] bl_interval,
+
+    input logic                              sched_enable,
+    input logic                              recovery,
+    input logic       [NUM_BANKS-1:0]        maint_pending,
+    input logic       [NUM_BANKS-1:0]        act_block,
+    input logic       [  RANKS_P-1:0]        maint_live,
+    input logic       [          7:0]        maint_hit_limit,
+    input bank_cand_t [NUM_BANKS-1:0]        bank_cand
 );
 
   localparam int unsigned QUEUES = 2 * NUM_BANKS;
@@ -366,7 +375,8 @@ module oxl_sched_chk
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     a_open_agrees :
     assert property (@(posedge clk) disable iff (!rst_n)
-        open[b] && open_for[b] == 2'd3 |-> bank_open[b] && bank_row[b] == open_row[b])
+        open[b] && !row_unknown[b] && open_for[b] == 2'd3 |->
+        bank_open[b] && bank_row[b] == open_row[b])
     else $error("bank %0d open in the scheduler but not in bank_if", b);
   end
 
@@ -393,31 +403,21 @@ module oxl_sched_chk
       quiet && commit_req |-> !slot[0].valid && !slot[1].valid);
 
   // Blacklist
-  // A listed requester must leave the list within one interval, and a
-  // requester that alone has requests queued must get a column grant within
-  // BL_SERVE_BOUND cycles even while listed.
+  // A listed requester must leave the list within one interval. The service
+  // bound is the one the formal harness proves: a request of a blacklisted
+  // requester that is the only request queued takes its column command
+  // within BL_SERVE_BOUND cycles. The harness's timing unit takes a legal
+  // command within two tries, so here we leave out the cycles in which the
+  // request's bank candidate waits for DRAM timing, and every cycle with
+  // maintenance, recovery, a commit or scheduling disabled.
   logic [REQUESTERS-1:0][16:0] listed_for;
-  logic [REQUESTERS-1:0][31:0] alone_for;
-  logic [REQUESTERS-1:0] has_queued;
-
-  always_comb begin
-    has_queued = '0;
-    for (int t = 0; t < POOL; t++) if (queued[t]) has_queued[tag_requester[t]] = 1'b1;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       listed_for <= '0;
-      alone_for  <= '0;
     end else begin
       for (int q = 0; q < REQUESTERS; q++) begin
         listed_for[q] <= blacklist[q] ? listed_for[q] + 1'b1 : '0;
-        if (blacklist[q] && has_queued == REQUESTERS'(1 << q) &&
-            !(cas_pop && tag_requester[cas_tag] == REQ_W'(q))) begin
-          alone_for[q] <= alone_for[q] + 1;
-        end else begin
-          alone_for[q] <= '0;
-        end
       end
     end
   end
@@ -427,11 +427,77 @@ module oxl_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         listed_for[q] <= {1'b0, bl_interval} + 17'd2)
     else $error("requester %0d blacklisted past one interval", q);
-
-    a_bl_served :
-    assert property (@(posedge clk) disable iff (!rst_n) alone_for[q] < BL_SERVE_BOUND)
-    else $error("blacklisted requester %0d not served within %0d cycles", q, BL_SERVE_BOUND);
   end
+
+  logic [TAG_W-1:0] lone_tag;
+  logic lone;
+  logic lone_excused;
+  logic [31:0] lone_for;
+
+  always_comb begin
+    int unsigned bank_index;
+    lone_tag = '0;
+    for (int t = 0; t < POOL; t++) if (queued[t]) lone_tag = TAG_W'(t);
+    lone = $countones(queued) == 1 && blacklist[tag_requester[lone_tag]];
+    bank_index = int'(tag_queue[lone_tag]) % NUM_BANKS;
+    lone_excused = !sched_enable || recovery || commit_req || |maint_live || |act_block ||
+        (bank_cand[bank_index].valid && !bank_cand[bank_index].prio[PRIO_READY]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lone_for <= '0;
+    end else if (!lone || (cas_pop && cas_tag == lone_tag)) begin
+      lone_for <= '0;
+    end else if (!lone_excused) begin
+      lone_for <= lone_for + 1;
+    end
+  end
+
+  a_bl_served :
+  assert property (@(posedge clk) disable iff (!rst_n) lone_for < BL_SERVE_BOUND)
+  else $error("blacklisted request tag %0d alone and not served within %0d cycles", lone_tag,
+              BL_SERVE_BOUND);
+
+  // Maintenance hit limit
+  // Once ACTs to a bank are blocked, its open row takes at most MAINT_HIT
+  // further column commands, or one when MAINT_HIT is 0.
+  logic [NUM_BANKS-1:0][7:0] blocked_cas;
+  logic [7:0] blocked_cap;
+
+  assign blocked_cap = (maint_hit_limit == '0) ? 8'd1 : maint_hit_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_cas <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!(maint_pending[b] || act_block[b])) blocked_cas[b] <= '0;
+        else if (cas_pop && col_issue_hit[b] && !(&blocked_cas[b]))
+          blocked_cas[b] <= blocked_cas[b] + 8'd1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_blocked
+    a_maint_hits :
+    assert property (@(posedge clk) disable iff (!rst_n) blocked_cas[b] <= blocked_cap)
+    else $error("bank %0d took more than %0d column commands with ACTs blocked", b, blocked_cap);
+  end
+
+  // Scheduling disabled: no request command issues once the chosen ones are out
+  logic [2:0] disabled_for;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) disabled_for <= '0;
+    else if (sched_enable) disabled_for <= '0;
+    else if (!(&disabled_for)) disabled_for <= disabled_for + 3'd1;
+  end
+
+  a_disabled_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disabled_for == 3'd7 |-> !cas_pop && !(slot[0].valid && slot[0].cmd == CMD_ACT))
+  else $error("ACT, RD or WR issued with scheduling disabled");
 
 endmodule
 
@@ -462,11 +528,19 @@ bind oxl_sched oxl_sched_chk #(
     .drop_slot    (drop_slot_q),
     .drop_bank    (drop_bank_q),
     .open         (open),
+    .row_unknown  (row_unknown),
     .open_row     (open_row),
     .bank_open    (bank.open),
     .bank_row     (bank.row),
     .commit_req   (cfg.commit_req),
     .quiet        (quiet_q),
-    .blacklist    (blacklist_active),
-    .bl_interval  (cfg.cfg.bl_interval)
+    .blacklist      (blacklist_active),
+    .bl_interval    (cfg.cfg.bl_interval),
+    .sched_enable   (cfg.cfg.sched_enable),
+    .recovery       (cfg.sched_st.recovery),
+    .maint_pending  (maint_pending),
+    .act_block      (maint.act_block),
+    .maint_live     (maint_live),
+    .maint_hit_limit(cfg.cfg.maint_hit_limit),
+    .bank_cand      (bank_cand)
 );
