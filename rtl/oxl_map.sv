@@ -2,7 +2,7 @@
 //
 // Line addresses are split into column, rank, bank group, bank and row, with
 // the bank bits XOR-ed with low row bits so strided traffic spreads over all
-// banks. Both ports take one registered stage.
+// banks.
 module oxl_map
   import oxl_pkg::*;
 (
@@ -28,21 +28,15 @@ module oxl_map
     return mapped;
   endfunction
 
-  // Valids
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      desc.rd_valid <= 1'b0;
-      desc.wr_valid <= 1'b0;
-    end else begin
-      desc.rd_valid <= req.rd_valid;
-      desc.wr_valid <= req.wr_valid;
-    end
-  end
+  // The map is a few XOR gates and a shift, and the host's request ports are
+  // registered, so it passes straight into the scheduler's queue registers.
+  assign desc.rd_valid = req.rd_valid;
+  assign desc.wr_valid = req.wr_valid;
+  assign desc.rd = map_line(req.rd, cfg.cfg.req_id_lsb);
+  assign desc.wr = map_line(req.wr, cfg.cfg.req_id_lsb);
 
-  // Payloads
-  always_ff @(posedge clk) begin
-    if (req.rd_valid) desc.rd <= map_line(req.rd, cfg.cfg.req_id_lsb);
-    if (req.wr_valid) desc.wr <= map_line(req.wr, cfg.cfg.req_id_lsb);
-  end
+  // Clock and reset are left for the bound checker
+  logic unused;
+  assign unused = clk ^ rst_n;
 
 endmodule

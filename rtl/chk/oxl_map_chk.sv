@@ -31,21 +31,20 @@ module oxl_map_chk
         mapped.bank[BA_W-1:0] == (request.line[COL_W+5:COL_W+4] ^ row[5:4]);
   endfunction
 
+  // The map is combinational
   a_rd_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 desc_rd_valid == $past(req_rd_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) desc_rd_valid == req_rd_valid);
 
   a_wr_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 desc_wr_valid == $past(req_wr_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) desc_wr_valid == req_wr_valid);
 
   a_rd_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 desc_rd_valid |-> fields_ok(
-      $past(req_rd), desc_rd, $past(req_id_lsb)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_rd_valid |-> fields_ok(req_rd, desc_rd, req_id_lsb));
 
   a_wr_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 desc_wr_valid |-> fields_ok(
-      $past(req_wr), desc_wr, $past(req_id_lsb)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_wr_valid |-> fields_ok(req_wr, desc_wr, req_id_lsb));
 
 endmodule
 
