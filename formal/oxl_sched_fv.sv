@@ -7,7 +7,8 @@
 // the run, because a rejected bank is masked for a cycle or two before it
 // comes back. We count every tag from enqueue to its CAS on the broadcast,
 // and watch one request of a blacklisted requester that is the only request
-// in the scheduler.
+// in the scheduler. Both banks start open with an unknown row, as after a
+// reset with the DRAM initialized.
 module oxl_sched_fv
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
@@ -34,10 +35,12 @@ module oxl_sched_fv
   localparam int unsigned PER_GROUP_FV = 2;
   localparam int unsigned BANKS_FV = GROUPS_FV * PER_GROUP_FV;
 
-  // Fairness of the abstract timing unit, blacklist bound, drain bound
+  // Fairness of the abstract timing unit, blacklist bound, drain bound; a
+  // request may need a PRE, an ACT and its column command, each taken on
+  // the second try
   localparam int unsigned FAIR_K = 2;
-  localparam int unsigned BOUND_N = 16;
-  localparam int unsigned DRAIN_M = MAX_OUTSTANDING * BOUND_N;
+  localparam int unsigned BOUND_N = 24;
+  localparam int unsigned DRAIN_M = MAX_OUTSTANDING * 40;
 
 
   localparam cfg_t CFG_FV = '{
@@ -50,6 +53,13 @@ module oxl_sched_fv
       bl_enable: 1'b1,
       bl_threshold: 8'd1,
       bl_interval: 16'd1000,
+      sched_enable: 1'b1,
+      drain_wr_max: 8'd2,
+      drain_wr_min: 8'd1,
+      drain_rd_min: 8'd1,
+      rd_age_limit: 12'd6,
+      row_hit_limit: 8'd2,
+      maint_hit_limit: 8'd1,
       ref_enable: 1'b0,
       ref_same_bank: 1'b0,
       ref_postpone: 4'd0,
@@ -59,6 +69,8 @@ module oxl_sched_fv
       drfm_enable: 1'b0,
       drfm_threshold: 12'd0,
       frt_window: 16'd0,
+      frt_window_log2: 4'd0,
+      post_level: 20'd0,
       sampler_enable: 1'b0,
       sampler_prob: 16'd0,
       seed_a: 32'd1,
@@ -234,7 +246,7 @@ module oxl_sched_fv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fin_q <= '0;
-      open_q <= '0;
+      open_q <= '1;
       row_q <= '0;
       reject_run_q <= '0;
     end else begin

@@ -8,7 +8,7 @@ cover
 bmc: mode bmc
 bmc: depth 17
 bound: mode bmc
-bound: depth 32
+bound: depth 40
 cover: mode cover
 cover: depth 40
 
