@@ -5,7 +5,10 @@
 // a row runner-up from another group and the column best. Every compare is
 // a full pairwise matrix, so each step is one comparator deep. A pending
 // maintenance command takes the row-best place and pushes the row best into
-// the runner-up place.
+// the runner-up place. A bank is masked while a column finalist without
+// auto-precharge is out. Other finalists are not masked, so a rejected
+// command is offered again in the next cycle and issues in its first legal
+// cycle.
 module oxl_sched_arb
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
@@ -204,12 +207,16 @@ module oxl_sched_arb
       for (int f = 0; f < FIN_PER_RANK; f++) fin_next[f].valid = 1'b0;
     end
 
+    // A second copy of an ACT, a PRE or a column command with auto-precharge
+    // is safe: if the first issues, timing sees the bank's new state on the
+    // broadcast and rejects the copy. A column command without it is never
+    // offered twice, because the row hit stays legal.
     pres_next = '0;
     for (int f = 0; f < FIN_PER_RANK; f++) begin
       for (int b = 0; b < RANK_BANKS; b++) begin
-        if (fin_next[f].valid && !is_maint_cmd(
+        if (fin_next[f].valid && is_cas_cmd(
                 fin_next[f].cmd
-            ) && fin_next[f].bank ==
+            ) && !fin_next[f].ap && fin_next[f].bank ==
                 {BG_W'(b / BANKS_PER_GROUP_P), BA_W'(b % BANKS_PER_GROUP_P)}) begin
           pres_next[b] = 1'b1;
         end

@@ -242,13 +242,15 @@ module oxl_sched_chk
 
   // Finalists
   logic [NUM_BANKS-1:0] fin_banks;
-  logic [NUM_BANKS-1:0] fin_banks_last;
+  logic [NUM_BANKS-1:0] fin_masking;
+  logic [NUM_BANKS-1:0] fin_masking_last;
   logic fin_unique;
   logic fin_cas_queued;
   logic fin_alt_group;
 
   always_comb begin
     fin_banks = '0;
+    fin_masking = '0;
     fin_unique = 1'b1;
     fin_cas_queued = 1'b1;
     fin_alt_group = 1'b1;
@@ -259,6 +261,9 @@ module oxl_sched_chk
             if (fin[r][f].bank == {BG_W'(i / BANKS_PER_GROUP_P), BA_W'(i % BANKS_PER_GROUP_P)}) begin
               if (fin_banks[r*RANK_BANKS+i]) fin_unique = 1'b0;
               fin_banks[r*RANK_BANKS+i] = 1'b1;
+              if (is_cas_cmd(fin[r][f].cmd) && !fin[r][f].ap) begin
+                fin_masking[r*RANK_BANKS+i] = 1'b1;
+              end
             end
           end
         end
@@ -275,15 +280,16 @@ module oxl_sched_chk
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) fin_banks_last <= '0;
-    else fin_banks_last <= fin_banks;
+    if (!rst_n) fin_masking_last <= '0;
+    else fin_masking_last <= fin_masking;
   end
 
   a_fin_unique :
   assert property (@(posedge clk) disable iff (!rst_n) fin_unique);
 
+  // After a column finalist without auto-precharge the bank skips a cycle
   a_fin_not_masked :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|(fin_banks & fin_banks_last)))
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(fin_banks & fin_masking_last)))
   else $error("finalist offered while its bank waits for a result");
 
   a_fin_cas_queued :
@@ -408,8 +414,9 @@ module oxl_sched_chk
   // requester that is the only request queued takes its column command
   // within BL_SERVE_BOUND cycles. The harness's timing unit takes a legal
   // command within two tries, so here we leave out the cycles in which the
-  // request's bank candidate waits for DRAM timing, and every cycle with
-  // maintenance, recovery, a commit or scheduling disabled.
+  // request's bank candidate waits for DRAM timing or a write waits for its
+  // slot to become eligible, and every cycle with maintenance, recovery, a
+  // commit or scheduling disabled.
   logic [REQUESTERS-1:0][16:0] listed_for;
 
   always_ff @(posedge clk) begin
@@ -441,7 +448,9 @@ module oxl_sched_chk
     lone = $countones(queued) == 1 && blacklist[tag_requester[lone_tag]];
     bank_index = int'(tag_queue[lone_tag]) % NUM_BANKS;
     lone_excused = !sched_enable || recovery || commit_req || |maint_live || |act_block ||
-        (bank_cand[bank_index].valid && !bank_cand[bank_index].prio[PRIO_READY]);
+        (bank_cand[bank_index].valid && !bank_cand[bank_index].prio[PRIO_READY]) ||
+        (lone_tag >= WQ_TAG_BASE && !(eligible[lone_tag[WQ_IDX_W-1:0]] &&
+                                      !cancel[lone_tag[WQ_IDX_W-1:0]]));
   end
 
   always_ff @(posedge clk) begin
