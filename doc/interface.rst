@@ -458,6 +458,24 @@ mode a request of the other kind issues when no request of the preferred
 kind can. A saturated write stream therefore alternates bounded drains with
 read service.
 
+The scheduler sees an exit condition within 2 cycles, and a WR chosen before
+the drain ended (at most one per rank) can still issue after it. With
+``t_W`` the longest time between two WRs of a drain, a read waits behind one
+drain for at most
+
+  ``D = min(WR_MAX x t_W, max(WR_MIN x t_W, RD_AGE_LIMIT + 2))`` cycles
+
+plus the time of any maintenance that falls into the drain. The slowest
+drain sends every WR to one bank as a row miss, so ``t_W`` is
+``(tRCD + CWL + 4 + tWR + tRP) / 4`` cycles, 48 at the default set. With the
+reset values (WR_MAX 32, WR_MIN 8, RD_AGE_LIMIT 256) that gives
+``D = min(1536, max(384, 258))`` = 384 cycles. When ``t_W`` is below
+``RD_AGE_LIMIT / WR_MIN`` (32 cycles at the reset values), the read age
+decides and D is 258 cycles. Because RD_MIN reads issue between two such drains, a read with
+``k`` reads ahead of it in issue order waits behind at most
+``ceil((k + 1) / RD_MIN)`` drains. For example, the eighth read in line at
+the reset values waits behind one drain.
+
 The page policy is closed. A RD or WR carries auto-precharge unless the next
 request queued for its bank hits the same row and the row-hit limits below
 allow one more column command. While a request that misses the open row is
@@ -466,13 +484,28 @@ commands after its ACT. Once ACTs to the bank are blocked (its rank's or set's
 refresh, RFM or DRFM is pending, its own DRFM is pending, or its RAA count
 has reached RAAMMT), the open row takes at most ``HIT_LIMIT.MAINT_HIT``
 further column commands and is then closed. A value of 0 closes the row with
-the next column command.
+the next column command. This holds for urgent maintenance too, so a DRFM
+to a row with queued hits lets at most MAINT_HIT of them go first. A blocked
+bank whose open row has no hit queued is precharged at once, so one hot row
+cannot keep a rank's ACTs blocked. A miss or a block is seen by the column
+commands chosen from the cycle after it reaches the scheduler, so a command
+already chosen for the bank can still issue without auto-precharge, and the
+bank is then closed with a PRE.
 
 Among requests that are ready, urgent maintenance goes first, then requests
 of requesters that are not blacklisted, then the oldest. A requester is
 blacklisted when it takes ``BLACKLIST.BL_THRESHOLD`` consecutive column
 commands, and the list is cleared every ``BLACKLIST.BL_INTERVAL`` cycles. A
 blacklisted requester's requests still issue when no other request can.
+
+A request of a blacklisted requester that is the only request queued in the
+scheduler takes its column command within 24 cycles. Cycles in which its
+next command (PRE, ACT or the column command) waits for a DRAM timing rule
+are not counted, nor are cycles in which a write waits for its merge read,
+nor cycles with a maintenance request, recovery, a timing commit or
+SCHED_ENABLE clear. ``make formal`` proves this bound at
+one rank of two banks, bounded to depth 40, and the top-level tests check it
+in every run.
 
 Hammer management
 -----------------
