@@ -471,10 +471,10 @@ drain sends every WR to one bank as a row miss, so ``t_W`` is
 reset values (WR_MAX 32, WR_MIN 8, RD_AGE_LIMIT 256) that gives
 ``D = min(1536, max(384, 258))`` = 384 cycles. When ``t_W`` is below
 ``RD_AGE_LIMIT / WR_MIN`` (32 cycles at the reset values), the read age
-decides and D is 258 cycles. Because RD_MIN reads issue between two such drains, a read with
-``k`` reads ahead of it in issue order waits behind at most
-``ceil((k + 1) / RD_MIN)`` drains. For example, the eighth read in line at
-the reset values waits behind one drain.
+decides and D is 258 cycles. A read of a blacklisted requester does not end
+a drain, so it can wait ``WR_MAX x t_W`` cycles. Between a drain that ended
+on the WR count or the read age and the next drain, RD_MIN reads issue
+unless the read queue empties first.
 
 The page policy is closed. A RD or WR carries auto-precharge unless the next
 request queued for its bank hits the same row and the row-hit limits below
