@@ -8,8 +8,12 @@ module oxl_tb;
   localparam int unsigned HALF_PERIOD_PS = 833;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
+  logic reset_request = 1'b1;
+  logic reset_on_wr_hold = 1'b0;
   logic phy_init_done = 1'b0;
+
+  assign rst_n = !reset_request && !reset_on_wr_hold;
   longint unsigned cycle = 0;
 
   always #(HALF_PERIOD_PS) clk = ~clk;
@@ -356,6 +360,166 @@ module oxl_tb;
     if (u_apb.wait_errors != 0) fail(u_apb.wait_error_text);
   end
 
+  // Reset and recovery rules on the PHY pins. After a reset each bank takes a PRE before its
+  // first ACT and each rank pays POSTPONE + 1 refreshes (reset value) before its first ACT. We
+  // check these after every reset with the DRAM initialized, and after the first reset of a test
+  // only when recovery_cold_check is set. No ACT, RD or WR goes out after any reset until an APB
+  // write sets CTRL.SCHED_ENABLE. Read-data valids before the first RD after a reset are
+  // post-reset returns.
+  localparam int unsigned RESET_OWED = 5;
+
+  bit              recovery_check = 1;
+  bit              recovery_cold_check = 0;
+  bit              recovery_armed = 0;
+  bit              reset_low_seen = 0;
+  bit              sched_enabled = 0;
+  bit              rd_since_reset = 0;
+  bit              bank_precharged [RANKS][BANKS_PER_RANK];
+  bit              rank_activated [RANKS];
+  int unsigned     refab_since_reset [RANKS];
+  int unsigned     refsb_since_reset [RANKS][BANKS_PER_GROUP];
+  int unsigned     post_reset_returns = 0;
+  int unsigned     wr_commands = 0;
+  int unsigned     wr_data_beats = 0;
+  longint unsigned reset_end_cycle = 0;
+  longint unsigned first_act_cycle [RANKS];
+
+  function automatic int unsigned refreshes_paid(int unsigned rank);
+    int unsigned least = refsb_since_reset[rank][0];
+    for (int unsigned set = 1; set < BANKS_PER_GROUP; set++)
+      if (refsb_since_reset[rank][set] < least) least = refsb_since_reset[rank][set];
+    return refab_since_reset[rank] + least;
+  endfunction
+
+  task automatic recovery_slot(logic valid, logic [3:0] command, logic [RANK_W-1:0] rank,
+                              logic [BANK_W-1:0] bank);
+    if (!valid) return;
+    if ((command == CMD_ACT || command == CMD_RD || command == CMD_WR) && !sched_enabled &&
+        recovery_check)
+      fail($sformatf(
+           "%s to rank %0d bank %0d before CTRL.SCHED_ENABLE was set after reset",
+           (command == CMD_ACT) ? "ACT" : (command == CMD_RD) ? "RD" : "WR",
+           rank,
+           bank
+           ));
+    case (command)
+      CMD_PRE: bank_precharged[rank][bank] = 1;
+      CMD_REFAB: refab_since_reset[rank]++;
+      CMD_REFSB: refsb_since_reset[rank][bank[BA_W-1:0]]++;
+      CMD_RD: rd_since_reset = 1;
+      CMD_WR: wr_commands++;
+      CMD_ACT: begin
+        if (recovery_armed && !bank_precharged[rank][bank])
+          fail($sformatf("ACT to rank %0d bank %0d with no PRE since reset", rank, bank));
+        if (!rank_activated[rank]) begin
+          rank_activated[rank] = 1;
+          first_act_cycle[rank] = cycle;
+          if (recovery_armed && refreshes_paid(rank) < RESET_OWED)
+            fail($sformatf(
+                 "first ACT of rank %0d after %0d refreshes since reset, %0d owed",
+                 rank,
+                 refreshes_paid(rank),
+                 RESET_OWED
+                 ));
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Command log for the scheduler tests, filled while log_enable is set. Each entry carries the
+  // value of log_mark in its cycle, which a test sets to describe its own stimulus.
+  typedef struct {
+    longint unsigned cycle;
+    cmd_e            cmd;
+    int unsigned     rank;
+    int unsigned     bank;
+    int unsigned     row;
+    int unsigned     col;
+    bit              ap;
+    int unsigned     mark;
+  } cmd_entry_t;
+
+  bit                          log_enable = 0;
+  int unsigned                 log_mark = 0;
+  cmd_entry_t                  cmd_log              [$];
+  bit                          reset_on_wr_armed = 0;
+  dram_loc_t                   reset_on_wr_loc;
+  longint unsigned             reset_on_wr_cycle = 0;
+
+  function automatic void log_slot(logic valid, logic [3:0] command, logic [RANK_W-1:0] rank,
+                                   logic [BANK_W-1:0] bank, logic [ROW_W-1:0] row,
+                                   logic [COL_W-1:0] col, logic ap);
+    if (!valid || !log_enable) return;
+    cmd_log.push_back('{cycle, cmd_e'(command), rank, bank, row, col, ap, log_mark});
+  endfunction
+
+  // A reset one cycle after a chosen WR: rst_n is sampled low from the edge after the WR's for
+  // the shortest reset allowed
+  int unsigned reset_on_wr_count = 0;
+
+  always @(posedge clk) begin
+    if (reset_on_wr_count != 0) begin
+      reset_on_wr_count--;
+      if (reset_on_wr_count == 0) reset_on_wr_hold <= 1'b0;
+    end
+    if (rst_n) begin
+      log_slot(phy_cmd0_valid, phy_cmd0_cmd, phy_cmd0_rank, phy_cmd0_bank, phy_cmd0_row,
+               phy_cmd0_col, phy_cmd0_ap);
+      log_slot(phy_cmd1_valid, phy_cmd1_cmd, phy_cmd1_rank, phy_cmd1_bank, phy_cmd1_row,
+               phy_cmd1_col, phy_cmd1_ap);
+      if (reset_on_wr_armed && phy_cmd1_valid && phy_cmd1_cmd == CMD_WR &&
+          phy_cmd1_rank == reset_on_wr_loc.rank && phy_cmd1_bank == reset_on_wr_loc.bank &&
+          phy_cmd1_col == reset_on_wr_loc.col) begin
+        reset_on_wr_hold <= 1'b1;
+        reset_on_wr_count = WRDATA_DELAY + 2;
+        reset_on_wr_armed = 0;
+        reset_on_wr_cycle = cycle;
+      end
+    end
+  end
+
+  task automatic recovery_slots();
+    if (phy_cmd1_valid && phy_cmd0_valid && phy_cmd1_phase < phy_cmd0_phase) begin
+      recovery_slot(phy_cmd1_valid, phy_cmd1_cmd, phy_cmd1_rank, phy_cmd1_bank);
+      recovery_slot(phy_cmd0_valid, phy_cmd0_cmd, phy_cmd0_rank, phy_cmd0_bank);
+    end else begin
+      recovery_slot(phy_cmd0_valid, phy_cmd0_cmd, phy_cmd0_rank, phy_cmd0_bank);
+      recovery_slot(phy_cmd1_valid, phy_cmd1_cmd, phy_cmd1_rank, phy_cmd1_bank);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (phy_wr_valid === 1'b1) wr_data_beats++;
+    if (!rst_n) begin
+      // The first edge that samples rst_n low still sees the last commands before the reset
+      if (!reset_low_seen && dut_started) recovery_slots();
+      if (!reset_low_seen) recovery_armed = (phy_init_done === 1'b1) || recovery_cold_check;
+      reset_low_seen = 1;
+      sched_enabled = 0;
+      rd_since_reset = 0;
+      post_reset_returns = 0;
+      foreach (bank_precharged[r, b]) bank_precharged[r][b] = 0;
+      foreach (rank_activated[r]) begin
+        rank_activated[r] = 0;
+        refab_since_reset[r] = 0;
+        first_act_cycle[r] = 0;
+        foreach (refsb_since_reset[r][set]) refsb_since_reset[r][set] = 0;
+      end
+    end else begin
+      if (reset_low_seen) reset_end_cycle = cycle;
+      reset_low_seen = 0;
+      if (phy_rd_valid && !rd_since_reset) post_reset_returns++;
+
+      // Slots in DRAM clock order, so a PRE and an ACT of one cycle count in the right order
+      recovery_slots();
+
+      // CTRL writes as the register file samples them
+      if (psel && penable && pready && pwrite && paddr == REG_CTRL && pstrb[1])
+        sched_enabled = pwdata[CTRL_SCHED_ENABLE];
+    end
+  end
+
   // Basic steps
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -391,19 +555,26 @@ module oxl_tb;
     value = (data >> lsb) & ((64'd1 << width) - 1);
   endtask
 
-  // Reset with the PHY held in training; the model and the bench drop what was in flight
+  // Controller reset. The first one of a test also holds the PHY in training; later ones pulse
+  // rst_n alone, as a reset with the DRAM initialized. The DRAM model only watches rst_n and
+  // keeps its state. Either way the bench drops what was in flight.
+  bit              dut_started = 0;
+  longint unsigned init_cycle = 0;
+
   task automatic reset_dut(int unsigned cycles = 20);
+    if (cycles < WRDATA_DELAY + 2) cycles = WRDATA_DELAY + 2;
     @(posedge clk);
-    rst_n <= 1'b0;
-    phy_init_done <= 1'b0;
+    reset_request <= 1'b1;
+    if (!dut_started) phy_init_done <= 1'b0;
 
     // Drop the bench state one edge later, once the monitors see rst_n low
     @(posedge clk);
     #1;
     u_axi.flush();
     model.reset();
-    wait_cycles(cycles);
-    rst_n <= 1'b1;
+    wait_cycles(cycles - 1);
+    reset_request <= 1'b0;
+    dut_started = 1;
     wait_cycles(2);
   endtask
 
@@ -412,9 +583,12 @@ module oxl_tb;
     u_dram.set_timing(timing_active);
     u_dram.set_rd_latency(rd_latency);
     u_dram.set_refresh(ref_enable, ref_same_bank, ref_postpone);
+    if (phy_init_done) return;
     wait_cycles(4);
     phy_init_done <= 1'b1;
-    wait_cycles(2);
+    @(posedge clk);
+    init_cycle = cycle;
+    wait_cycles(1);
   endtask
 
   task automatic enable_scheduling();
@@ -424,10 +598,60 @@ module oxl_tb;
     reg_write(REG_CTRL, ctrl);
   endtask
 
+  // A second start in one test is a reset with the DRAM initialized, so software restores the
+  // trained settings and the test waits for recovery before it goes on
   task automatic start(bit init = 1);
+    bit warm = dut_started && phy_init_done;
     reset_dut();
     if (init) init_phy();
+    if (warm) restore_registers();
     enable_scheduling();
+    if (warm) wait_recovered();
+  endtask
+
+  // Software after a controller reset: the trained read latency, the refresh settings and the
+  // timing set go back in before scheduling is enabled
+  task automatic restore_registers();
+    logic [31:0] host_cfg;
+    logic [31:0] ctrl;
+    reg_read(REG_HOST_CFG, host_cfg);
+    host_cfg[HOST_CFG_RD_LATENCY+:6] = 6'(rd_latency);
+    reg_write(REG_HOST_CFG, host_cfg);
+    reg_read(REG_CTRL, ctrl);
+    ctrl[CTRL_REF_ENABLE] = ref_enable;
+    ctrl[CTRL_REF_SAME_BANK] = ref_same_bank;
+    reg_write(REG_CTRL, ctrl);
+    reg_write(REG_REF_CFG, ref_postpone);
+    if (timing_active != TIMING_DEFAULT) begin
+      timing_t trained = timing_active;
+      timing_active = TIMING_DEFAULT;
+      commit_timing(trained);
+    end
+  endtask
+
+  task automatic restore_after_reset();
+    restore_registers();
+    enable_scheduling();
+  endtask
+
+  // Recovery is over once every bank has taken its PRE and both ranks have paid their refreshes
+  task automatic wait_recovered(longint unsigned limit = 20_000);
+    logic [31:0] status;
+    longint unsigned begin_cycle = cycle;
+    do begin
+      reg_read(REG_STATUS, status);
+      if (cycle - begin_cycle > limit) begin
+        fail($sformatf(
+             "recovery not over %0d cycles after reset (STATUS 0x%08h, refreshes paid %0d and %0d)",
+             limit,
+             status,
+             refreshes_paid(0),
+             refreshes_paid(1)
+             ));
+        return;
+      end
+    end while (status[STATUS_RECOVERY] || refreshes_paid(0) < RESET_OWED ||
+               refreshes_paid(1) < RESET_OWED);
   endtask
 
   task automatic set_rd_latency(int unsigned cycles);
@@ -589,7 +813,7 @@ module oxl_tb;
   endtask
 
   task automatic clear_interrupts();
-    reg_write(REG_INT_STATUS, 32'h7FF);
+    reg_write(REG_INT_STATUS, INT_ALL);
     wait_cycles(2);
   endtask
 
@@ -736,6 +960,8 @@ module oxl_tb;
   // Ordering and host tests
 
   // Scheduler and reset tests
+  `include "reset_recovery.svh"
+  `include "sched_limits.svh"
 
   // Hammer tests
 
@@ -792,6 +1018,13 @@ module oxl_tb;
       // Ordering and host tests
 
       // Scheduler and reset tests
+      "reset_recovery": test_reset_recovery();
+      "drain_read_wait": test_drain_read_wait();
+      "maint_hit_limit": test_maint_hit_limit();
+      "row_hit_limit": test_row_hit_limit();
+      "act_to_act_miss": test_act_to_act_miss();
+      "blacklist_drain": test_blacklist_drain();
+      "blacklist_bound": test_blacklist_bound();
 
       // Hammer tests
       default: fail("unknown test");

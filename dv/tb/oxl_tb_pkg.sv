@@ -12,12 +12,15 @@ package oxl_tb_pkg;
   localparam logic [11:0] REG_HOST_CFG = 12'h020;
   localparam logic [11:0] REG_SCHED_WM = 12'h024;
   localparam logic [11:0] REG_BLACKLIST = 12'h028;
+  localparam logic [11:0] REG_DRAIN_CFG = 12'h02C;
   localparam logic [11:0] REG_REF_CFG = 12'h030;
   localparam logic [11:0] REG_RAA_CFG = 12'h034;
   localparam logic [11:0] REG_DRFM_CFG = 12'h038;
   localparam logic [11:0] REG_SAMPLER_PROB = 12'h03C;
   localparam logic [11:0] REG_SEED_A = 12'h040;
   localparam logic [11:0] REG_SEED_B = 12'h044;
+  localparam logic [11:0] REG_READ_AGE = 12'h048;
+  localparam logic [11:0] REG_HIT_LIMIT = 12'h04C;
   localparam logic [11:0] REG_PATROL_INTERVAL = 12'h050;
   localparam logic [11:0] REG_BUCKET_CFG = 12'h054;
   localparam logic [11:0] REG_BUCKET_LEAK = 12'h058;
@@ -41,6 +44,11 @@ package oxl_tb_pkg;
   localparam logic [11:0] REG_CNT_BLACKLIST = 12'h0AC;
   localparam logic [11:0] REG_CNT_CLEAR = 12'h0B0;
   localparam logic [11:0] REG_PATROL_LINE = 12'h0B4;
+  localparam logic [11:0] REG_CNT_EVENT_DROP = 12'h0B8;
+  localparam logic [11:0] REG_CNT_POST_RESET = 12'h0BC;
+  localparam logic [11:0] REG_CNT_FRT_SAT = 12'h0C0;
+  localparam logic [11:0] REG_CNT_DRFM_MERGE = 12'h0C4;
+  localparam logic [11:0] REG_POST_LEVEL = 12'h0C8;
   localparam logic [11:0] REG_T_BASE = 12'h100;
   localparam logic [11:0] REG_A_BASE = 12'h140;
   localparam int unsigned TIMING_REGS = 12;
@@ -78,6 +86,31 @@ package oxl_tb_pkg;
   localparam int unsigned STATUS_SEED_A_ZERO = 3;
   localparam int unsigned STATUS_SEED_B_ZERO = 4;
   localparam int unsigned STATUS_REC_OVERFLOW = 5;
+  localparam int unsigned STATUS_BLACKLIST = 8;
+  localparam int unsigned STATUS_OWED_R0 = 16;
+  localparam int unsigned STATUS_OWED_R1 = 20;
+  localparam int unsigned STATUS_RECOVERY = 24;
+  localparam int unsigned STATUS_FRT_SATURATED = 25;
+  localparam logic [31:0] STATUS_MASK = 32'h03FF_FF3F;
+
+  // Reset values of the registers that software restores after a controller reset
+  localparam logic [31:0] CTRL_RESET = 32'h0000_01BD;
+  localparam logic [31:0] HOST_CFG_RESET = 32'h0010_1000;
+  localparam logic [31:0] SCHED_WM_RESET = 32'h0200_0818;
+  localparam logic [31:0] BLACKLIST_RESET = 32'h1000_0010;
+  localparam logic [31:0] DRAIN_CFG_RESET = 32'h0008_0820;
+  localparam logic [31:0] READ_AGE_RESET = 32'h0000_0100;
+  localparam logic [31:0] HIT_LIMIT_RESET = 32'h0000_0410;
+  localparam logic [31:0] INT_ALL = 32'h0000_1FFF;
+
+  // Scheduler fields
+  localparam int unsigned DRAIN_CFG_WR_MAX = 0;
+  localparam int unsigned DRAIN_CFG_WR_MIN = 8;
+  localparam int unsigned DRAIN_CFG_RD_MIN = 16;
+  localparam int unsigned HIT_LIMIT_ROW_HIT = 0;
+  localparam int unsigned HIT_LIMIT_MAINT_HIT = 8;
+  localparam int unsigned BLACKLIST_BL_THRESHOLD = 0;
+  localparam int unsigned BLACKLIST_BL_INTERVAL = 16;
 
   // HOST_CFG fields
   localparam int unsigned HOST_CFG_REQ_ID_LSB = 0;
@@ -176,21 +209,24 @@ package oxl_tb_pkg;
   function automatic void register_table(ref reg_desc_t table_out[$]);
     table_out.delete();
     table_out.push_back('{REG_ID, "ID", ACC_RO, 32'hFFFF_FFFF, ID_VALUE, 1});
-    table_out.push_back('{REG_CTRL, "CTRL", ACC_RW, 32'h0000_01FF, 32'h0000_01BD, 1});
-    table_out.push_back('{REG_STATUS, "STATUS", ACC_RO, 32'h00FF_FF3F, 32'h0, 0});
+    table_out.push_back('{REG_CTRL, "CTRL", ACC_RW, 32'h0000_03FF, CTRL_RESET, 1});
+    table_out.push_back('{REG_STATUS, "STATUS", ACC_RO, STATUS_MASK, 32'h0, 0});
     table_out.push_back('{REG_COMMIT, "COMMIT", ACC_CMD, 32'h1, 32'h0, 1});
-    table_out.push_back('{REG_INT_STATUS, "INT_STATUS", ACC_W1C, 32'h0000_07FF, 32'h0, 1});
-    table_out.push_back('{REG_INT_ENABLE, "INT_ENABLE", ACC_RW, 32'h0000_07FF, 32'h0000_07FF, 1});
-    table_out.push_back('{REG_HOST_CFG, "HOST_CFG", ACC_RW, 32'h003F_7F07, 32'h0010_1000, 1});
-    table_out.push_back('{REG_SCHED_WM, "SCHED_WM", ACC_RW, 32'h0FFF_3F3F, 32'h0200_0818, 1});
-    table_out.push_back('{REG_BLACKLIST, "BLACKLIST", ACC_RW, 32'hFFFF_00FF, 32'h1000_0010, 1});
+    table_out.push_back('{REG_INT_STATUS, "INT_STATUS", ACC_W1C, INT_ALL, 32'h0, 1});
+    table_out.push_back('{REG_INT_ENABLE, "INT_ENABLE", ACC_RW, INT_ALL, INT_ALL, 1});
+    table_out.push_back('{REG_HOST_CFG, "HOST_CFG", ACC_RW, 32'h003F_7F07, HOST_CFG_RESET, 1});
+    table_out.push_back('{REG_SCHED_WM, "SCHED_WM", ACC_RW, 32'h0FFF_3F3F, SCHED_WM_RESET, 1});
+    table_out.push_back('{REG_BLACKLIST, "BLACKLIST", ACC_RW, 32'hFFFF_00FF, BLACKLIST_RESET, 1});
+    table_out.push_back('{REG_DRAIN_CFG, "DRAIN_CFG", ACC_RW, 32'h00FF_FFFF, DRAIN_CFG_RESET, 1});
     table_out.push_back('{REG_REF_CFG, "REF_CFG", ACC_RW, 32'h0000_000F, 32'h0000_0004, 1});
     table_out.push_back('{REG_RAA_CFG, "RAA_CFG", ACC_RW, 32'h03FF_00FF, 32'h00C0_0040, 1});
-    table_out.push_back('{REG_DRFM_CFG, "DRFM_CFG", ACC_RW, 32'hFFFF_0FFF, 32'h0040_0200, 1});
+    table_out.push_back('{REG_DRFM_CFG, "DRFM_CFG", ACC_RW, 32'h0000_000F, 32'h0000_0006, 1});
     table_out.push_back('{REG_SAMPLER_PROB, "SAMPLER_PROB", ACC_RW, 32'h0000_FFFF, 32'h0000_0040, 1
                         });
-    table_out.push_back('{REG_SEED_A, "SEED_A", ACC_RW, 32'hFFFF_FFFF, 32'h0000_0001, 1});
-    table_out.push_back('{REG_SEED_B, "SEED_B", ACC_RW, 32'hFFFF_FFFF, 32'h0000_0001, 1});
+    table_out.push_back('{REG_SEED_A, "SEED_A", ACC_RW, 32'hFFFF_FFFF, 32'h6A09_E667, 1});
+    table_out.push_back('{REG_SEED_B, "SEED_B", ACC_RW, 32'hFFFF_FFFF, 32'hBB67_AE85, 1});
+    table_out.push_back('{REG_READ_AGE, "READ_AGE", ACC_RW, 32'h0000_0FFF, READ_AGE_RESET, 1});
+    table_out.push_back('{REG_HIT_LIMIT, "HIT_LIMIT", ACC_RW, 32'h0000_FFFF, HIT_LIMIT_RESET, 1});
     table_out.push_back('{REG_PATROL_INTERVAL, "PATROL_INTERVAL", ACC_RW, 32'h00FF_FFFF,
                         32'h0000_1000, 1});
     table_out.push_back('{REG_BUCKET_CFG, "BUCKET_CFG", ACC_RW, 32'h0000_00FF, 32'h0000_0010, 1});
@@ -207,6 +243,11 @@ package oxl_tb_pkg;
     end
     table_out.push_back('{REG_CNT_CLEAR, "CNT_CLEAR", ACC_WO, 32'h0, 32'h0, 1});
     table_out.push_back('{REG_PATROL_LINE, "PATROL_LINE", ACC_RO, 32'h1FFF_FFFF, 32'h0, 0});
+    for (int unsigned i = 0; i < 4; i++) begin
+      logic [11:0] offset = REG_CNT_EVENT_DROP + 12'(4 * i);
+      table_out.push_back('{offset, $sformatf("CNT_%0h", offset), ACC_RO, 32'h0000_FFFF, 32'h0, 1});
+    end
+    table_out.push_back('{REG_POST_LEVEL, "POST_LEVEL", ACC_RW, 32'h000F_FFFF, 32'h0000_01FC, 1});
     for (int unsigned i = 0; i < TIMING_REGS; i++) begin
       logic [11:0] index = 12'(4 * i);
       table_out.push_back('{REG_T_BASE + index, {"T_", timing_name(index)}, ACC_RW,

@@ -8,7 +8,7 @@ task automatic test_apb_regs();
   logic        [11:0] unmapped  [$];
   logic        [31:0] patterns  [3] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5C3_5A3C};
 
-  start(0);
+  reset_dut();
   register_table(table_list);
 
   // Reset values and unlisted bits
@@ -22,7 +22,11 @@ task automatic test_apb_regs();
     if ((value & ~entry.mask) != 0)
       fail($sformatf("%s reads 0x%08h with bits set outside its fields", entry.name, value));
   end
-  reg_expect(REG_STATUS, 32'h1 << STATUS_HOST_IDLE, 32'h00FF_FF3F, "STATUS at reset");
+
+  // A reset starts in recovery with every rank owing its full postponement limit of refreshes
+  reg_expect(REG_STATUS,
+             (32'h1 << STATUS_HOST_IDLE) | (32'd5 << STATUS_OWED_R0) | (32'd5 << STATUS_OWED_R1) |
+             (32'h1 << STATUS_RECOVERY), STATUS_MASK, "STATUS at reset");
 
   // Read-only registers ignore writes, checked before the RW patterns below can start any
   // unit counting (a WQ_HIGH of 0, for example, starts drains)
@@ -38,7 +42,7 @@ task automatic test_apb_regs();
   foreach (table_list[i]) begin
     reg_desc_t entry = table_list[i];
     if (entry.access != ACC_RW || entry.offset == REG_SEED_A || entry.offset == REG_SEED_B ||
-        entry.offset == REG_DRFM_CFG || entry.offset == REG_RAA_CFG)
+        entry.offset == REG_POST_LEVEL || entry.offset == REG_RAA_CFG)
       continue;
     foreach (patterns[p]) begin
       u_apb.write_err(entry.offset, patterns[p], 4'hF, error);
@@ -56,19 +60,19 @@ task automatic test_apb_regs();
     reg_write(entry.offset, entry.reset);
   end
 
-  // Hammer settings below the table's floor are refused whole
-  reg_write(REG_DRFM_CFG, (32'd16 << 16) | 32'd72);
-  reg_expect(REG_DRFM_CFG, (32'd16 << 16) | 32'd72, 32'hFFFF_0FFF, "DRFM_CFG at its floor");
-  reg_write(REG_DRFM_CFG, (32'd16 << 16) | 32'd71);
-  reg_expect(REG_DRFM_CFG, (32'd16 << 16) | 32'd72, 32'hFFFF_0FFF, "DRFM_CFG below its floor");
-  reg_write(REG_DRFM_CFG, 32'h0);
-  reg_expect(REG_DRFM_CFG, (32'd16 << 16) | 32'd72, 32'hFFFF_0FFF, "DRFM_CFG of zero");
-  reg_write(REG_DRFM_CFG, 32'h0040_0200);
+  // Writes that the register map ignores
   reg_write(REG_RAA_CFG, 32'h0123_0045);
   reg_expect(REG_RAA_CFG, 32'h0123_0045, 32'h03FF_00FF, "RAA_CFG readback");
   reg_write(REG_RAA_CFG, 32'h0100_0000);
   reg_expect(REG_RAA_CFG, 32'h0123_0045, 32'h03FF_00FF, "RAA_CFG with RAAIMT 0");
   reg_write(REG_RAA_CFG, 32'h00C0_0040);
+  reg_write(REG_POST_LEVEL, 32'hFFFF_FFFF);
+  reg_expect(REG_POST_LEVEL, 32'h000F_FFFF, 32'hFFFF_FFFF, "POST_LEVEL of all ones");
+  reg_write(REG_POST_LEVEL, 32'd255);
+  reg_expect(REG_POST_LEVEL, 32'd255, 32'hFFFF_FFFF, "POST_LEVEL readback");
+  reg_write(REG_POST_LEVEL, 32'h0);
+  reg_expect(REG_POST_LEVEL, 32'd255, 32'hFFFF_FFFF, "POST_LEVEL after a write of 0");
+  reg_write(REG_POST_LEVEL, 32'd508);
 
   // The active set is untouched by shadow writes
   for (int unsigned i = 0; i < TIMING_REGS; i++)
@@ -78,25 +82,29 @@ task automatic test_apb_regs();
   // Byte strobes
   u_apb.write_err(REG_CTRL, 32'h0, 4'b0010, error);
   reg_expect(REG_CTRL, 32'h0000_00BD, 32'hFFFF_FFFF, "CTRL after a byte-1 write of 0");
-  reg_write(REG_CTRL, 32'h0000_01BD);
+  reg_write(REG_CTRL, CTRL_RESET);
   u_apb.write_err(REG_PATROL_INTERVAL, 32'h00AB_CDEF, 4'b0100, error);
   reg_expect(REG_PATROL_INTERVAL, 32'h00AB_1000, 32'hFFFF_FFFF,
              "PATROL_INTERVAL after a byte-2 write");
   reg_write(REG_PATROL_INTERVAL, 32'h0000_1000);
   u_apb.write_err(REG_BLACKLIST, 32'h2345_6789, 4'b1001, error);
   reg_expect(REG_BLACKLIST, 32'h2300_0089, 32'hFFFF_FFFF, "BLACKLIST after bytes 0 and 3");
-  reg_write(REG_BLACKLIST, 32'h1000_0010);
+  reg_write(REG_BLACKLIST, BLACKLIST_RESET);
+  u_apb.write_err(REG_DRAIN_CFG, 32'h00AB_CDEF, 4'b0010, error);
+  reg_expect(REG_DRAIN_CFG, 32'h0008_CD20, 32'hFFFF_FFFF, "DRAIN_CFG after a byte-1 write");
+  reg_write(REG_DRAIN_CFG, DRAIN_CFG_RESET);
+  u_apb.write_err(REG_HIT_LIMIT, 32'h0000_3344, 4'b0001, error);
+  reg_expect(REG_HIT_LIMIT, 32'h0000_0444, 32'hFFFF_FFFF, "HIT_LIMIT after a byte-0 write");
+  reg_write(REG_HIT_LIMIT, HIT_LIMIT_RESET);
 
   // Unmapped and unaligned offsets
   unmapped = '{
       12'h018,
       12'h01C,
-      12'h02C,
-      12'h048,
-      12'h04C,
       12'h074,
       12'h07C,
-      12'h0B8,
+      12'h0CC,
+      12'h0D0,
       12'h0FC,
       12'h130,
       12'h13C,
@@ -117,7 +125,7 @@ task automatic test_apb_regs();
     if (!error) fail($sformatf("no PSLVERR writing offset 0x%03h", unmapped[i]));
   end
   u_apb.write_err(12'h006, 32'h0, 4'hF, error);
-  reg_expect(REG_CTRL, 32'h0000_01BD, 32'hFFFF_FFFF, "CTRL after an unaligned write next to it");
+  reg_expect(REG_CTRL, CTRL_RESET, 32'hFFFF_FFFF, "CTRL after an unaligned write next to it");
 
   // Write-only registers read 0
   reg_expect(REG_REC_POP, 32'h0, 32'hFFFF_FFFF, "REC_POP");
@@ -138,7 +146,8 @@ task automatic test_apb_regs();
 
   // Commit of an unchanged set, then traffic
   init_phy();
-  reg_write(REG_HOST_CFG, 32'h0010_1000);
+  enable_scheduling();
+  reg_write(REG_HOST_CFG, HOST_CFG_RESET);
   commit_timing(TIMING_DEFAULT);
   for (int unsigned i = 0; i < 8; i++) write_line(8'h01, make_line(i % 2, i, i, i), random_data());
   for (int unsigned i = 0; i < 8; i++) read_line(8'h02, make_line(i % 2, i, i, i));

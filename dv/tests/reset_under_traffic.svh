@@ -1,4 +1,4 @@
-// rst_n asserted with traffic in flight, then state rebuilt and checked
+// rst_n pulsed with traffic in flight and the DRAM initialized, then state rebuilt and checked
 task automatic test_reset_under_traffic();
   traffic_t traffic = default_traffic();
   bit stop = 0;
@@ -26,24 +26,31 @@ task automatic test_reset_under_traffic();
       end
     join
 
-    // The reset is held past the longest refresh busy time so that no DRAM rule spans it
-    reset_dut(400);
-    reg_expect(REG_CTRL, 32'h0000_01BD, 32'hFFFF_FFFF, "CTRL after reset");
-    reg_expect(REG_HOST_CFG, 32'h0010_1000, 32'hFFFF_FFFF, "HOST_CFG after reset");
+    // Short resets, so that DRAM rules and refresh busy times span them
+    reset_dut(WRDATA_DELAY + 2 + rand_below(20));
+    reg_expect(REG_CTRL, CTRL_RESET, 32'hFFFF_FFFF, "CTRL after reset");
+    reg_expect(REG_HOST_CFG, HOST_CFG_RESET, 32'hFFFF_FFFF, "HOST_CFG after reset");
     reg_expect(REG_INT_STATUS, 32'h0, 32'hFFFF_FFFF, "INT_STATUS after reset");
     reg_expect(REG_COMMIT, 32'h0, 32'hFFFF_FFFF, "COMMIT after reset");
     reg_expect(REG_REC_STATUS, 32'h0, 32'hFFFF_FFFF, "REC_STATUS after reset");
     reg_expect(REG_CNT_AXI_ERR, 32'h0, 32'hFFFF_FFFF, "CNT_AXI_ERR after reset");
-    init_phy();
+    reg_expect(REG_CNT_PHY_ERR, 32'h0, 32'hFFFF_FFFF, "CNT_PHY_ERR after reset");
 
-    // Rebuild the hot set and read it back
+    // Requests queued before the enable wait for it
     foreach (hot_lines[i]) write_line(8'h10 + 8'(i % 8), hot_lines[i], random_data());
+    wait_cycles(200);
+    restore_after_reset();
     foreach (hot_lines[i]) read_line(8'h20 + 8'(i % 8), hot_lines[i]);
     wait_quiet();
   end
+
+  // No read after reset went missing or was taken as stray
+  reg_expect(REG_CNT_PHY_ERR, 32'h0, 32'hFFFF_FFFF, "CNT_PHY_ERR after the last round");
 
   traffic.operations = 600;
   random_traffic(traffic);
   wait_host_idle();
   check_backdoor();
+  if (wr_data_beats != wr_commands)
+    fail($sformatf("%0d WR commands and %0d write-data beats", wr_commands, wr_data_beats));
 endtask
