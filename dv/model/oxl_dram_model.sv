@@ -1,21 +1,24 @@
 // Behavioral DDR5 channel and PHY for the top-level testbench. It stores every line per device,
 // returns reads at the programmed latency and checks each slot command against the timing rules.
 //
-// Row-hammer oracle rules:
-//   Every ACT of row r in a bank adds one to the victim count of rows r-1 and r+1 of that bank
-//   (rows outside 0 to 65535 do not exist, so row 0 and row 65535 have one neighbour).
-//   A victim count returns to zero when its row is refreshed, which happens in three ways:
-//   1. Periodic refresh. The k-th REFab of a rank (k = 0, 1, ... counted from time 0 and kept
-//      through resets) refreshes rows 8*(k mod 8192) to 8*(k mod 8192)+7 of all 32 banks of the
-//      rank. The k-th REFsb of a bank set, counted per rank and set, refreshes the same rows in
-//      the eight banks of that set. REFab and REFsb keep separate counters.
-//   2. DRFM of row r refreshes rows r-1 and r+1 of its bank.
-//   3. RFM. In every bank of its set, the aggressor is the row with the most ACTs since that
-//      bank's last RFM (the lowest row number wins a tie, and a bank without ACTs has none).
-//      Rows aggressor-1 and aggressor+1 are refreshed and the bank's ACT counts since RFM clear.
-//   max_victim_count is the largest victim count reached at any time in the run.
-//   victims_over_threshold counts every step of a victim count from n to n+1, where n is set by
-//   set_hammer_threshold(n). A threshold of 0 turns that count off.
+// The model stands for the DRAM and the PHY, which a controller reset does not touch. Its state is
+// set at power-on (construction, or power_on() from a testbench) and rst_n never clears it: open
+// rows, timing history, reads and writes in flight, refresh counts and victim counts all carry
+// across a reset. rst_n is only watched, to flag command valids during reset and to widen the
+// refresh and victim bounds as the reset rules of the specification allow.
+//
+// Row-hammer oracle, after the row-hammer accounting of the specification:
+//   Every ACT of row r adds one to the victim count of rows r-1 and r+1 of its bank (rows 0 and
+//   65535 have one neighbour). A victim count returns to zero when its row is refreshed.
+//   Each bank counts its refreshes from 0 at power-on, REFab of its rank and REFsb of its set
+//   alike. Its k-th refresh (k = 0, 1, ...) covers rows n*(k mod R) to n*(k mod R)+n-1, with
+//   R = 8192 and n = 8 in all-bank mode, R = 16384 and n = 4 in same-bank mode, the mode being the
+//   one set through set_refresh() when the refresh issues.
+//   A DRFM of row r refreshes rows r-1 and r+1 of its bank. RFM refreshes no row.
+//   The victim limit T comes from set_victim_limit(). A row period that contains a controller
+//   reset may reach 2 T, so each reset since the row's count left zero adds T to its limit.
+//   max_victim_count is the largest count reached in the run, victims_over_limit counts every
+//   step of a count past its limit, and the final report gives both against T.
 
 // The posedge process is behavioral bookkeeping and updates its state with blocking assignments,
 // and only the two outputs are nonblocking. State is initialized at its declaration so that
@@ -56,8 +59,11 @@ module oxl_dram_model
   localparam int unsigned BANK_SETS = BANKS_PER_GROUP;
   localparam int unsigned FAW_DEPTH = 4;
   localparam int unsigned ROWS = 1 << ROW_W;
-  localparam int unsigned REF_ROWS = 8;
-  localparam int unsigned REF_GROUPS = ROWS / REF_ROWS;
+  localparam int unsigned ROW_PERIOD_ALL_BANK = 8192;
+  localparam int unsigned ROW_PERIOD_SAME_BANK = 16384;
+  localparam longint RECOVERY_NCK = 4095;
+  localparam longint RECOVERY_MARGIN_NCK = 512;
+  localparam int unsigned REF_POSTPONE_RESET = 4;
   localparam int unsigned DEV_WORD_W = BEATS * SYM_W;
   localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
 
@@ -89,7 +95,9 @@ module oxl_dram_model
     int unsigned drfm;
     int unsigned bus_nck;
     int unsigned max_victim;
-    int unsigned over_threshold;
+    int unsigned over_limit;
+    int unsigned pre_closed;
+    int unsigned resets;
   } stats_t;
 
   // One observed command. For an auto-precharge the record is the column command itself with
@@ -108,6 +116,11 @@ module oxl_dram_model
     longint             cycle;
     longint             t;
   } rec_t;
+
+  typedef struct packed {
+    int unsigned count;
+    int unsigned resets;
+  } victim_t;
 
   typedef struct packed {
     longint    due;
@@ -144,7 +157,12 @@ module oxl_dram_model
     int unsigned cnt_drfm = 0;
     int unsigned cnt_bus_nck = 0;
     int unsigned max_victim_count = 0;
-    int unsigned victims_over_threshold = 0;
+    int unsigned victims_over_limit = 0;
+    int unsigned cnt_pre_closed = 0;
+    int unsigned cnt_resets = 0;
+    int unsigned max_victim_rank = 0;
+    int unsigned max_victim_bank = 0;
+    int unsigned max_victim_row = 0;
     int unsigned violation_count[string];
     string last_violation = "";
 
@@ -154,11 +172,12 @@ module oxl_dram_model
     timing_t tim = TIMING_DEFAULT;
     bit timing_changing = 1'b0;
     bit reset_seen = 1'b0;
+    bit init_seen = 1'b0;
     int unsigned rd_latency = 16;
     bit ref_enable = 1'b1;
     bit ref_same_bank = 1'b0;
     int unsigned ref_postpone = 4;
-    int unsigned hammer_threshold = 0;
+    int unsigned victim_limit = 0;
 
     // Fault injection
     bit dead[RANKS][DEVICES];
@@ -197,19 +216,25 @@ module oxl_dram_model
     rd_entry_t rd_queue[$];
     wr_entry_t wr_queue[$];
 
-    // Refresh bound
+    // Refresh bound. The grace window covers a reset, the recovery wait after it and the time to
+    // pay the first owed refresh, and refresh_extra holds what the resets added to the bound.
     bit ref_started = 1'b0;
     longint ref_next_tick = 0;
+    longint ref_last_tick = 0;
+    longint ref_interval = 1;
     int unsigned ref_ticks = 0;
     int unsigned paid_all[RANKS];
     int unsigned paid_set[RANKS][BANK_SETS];
     int unsigned refsb_next[RANKS];
+    bit refsb_any_set[RANKS];
+    bit in_reset = 1'b0;
+    bit in_grace = 1'b0;
+    longint grace_end = 0;
+    int unsigned refresh_extra[RANKS];
 
     // Hammer oracle state
-    int unsigned victim[RANKS*BANKS_PER_RANK][int unsigned];
-    int unsigned rfm_acts[RANKS*BANKS_PER_RANK][int unsigned];
-    int unsigned refab_index[RANKS];
-    int unsigned refsb_index[RANKS][BANK_SETS];
+    victim_t victim[RANKS*BANKS_PER_RANK][int unsigned];
+    int unsigned bank_refreshes[RANKS*BANKS_PER_RANK];
 
     // Testbench API
 
@@ -268,8 +293,12 @@ module oxl_dram_model
     endfunction
 
     function void set_timing(timing_t t);
+      longint prior_refi;
+      prior_refi = longint'(tim_active.refi);
       tim_active = t;
       tim = timing_changing ? timing_min(tim_active, tim_next) : tim_active;
+      if (timing_changing) retime_refresh(prior_refi, longint'(timing_max(tim_active, tim_next).refi));
+      else retime_refresh(prior_refi, longint'(t.refi));
     endfunction
 
     // Between begin and end every rule takes the smaller of the old and new value, because the
@@ -280,12 +309,16 @@ module oxl_dram_model
       tim_next = t;
       timing_changing = 1'b1;
       tim = timing_min(tim_active, tim_next);
+      retime_refresh(longint'(tim_active.refi), longint'(timing_max(tim_active, tim_next).refi));
     endfunction
 
     function void end_timing_change();
+      longint prior_refi;
+      prior_refi = longint'(tim_active.refi);
       if (timing_changing) tim_active = tim_next;
       timing_changing = 1'b0;
       tim = tim_active;
+      retime_refresh(prior_refi, longint'(tim_active.refi));
     endfunction
 
     function void set_rd_latency(int unsigned cycles);
@@ -310,8 +343,8 @@ module oxl_dram_model
       ref_postpone = postpone;
     endfunction
 
-    function void set_hammer_threshold(int unsigned n);
-      hammer_threshold = n;
+    function void set_victim_limit(int unsigned n);
+      victim_limit = n;
     endfunction
 
     function void set_dead_device(int unsigned rank, int unsigned dev, bit is_dead);
@@ -374,8 +407,12 @@ module oxl_dram_model
       $display(
           "DRAM model: ACT %0d, RD %0d, WR %0d, PRE %0d, REFab %0d, REFsb %0d, RFM %0d, DRFM %0d, data bus busy %0d nCK",
           cnt_act, cnt_rd, cnt_wr, cnt_pre, cnt_refab, cnt_refsb, cnt_rfm, cnt_drfm, cnt_bus_nck);
-      $display("DRAM model: hammer threshold %0d, max victim count %0d, victims over threshold %0d",
-               hammer_threshold, max_victim_count, victims_over_threshold);
+      $display("DRAM model: %0d PRE to closed banks, %0d controller resets", cnt_pre_closed,
+               cnt_resets);
+      $display(
+          "DRAM model: victim limit T %0d, max victim count %0d (r%0d b%0d row 0x%04h), %0d steps over the limit",
+          victim_limit, max_victim_count, max_victim_rank, max_victim_bank, max_victim_row,
+          victims_over_limit);
       foreach (violation_count[rule]) begin
         $display("DRAM model: %0d violations of %s", violation_count[rule], rule);
       end
@@ -479,10 +516,9 @@ module oxl_dram_model
       end
     endfunction
 
-    // Channel reset. A controller reset re-initializes the channel as the PHY would: every bank is
-    // closed, the timing history and data in flight are dropped, and the refresh count restarts.
-    // Memory contents, statistics and hammer counts are kept.
-    function void reset_channel();
+    // Power-on state. Memory contents and statistics are kept, so a testbench can power the
+    // channel up again between scenarios and still compare against its own shadow.
+    function void power_on();
       rec_t empty;
       empty = '0;
       for (int r = 0; r < RANKS; r++) begin
@@ -494,6 +530,8 @@ module oxl_dram_model
           last_rd[r][b]   = empty;
           last_wr[r][b]   = empty;
           last_drfm[r][b] = empty;
+          victim[r*BANKS_PER_RANK+b].delete();
+          bank_refreshes[r*BANKS_PER_RANK+b] = 0;
         end
         for (int g = 0; g < BANK_GROUPS; g++) begin
           group_act[r][g] = empty;
@@ -514,25 +552,35 @@ module oxl_dram_model
         burst_end[r] = 0;
         paid_all[r] = 0;
         refsb_next[r] = 0;
+        refsb_any_set[r] = 1'b0;
+        refresh_extra[r] = 0;
       end
       last_rd_any = empty;
       last_bus = empty;
       rd_queue.delete();
       wr_queue.delete();
       ref_started = 1'b0;
-      ref_ticks   = 0;
+      ref_ticks = 0;
+      in_reset = 1'b0;
+      in_grace = 1'b0;
+      init_seen = 1'b0;
+      reset_seen = 1'b0;
+      stray_pending = 1'b0;
+      drop_pending = 1'b0;
     endfunction
 
     function new();
       for (int r = 0; r < RANKS; r++) begin
         for (int d = 0; d < DEVICES; d++) dead[r][d] = 1'b0;
-        for (int s = 0; s < BANK_SETS; s++) refsb_index[r][s] = 0;
-        refab_index[r] = 0;
       end
-      reset_channel();
+      power_on();
     endfunction
 
     // Hammer oracle
+
+    function int unsigned row_period();
+      return ref_same_bank ? ROW_PERIOD_SAME_BANK : ROW_PERIOD_ALL_BANK;
+    endfunction
 
     function void victim_clear(int unsigned index, longint row);
       if (row >= 0 && row < longint'(ROWS)) victim[index].delete(int'(row));
@@ -545,43 +593,39 @@ module oxl_dram_model
         longint v;
         v = longint'(row) + longint'(side);
         if (v >= 0 && v < longint'(ROWS)) begin
-          int unsigned count;
-          count = victim[index].exists(int'(v)) ? victim[index][int'(v)] + 1 : 1;
-          victim[index][int'(v)] = count;
-          if (count > max_victim_count) max_victim_count = count;
-          if (hammer_threshold != 0 && count == hammer_threshold + 1) victims_over_threshold++;
+          victim_t entry;
+          int unsigned limit;
+          if (victim[index].exists(int'(v))) begin
+            entry = victim[index][int'(v)];
+          end else begin
+            entry.count  = 0;
+            entry.resets = cnt_resets;
+          end
+          entry.count++;
+          victim[index][int'(v)] = entry;
+          if (entry.count > max_victim_count) begin
+            max_victim_count = entry.count;
+            max_victim_rank  = rank;
+            max_victim_bank  = bank;
+            max_victim_row   = int'(v);
+          end
+          limit = victim_limit * (1 + cnt_resets - entry.resets);
+          if (victim_limit != 0 && entry.count == limit + 1) victims_over_limit++;
         end
       end
-      if (rfm_acts[index].exists(row)) rfm_acts[index][row]++;
-      else rfm_acts[index][row] = 1;
     endfunction
 
-    function void hammer_periodic(int unsigned rank, int unsigned bank, int unsigned k);
+    function void hammer_periodic(int unsigned rank, int unsigned bank);
       int unsigned index;
+      int unsigned period;
+      int unsigned rows;
       int unsigned base;
-      index = rank * BANKS_PER_RANK + bank;
-      base  = REF_ROWS * (k % REF_GROUPS);
-      for (int i = 0; i < REF_ROWS; i++) victim_clear(index, longint'(base) + longint'(i));
-    endfunction
-
-    function void hammer_rfm(int unsigned rank, int unsigned bank);
-      int unsigned index;
-      int unsigned best_count;
-      int unsigned best_row;
-      index = rank * BANKS_PER_RANK + bank;
-      best_count = 0;
-      best_row = 0;
-      foreach (rfm_acts[index][row]) begin
-        if (rfm_acts[index][row] > best_count) begin
-          best_count = rfm_acts[index][row];
-          best_row   = row;
-        end
-      end
-      if (best_count != 0) begin
-        victim_clear(index, longint'(best_row) - 1);
-        victim_clear(index, longint'(best_row) + 1);
-      end
-      rfm_acts[index].delete();
+      index  = rank * BANKS_PER_RANK + bank;
+      period = row_period();
+      rows   = ROWS / period;
+      base   = rows * (bank_refreshes[index] % period);
+      for (int unsigned i = 0; i < rows; i++) victim_clear(index, longint'(base) + longint'(i));
+      bank_refreshes[index]++;
     endfunction
 
     // Command checks
@@ -742,13 +786,19 @@ module oxl_dram_model
       end
     endfunction
 
+    // A PRE to a closed bank does nothing, and tRP still counts from it. A pending auto-precharge
+    // later than the PRE keeps its own time.
     function void do_pre(rec_t c);
-      if (!bank_open[c.rank][c.bank]) begin
-        violation("PRE to closed bank", c, last_pre[c.rank][c.bank], "");
+      if (bank_open[c.rank][c.bank]) begin
+        check_pre(c, "");
+        bank_open[c.rank][c.bank] = 1'b0;
+        last_pre[c.rank][c.bank]  = c;
+      end else begin
+        cnt_pre_closed++;
+        if (!last_pre[c.rank][c.bank].valid || c.t > last_pre[c.rank][c.bank].t) begin
+          last_pre[c.rank][c.bank] = c;
+        end
       end
-      check_pre(c, "");
-      bank_open[c.rank][c.bank] = 1'b0;
-      last_pre[c.rank][c.bank]  = c;
     endfunction
 
     function void do_refresh(rec_t c);
@@ -776,30 +826,28 @@ module oxl_dram_model
           last_refab[r] = c;
           paid_all[r]++;
           for (int unsigned set = 0; set < BANK_SETS; set++) paid_set[r][set]++;
-          for (int unsigned b = 0; b < BANKS_PER_RANK; b++) hammer_periodic(r, b, refab_index[r]);
-          refab_index[r]++;
+          for (int unsigned b = 0; b < BANKS_PER_RANK; b++) hammer_periodic(r, b);
         end
         CMD_REFSB: begin
           need_gap("tRFCsb", c, last_refsb_any[r], int'(tim.rfcsb));
           need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
-          if (s != refsb_next[r]) begin
+          if (s != refsb_next[r] && !refsb_any_set[r]) begin
             violation("REFsb order", c, last_refsb_any[r], $sformatf(
                       ", set %0d expected", refsb_next[r]));
           end
           refsb_next[r] = (s + 1) % BANK_SETS;
+          refsb_any_set[r] = 1'b0;
           last_refsb[r][s] = c;
           last_refsb_any[r] = c;
           paid_set[r][s]++;
           for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
-            hammer_periodic(r, g * BANKS_PER_GROUP + s, refsb_index[r][s]);
+            hammer_periodic(r, g * BANKS_PER_GROUP + s);
           end
-          refsb_index[r][s]++;
         end
         CMD_RFM: begin
           need_gap("tRFCsb", c, last_refsb[r][s], int'(tim.rfcsb));
           need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
           last_rfm[r][s] = c;
-          for (int unsigned g = 0; g < BANK_GROUPS; g++) hammer_rfm(r, g * BANKS_PER_GROUP + s);
         end
         default: begin
           need_gap("tRFCsb", c, last_refsb[r][s], int'(tim.rfcsb));
@@ -890,18 +938,32 @@ module oxl_dram_model
       end
     endfunction
 
-    // Refresh bound. Ticks fall at nCK t0 + k * tREFI, and the commands of the tick's own cycle
-    // are counted prior it.
+    // Refresh bound. Ticks fall at nCK t0 + k * tREFI from the rise of phy_init_done, and the
+    // commands of a tick's own cycle are counted before it. A fall of phy_init_done is taken as
+    // a new initialization, so the count starts again at the next rise.
     function void start_refresh();
       if (ref_enable && !ref_started && init_done) begin
         ref_started = 1'b1;
         ref_ticks = 0;
-        ref_next_tick = cycle * NCK_PER_CYCLE + longint'(tim.refi);
+        ref_last_tick = cycle * NCK_PER_CYCLE;
+        ref_interval = (tim.refi == 0) ? 1 : longint'(tim.refi);
+        ref_next_tick = ref_last_tick + ref_interval;
         for (int r = 0; r < RANKS; r++) begin
           paid_all[r] = 0;
+          refresh_extra[r] = 0;
           for (int s = 0; s < BANK_SETS; s++) paid_set[r][s] = 0;
         end
       end
+    endfunction
+
+    function longint owed_refreshes(int unsigned r);
+      int unsigned paid;
+      paid = paid_all[r];
+      if (ref_same_bank) begin
+        paid = paid_set[r][0];
+        for (int s = 1; s < BANK_SETS; s++) if (paid_set[r][s] < paid) paid = paid_set[r][s];
+      end
+      return longint'(ref_ticks) - longint'(paid);
     endfunction
 
     function void check_refresh();
@@ -909,27 +971,52 @@ module oxl_dram_model
       while (ref_next_tick < (cycle + 1) * NCK_PER_CYCLE) begin
         ref_ticks++;
         for (int r = 0; r < RANKS; r++) begin
-          int unsigned paid;
           longint owed;
-          paid = paid_all[r];
-          if (ref_same_bank) begin
-            paid = paid_set[r][0];
-            for (int s = 1; s < BANK_SETS; s++) if (paid_set[r][s] < paid) paid = paid_set[r][s];
-          end
-          owed = longint'(ref_ticks) - longint'(paid);
-          if (owed > longint'(ref_postpone) + 1) begin
+          longint bound;
+          owed  = owed_refreshes(r);
+          bound = longint'(ref_postpone) + 1 + longint'(refresh_extra[r]);
+          if (!in_reset && !in_grace && owed > bound) begin
             flag("refresh bound", $sformatf(
-                 "rank %0d owes %0d refreshes at tick %0d (nCK %0d), bound POSTPONE + 1 = %0d",
+                 "rank %0d owes %0d refreshes at tick %0d (nCK %0d), bound POSTPONE + 1 = %0d%s",
                  r,
                  owed,
                  ref_ticks,
                  ref_next_tick,
-                 ref_postpone + 1
+                 ref_postpone + 1,
+                 (refresh_extra[r] != 0) ? $sformatf(" plus %0d from resets", refresh_extra[r]) : ""
                  ));
           end
         end
-        ref_next_tick += (tim.refi == 0) ? 1 : longint'(tim.refi);
+        ref_last_tick = ref_next_tick;
+        ref_next_tick += ref_interval;
       end
+    endfunction
+
+    // The model cannot see the cycle in which a new tREFI takes over, so the next tick takes the
+    // longer of the two intervals from the last one.
+    function void retime_refresh(longint prior_refi, longint after);
+      longint interval;
+      ref_interval = (after == 0) ? 1 : after;
+      if (!ref_started || prior_refi == after) return;
+      interval = (prior_refi > after) ? prior_refi : after;
+      ref_next_tick = ref_last_tick + ((interval == 0) ? 1 : interval);
+    endfunction
+
+    // After a reset the controller takes its owed count to be the limit at the reset value of
+    // POSTPONE, whatever the rank really owed. Whatever it owed beyond that stays with it, so it
+    // is added to the bound until the next reset. Ticks in the reset and the grace window after
+    // it are not checked. The specification does not say whether the REFsb order runs on across
+    // a reset, so the first REFsb after one may go to any set.
+    function void reset_ended();
+      for (int r = 0; r < RANKS; r++) begin
+        longint beyond;
+        refsb_any_set[r] = 1'b1;
+        beyond = ref_started ? owed_refreshes(r) - longint'(REF_POSTPONE_RESET) - 1 : 0;
+        refresh_extra[r] = (beyond > 0) ? int'(beyond) : 0;
+      end
+      in_reset  = 1'b0;
+      in_grace  = ref_started;
+      grace_end = cycle * NCK_PER_CYCLE + RECOVERY_NCK + longint'(tim.rfc) + RECOVERY_MARGIN_NCK;
     endfunction
 
     // Read return
@@ -957,7 +1044,9 @@ module oxl_dram_model
       s.drfm = cnt_drfm;
       s.bus_nck = cnt_bus_nck;
       s.max_victim = max_victim_count;
-      s.over_threshold = victims_over_threshold;
+      s.over_limit = victims_over_limit;
+      s.pre_closed = cnt_pre_closed;
+      s.resets = cnt_resets;
       return s;
     endfunction
 
@@ -968,7 +1057,7 @@ module oxl_dram_model
     function int unsigned victim_count(int unsigned rank, int unsigned bank, int unsigned row);
       int unsigned index;
       index = rank * BANKS_PER_RANK + bank;
-      return victim[index].exists(row) ? victim[index][row] : 0;
+      return victim[index].exists(row) ? victim[index][row].count : 0;
     endfunction
 
     function dev_word_t device_word(line_key_t key, int unsigned dev);
@@ -1014,28 +1103,35 @@ module oxl_dram_model
              ));
       end
 
-      // The first edge that samples rst_n low still sees the outputs registered before it, so
-      // valids there are the controller's last commands and are not flagged.
+      // Reset watch. The first edge that samples rst_n low still sees the outputs registered
+      // prior_refi it, so valids there are the controller's last commands and are not flagged. Write
+      // data of WRs issued prior_refi the reset is expected throughout.
       if (reset_n !== 1'b1) begin
-        if (reset_seen && (slot0.valid === 1'b1 || slot1.valid === 1'b1 || write_valid === 1'b1)) begin
-          flag("valid during reset", $sformatf(
-               "phy_cmd0_valid %b phy_cmd1_valid %b phy_wr_valid %b",
-               slot0.valid,
-               slot1.valid,
-               write_valid
-               ));
+        if (!in_reset) begin
+          in_reset = 1'b1;
+          in_grace = 1'b0;
+          cnt_resets++;
         end
-        reset_channel();
+        if (reset_seen && (slot0.valid === 1'b1 || slot1.valid === 1'b1)) begin
+          flag("valid during reset", $sformatf(
+               "phy_cmd0_valid %b phy_cmd1_valid %b", slot0.valid, slot1.valid));
+        end
         reset_seen = 1'b1;
       end else begin
+        if (in_reset) reset_ended();
+        reset_seen = 1'b0;
+      end
+      if (in_grace && cycle * NCK_PER_CYCLE >= grace_end) in_grace = 1'b0;
+
+      if (init_seen && !init_done) ref_started = 1'b0;
+      init_seen = init_done;
+      start_refresh();
+
+      begin
         rec_t first;
         rec_t second;
         bit   have_first;
         bit   have_second;
-
-        reset_seen = 1'b0;
-
-        start_refresh();
 
         // Commands in DRAM clock order
         have_first  = (slot0.valid === 1'b1);
@@ -1099,7 +1195,9 @@ module oxl_dram_model
   int unsigned cnt_drfm = 0;
   int unsigned cnt_bus_nck = 0;
   int unsigned max_victim_count = 0;
-  int unsigned victims_over_threshold = 0;
+  int unsigned victims_over_limit = 0;
+  int unsigned cnt_pre_closed = 0;
+  int unsigned cnt_resets = 0;
 
   function automatic void sync();
     stats_t s;
@@ -1116,7 +1214,9 @@ module oxl_dram_model
     cnt_drfm = s.drfm;
     cnt_bus_nck = s.bus_nck;
     max_victim_count = s.max_victim;
-    victims_over_threshold = s.over_threshold;
+    victims_over_limit = s.over_limit;
+    cnt_pre_closed = s.pre_closed;
+    cnt_resets = s.resets;
   endfunction
 
   // Testbench API
@@ -1145,8 +1245,24 @@ module oxl_dram_model
     channel.set_refresh(enable, same_bank, postpone);
   endfunction
 
-  function automatic void set_hammer_threshold(int unsigned n);
-    channel.set_hammer_threshold(n);
+  function automatic void set_victim_limit(int unsigned n);
+    channel.set_victim_limit(n);
+  endfunction
+
+  function automatic int unsigned victim_limit();
+    return channel.victim_limit;
+  endfunction
+
+  function automatic void power_on();
+    channel.power_on();
+  endfunction
+
+  function automatic int unsigned bank_refreshes(int unsigned rank, int unsigned bank);
+    return channel.bank_refreshes[rank*BANKS_PER_RANK+bank];
+  endfunction
+
+  function automatic int unsigned refresh_extra(int unsigned rank);
+    return channel.refresh_extra[rank];
   endfunction
 
   function automatic void set_dead_device(int unsigned rank, int unsigned dev, bit is_dead);

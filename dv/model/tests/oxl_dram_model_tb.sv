@@ -32,7 +32,7 @@ module oxl_dram_model_tb;
   } expect_t;
 
   logic                  clk = 1'b0;
-  logic                  rst_n = 1'b0;
+  logic                  rst_n = 1'b1;
   logic                  phy_init_done = 1'b0;
   logic                  phy_cmd0_valid = 1'b0;
   logic [           3:0] phy_cmd0_cmd = '0;
@@ -359,21 +359,21 @@ module oxl_dram_model_tb;
     end
   end
 
-  // Every scenario starts from a channel reset and a fresh rise of phy_init_done. Memory
-  // contents persist in the model, so the shadow is kept too.
+  // Every scenario starts from a power-on of the channel and a fresh rise of phy_init_done.
+  // Memory contents persist in the model, so the shadow is kept too.
   initial begin
     forever begin
       @(start_go);
       results.scenario = start_name;
       clear_pins();
-      rst_n = 1'b0;
+      rst_n = 1'b1;
       phy_init_done = 1'b0;
       repeat (2) @(posedge clk);
       #1;
+      dram.power_on();
       dram.set_timing(start_timing);
       dram.set_rd_latency(16);
       dram.set_refresh(1'b1, 1'b0, 4);
-      rst_n = 1'b1;
       @(posedge clk);
       #1;
       phy_init_done = start_init;
@@ -554,6 +554,7 @@ module oxl_dram_model_tb;
   // Illegal streams, one broken rule each
 
   task automatic bank_state_errors();
+    int unsigned closed_before;
     start("ACT to an open bank");
     add(0, CMD_ACT, 0, 0, 1);
     add(116, CMD_ACT, 0, 0, 2);
@@ -577,10 +578,30 @@ module oxl_dram_model_tb;
     play();
     expect_flags(1, "RD to closed bank");
 
-    start("PRE to a closed bank");
+    start("PRE to a closed bank does nothing");
+    closed_before = dram.cnt_pre_closed;
     add(0, CMD_PRE, 0, 3);
+    add(39, CMD_ACT, 0, 3, 1);
+    add(116, CMD_PRE, 0, 3);
+    add(155, CMD_PRE, 0, 3);
+    add(194, CMD_ACT, 0, 3, 2);
     play();
-    expect_flags(1, "PRE to closed bank");
+    expect_flags(0);
+    expect_true(dram.cnt_pre_closed == closed_before + 2, "PRE to a closed bank counted");
+
+    start("tRP from a PRE to a closed bank");
+    add(0, CMD_PRE, 0, 3);
+    add(38, CMD_ACT, 0, 3, 1);
+    play();
+    expect_flags(1, "tRP");
+
+    start("PRE to a closed bank keeps a later auto-precharge");
+    add(0, CMD_ACT, 0, 3, 1);
+    add(100, CMD_RD, 0, 3, 0, 1'b1);
+    add(110, CMD_PRE, 0, 3);
+    add(118 + 38, CMD_ACT, 0, 3, 2);
+    play();
+    expect_flags(1, "tRP");
 
     start("REFab with an open bank");
     add(0, CMD_ACT, 1, 31, 1);
@@ -916,6 +937,7 @@ module oxl_dram_model_tb;
 
     start("valid during reset");
     rst_n = 1'b0;
+    idle(1);
     phy_cmd0_valid = 1'b1;
     phy_cmd0_cmd = CMD_ACT;
     idle(1);
@@ -923,6 +945,19 @@ module oxl_dram_model_tb;
     rst_n = 1'b1;
     idle(2);
     expect_flags(1, "valid during reset");
+
+    start("last command at the first reset edge");
+    rst_n = 1'b0;
+    phy_cmd0_valid = 1'b1;
+    phy_cmd0_cmd = CMD_ACT;
+    phy_cmd0_bank = 5'd9;
+    idle(1);
+    clear_pins();
+    idle(2);
+    rst_n = 1'b1;
+    idle(2);
+    expect_flags(0);
+    expect_true(dram.channel.bank_open[0][9], "command at the first reset edge taken");
   endtask
 
   task automatic write_data_errors();
@@ -1014,24 +1049,36 @@ module oxl_dram_model_tb;
     quick = TIMING_DEFAULT;
     quick.rcd = 8'd30;
 
-    start("timing change, larger value applies");
+    // Inside the window the smaller of the two values applies, and after it the new one.
+    start("timing change, old value applies in the window");
     dram.begin_timing_change(slow);
     add(0, CMD_ACT, 0, 0, 1);
     add(45, CMD_RD, 0, 0, 1);
-    play();
-    expect_flags(1, "tRCD");
-    dram.end_timing_change();
-
-    start("timing change, old value applies until the end");
-    dram.begin_timing_change(quick);
-    add(0, CMD_ACT, 0, 0, 1);
-    add(35, CMD_RD, 0, 0, 1);
+    add(100, CMD_ACT, 0, 4, 1);
+    add(138, CMD_RD, 0, 4, 1);
     play();
     expect_flags(1, "tRCD");
     dram.end_timing_change();
     base_violations = dram.violations;
-    add(0, CMD_ACT, 0, 4, 1);
-    add(30, CMD_RD, 0, 4, 1);
+    base_rule = dram.channel.violation_count;
+    add(0, CMD_ACT, 0, 8, 1);
+    add(45, CMD_RD, 0, 8, 1);
+    play();
+    expect_flags(1, "tRCD");
+
+    start("timing change, new value applies in the window");
+    dram.begin_timing_change(quick);
+    add(0, CMD_ACT, 0, 0, 1);
+    add(35, CMD_RD, 0, 0, 1);
+    add(100, CMD_ACT, 0, 4, 1);
+    add(129, CMD_RD, 0, 4, 1);
+    play();
+    expect_flags(1, "tRCD");
+    dram.end_timing_change();
+    base_violations = dram.violations;
+    base_rule = dram.channel.violation_count;
+    add(0, CMD_ACT, 0, 8, 1);
+    add(30, CMD_RD, 0, 8, 1);
     play();
     expect_flags(0);
   endtask
@@ -1180,24 +1227,37 @@ module oxl_dram_model_tb;
     return dram.victim_count(rank, bank, row);
   endfunction
 
+  task automatic reset_pulse(int cycles);
+    rst_n = 1'b0;
+    idle(cycles);
+    rst_n = 1'b1;
+    idle(1);
+  endtask
+
+  task automatic idle_until(longint at);
+    while (tb_cycle < at) idle(1);
+  endtask
+
   task automatic hammer_oracle();
-    int unsigned base_max;
-    int unsigned base_over;
+    int unsigned over;
     int p;
     int q;
+    int k;
 
-    // Banks 24, 25 and 28 of rank 0 are not used by the scenarios above.
+    // Banks 24 to 29 of rank 0 are not used by the scenarios above.
     start("hammer oracle", fast_timing());
-    dram.set_hammer_threshold(3);
-    base_over = dram.victims_over_threshold;
-    hammer_t  = 0;
+    dram.set_victim_limit(3);
+    over = dram.victims_over_limit;
+    hammer_t = 0;
     hammer(0, 24, 1000, 5);
     play();
     expect_true(victim_of(0, 24, 999) == 5 && victim_of(0, 24, 1001) == 5, "double-sided counts");
     expect_true(victim_of(0, 24, 1000) == 0, "aggressor is no victim of itself");
-    expect_true(dram.max_victim_count >= 5, "max victim count");
-    expect_true(dram.victims_over_threshold == base_over + 2, "two victims over threshold");
-    base_max = dram.max_victim_count;
+    expect_true(dram.max_victim_count == 5, "max victim count");
+    expect_true(dram.channel.max_victim_bank == 24 && dram.channel.max_victim_row == 999,
+                "place of the max victim count");
+    expect_true(dram.victims_over_limit == over + 2, "two victims over the limit");
+    over = dram.victims_over_limit;
 
     hammer_t = 0;
     maint(CMD_DRFM, 0, 24, 1000);
@@ -1205,8 +1265,8 @@ module oxl_dram_model_tb;
     expect_true(victim_of(0, 24, 999) == 0 && victim_of(0, 24, 1001) == 0,
                 "DRFM refreshes both sides");
 
-    // The next REFab of rank 0 covers rows p to p+7, and the one after p+8 to p+15.
-    p = 8 * int'(dram.channel.refab_index[0] % 8192);
+    // All-bank mode: the next refresh of bank 24 covers rows p to p+7, the one after p+8 to p+15.
+    p = 8 * int'(dram.bank_refreshes(0, 24) % 8192);
     hammer_t = 0;
     hammer(0, 24, p + 6, 2);
     hammer(0, 24, p + 8, 1);
@@ -1222,41 +1282,141 @@ module oxl_dram_model_tb;
     expect_true(victim_of(0, 24, p + 5) == 1 && victim_of(0, 24, p + 7) == 1,
                 "rows before the next REFab rows");
 
-    // Clear the ACT counts since RFM, then check the aggressor choice and the tie rule.
     hammer_t = 0;
-    maint(CMD_RFM, 0, 0);
     hammer(0, 24, 3000, 3);
-    hammer(0, 24, 3010, 2);
-    hammer(0, 28, 3050, 1);
-    hammer(0, 28, 3060, 1);
     maint(CMD_RFM, 0, 0);
     play();
-    expect_true(victim_of(0, 24, 2999) == 0 && victim_of(0, 24, 3001) == 0,
-                "RFM takes the top row");
-    expect_true(victim_of(0, 24, 3009) == 2 && victim_of(0, 24, 3011) == 2,
-                "RFM leaves the others");
-    expect_true(victim_of(0, 28, 3049) == 0 && victim_of(0, 28, 3051) == 0,
-                "RFM tie takes the lower row");
-    expect_true(victim_of(0, 28, 3059) == 1 && victim_of(0, 28, 3061) == 1,
-                "RFM tie leaves the higher row");
+    expect_true(victim_of(0, 24, 2999) == 3 && victim_of(0, 24, 3001) == 3,
+                "RFM refreshes no row");
 
-    // The next REFsb of set 0 covers rows q to q+7 of banks 0, 4, ..., 28 only.
-    q = 8 * int'(dram.channel.refsb_index[0][0] % 8192);
+    // REFsb of set 0 moves the count of banks 0, 4, ..., 28 only, and REFab moves every bank.
+    q = 8 * int'(dram.bank_refreshes(0, 28) % 8192);
+    k = int'(dram.bank_refreshes(0, 25));
     hammer_t = 0;
     hammer(0, 28, q + 3, 1);
-    hammer(0, 25, q + 3, 1);
+    hammer(0, 25, 8 * (k % 8192) + 3, 1);
     hammer(0, 24, 0, 1);
     maint(CMD_REFSB, 0, 0);
     play();
     expect_true(victim_of(0, 28, q + 2) == 0 && victim_of(0, 28, q + 4) == 0,
                 "REFsb refreshes its set");
-    expect_true(victim_of(0, 25, q + 2) == 1, "REFsb leaves other sets");
+    expect_true(victim_of(0, 25, 8 * (k % 8192) + 2) == 1, "REFsb leaves other sets");
+    expect_true(int'(dram.bank_refreshes(0, 25)) == k, "REFsb leaves the count of other sets");
     expect_true(victim_of(0, 24, 1) >= 1, "row 1 counted from row 0");
     expect_true(dram.victim_count(0, 24, 32'hFFFF_FFFF) == 0, "no row below 0");
 
-    expect_true(dram.max_victim_count == base_max, "max victim count unchanged");
-    expect_true(dram.victims_over_threshold == base_over + 2, "no new victims over threshold");
+    // Same-bank mode: 16,384 refreshes in the row period and 4 rows per refresh
+    dram.set_refresh(1'b1, 1'b1, 4);
+    q = 4 * int'(dram.bank_refreshes(0, 29) % 16384);
+    hammer_t = 0;
+    hammer(0, 29, q + 1, 1);
+    hammer(0, 29, q + 4, 1);
+    maint(CMD_REFSB, 0, 1);
+    play();
+    expect_true(victim_of(0, 29, q) == 0 && victim_of(0, 29, q + 2) == 0
+                && victim_of(0, 29, q + 3) == 0, "same-bank REFsb rows");
+    expect_true(victim_of(0, 29, q + 5) == 1, "row past the same-bank REFsb rows");
+    dram.set_refresh(1'b1, 1'b0, 4);
+    expect_true(dram.victims_over_limit == over, "no new victims over the limit");
+
+    // A reset in the row period allows 2 T, and a count that starts after it is back at T.
+    hammer_t = 0;
+    hammer(0, 26, 5000, 3);
+    play();
+    reset_pulse(4);
+    hammer_t = 0;
+    hammer(0, 26, 5000, 3);
+    play();
+    expect_true(dram.victims_over_limit == over, "2 T allowed across a reset");
+    hammer_t = 0;
+    hammer(0, 26, 5000, 1);
+    hammer(0, 26, 6000, 4);
+    play();
+    expect_true(victim_of(0, 26, 4999) == 7, "victim count kept across a reset");
+    expect_true(dram.victims_over_limit == over + 4, "past 2 T and past T after the reset");
     expect_flags(0);
+  endtask
+
+  // The model keeps bank state, timing history and data in flight across a controller reset.
+  task automatic reset_carry();
+    timing_t t;
+    longint base;
+
+    start("open bank across a reset");
+    add(0, CMD_ACT, 0, 2, 1);
+    play();
+    reset_pulse(5);
+    add(0, CMD_ACT, 0, 2, 1);
+    play();
+    expect_flags(1, "ACT to open bank");
+
+    start("tRFC across a reset");
+    add(0, CMD_REFAB, 0);
+    play();
+    reset_pulse(5);
+    add(0, CMD_ACT, 0, 0, 1);
+    play();
+    expect_flags(1, "tRFC");
+
+    start("write data during a reset");
+    add(0, CMD_ACT, 0, 1, 7);
+    add(39, CMD_WR, 0, 1, 3);
+    fork
+      play();
+      begin
+        idle(10);
+        rst_n = 1'b0;
+        idle(8);
+        rst_n = 1'b1;
+      end
+    join
+    add(0, CMD_RD, 0, 1, 3);
+    play();
+    expect_flags(0);
+
+    start("read return after a reset");
+    add(0, CMD_ACT, 0, 1, 7);
+    add(39, CMD_RD, 0, 1, 3);
+    fork
+      play();
+      begin
+        idle(11);
+        rst_n = 1'b0;
+        idle(8);
+        rst_n = 1'b1;
+      end
+    join
+    expect_flags(0);
+
+    // Ticks every 100 cycles from the start. A reset owing less than the limit adds nothing, and
+    // only the ticks in the reset and its grace window go unchecked.
+    t = TIMING_DEFAULT;
+    t.refi = 16'd400;
+    t.rfc = 12'd16;
+    start("refresh bound, a reset hides no refresh", t);
+    base = tb_cycle;
+    idle_until(base + 300);
+    reset_pulse(20);
+    idle_until(base + 1550);
+    expect_flags(2, "refresh bound");
+    expect_true(dram.refresh_extra(0) == 0 && dram.refresh_extra(1) == 0, "nothing added");
+
+    // Seven owed at the end of the reset, two beyond the limit, which stay with the bound.
+    start("refresh bound, owed beyond the limit at a reset", t);
+    base = tb_cycle;
+    idle_until(base + 550);
+    reset_pulse(170);
+    expect_true(dram.refresh_extra(0) == 2 && dram.refresh_extra(1) == 2, "two added");
+    idle_until(base + 1500);
+    for (int i = 0; i < 12; i++) begin
+      add(40 * i, CMD_REFAB, 0);
+      add(40 * i + 20, CMD_REFAB, 1);
+    end
+    play();
+    idle_until(base + 1950);
+    expect_flags(0);
+    idle_until(base + 2050);
+    expect_flags(2, "refresh bound");
   endtask
 
   // One ACT every 8 nCK round all 32 banks of rank 0 (tRRD_S and tFAW exactly), each followed
@@ -1290,6 +1450,7 @@ module oxl_dram_model_tb;
     timing_change();
     data_path();
     hammer_oracle();
+    reset_carry();
     long_stream();
     dram.final_report();
     if (results.failed() == 0) $display("PASS oxl_dram_model_tb (%0d checks)", results.checked());
