@@ -877,7 +877,8 @@ module oxl_dram_model
       end
       if (c.slot == 1'b0 && !row_cmd) violation("column command in slot 0", c, last_bus, "");
       if (c.slot == 1'b1 && row_cmd) violation("row command in slot 1", c, last_bus, "");
-      if (!init_done) violation("command before phy_init_done", c, last_bus, "");
+      // A command at the edge where phy_init_done falls was issued while it was high
+      if (!init_done && !init_seen) violation("command before phy_init_done", c, last_bus, "");
 
       // Command bus and all-bank refresh
       need_gap("command bus", c, last_bus, CMD_BUS_NCK);
@@ -1124,7 +1125,6 @@ module oxl_dram_model
       if (in_grace && cycle * NCK_PER_CYCLE >= grace_end) in_grace = 1'b0;
 
       if (init_seen && !init_done) ref_started = 1'b0;
-      init_seen = init_done;
       start_refresh();
 
       begin
@@ -1146,6 +1146,7 @@ module oxl_dram_model
           if (have_second) do_command(second);
         end
 
+        init_seen = init_done;
         check_write_data();
         snapshot_reads();
         check_refresh();

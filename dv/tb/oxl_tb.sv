@@ -794,6 +794,16 @@ module oxl_tb;
       // Scheduler and reset tests
 
       // Hammer tests
+      "hammer_double_sided_low": test_hammer_double_sided(1);
+      "hammer_many_sided_low": test_hammer_many_sided(1);
+      "hammer_wide": test_hammer_wide(0);
+      "hammer_wide_low": test_hammer_wide(1);
+      "hammer_straddle": test_hammer_straddle(0);
+      "hammer_straddle_low": test_hammer_straddle(1);
+      "hammer_same_bank": test_hammer_double_sided(0, 1);
+      "hammer_same_bank_low": test_hammer_double_sided(1, 1);
+      "hammer_drfm_queued_hits": test_hammer_drfm_queued_hits();
+      "sampler_reset_rate": test_sampler_reset_rate();
       default: fail("unknown test");
     endcase
     finish_test();
