@@ -1,1342 +1,1190 @@
-// Hammer management unit testbench: sampler, frequent-row table, DRFM queue, RAA
-// and the whole refresh unit
+// Refresh and hammer management unit testbench, driven through the ports of oxl_refresh only
+
+// The bench is behavioral. Its reference state is updated with blocking assignments in one
+// process, and its helpers take 32-bit integers of which they use the low bits.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
 module oxl_refresh_tb;
   import oxl_pkg::*;
   import oxl_refresh_pkg::*;
 
-  localparam int unsigned TB_BANKS = RANKS * BANKS_PER_RANK;
-  localparam int unsigned TB_ENTRIES = 16;
-  localparam int unsigned TB_COUNT_MAX = 4095;
-  localparam int unsigned TB_QUEUE_DEPTH = 4;
-  localparam int unsigned POST_LATENCY = 2;
-  localparam int unsigned IDX_W_TB = $clog2(BANKS_PER_RANK);
+  localparam int unsigned ENTRIES = 16;
+  localparam int unsigned ROWS = 1 << ROW_W;
+  localparam int unsigned SETS = BANKS_PER_GROUP;
+  localparam int unsigned PERIOD_ALL_BANK = 8192;
+  localparam int unsigned PERIOD_SAME_BANK = 16384;
+  localparam int unsigned POSTPONE_RESET = 4;
+  localparam int unsigned SETTLE = 2;
+  localparam int unsigned HISTORY = 8;
+  localparam int unsigned SPACING = 8;
+  localparam int unsigned RAA_MAX = 1023;
+  localparam logic [31:0] SEED_A_RESET = 32'h6A09_E667;
+  localparam logic [31:0] SEED_B_RESET = 32'hBB67_AE85;
 
-  // Sampler polynomials, typed in from Table A-1 of the pseudorandom code
-  // generation thesis (Appendix A, degree 32)
-  localparam logic [32:0] REF_POLY_A = 33'o40020000007;
-  localparam logic [32:0] REF_POLY_B = 33'o40460216667;
-  localparam logic [31:0] REF_SEED_FIXED = 32'h0000_0001;
+  // Sampler feedback, from Table A-1 of the pseudorandom code generation thesis (Appendix A):
+  // the powers below x^32 of octal 40020000007 and 40460216667
+  localparam logic [31:0] TAPS_A = 32'h0040_0007;
+  localparam logic [31:0] TAPS_B = 32'h04C1_1DB7;
 
-  // Clock and reset
-  logic        clk;
-  logic        rst_n;
-  longint      cycle;
-  string       test_name;
-  int          errors;
+  // Request classes, highest priority first
+  typedef enum int unsigned {
+    CLASS_URGENT_REF = 0,
+    CLASS_URGENT_RFM = 1,
+    CLASS_DRFM       = 2,
+    CLASS_RFM        = 3,
+    CLASS_REF        = 4,
+    CLASS_NONE       = 5
+  } class_e;
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  logic   phy_init_done = 1'b1;
+  longint now = 0;
+  longint reset_end = 0;
+  string  test_name;
   int unsigned seed;
-  longint      checks;
-  longint      watchdog_limit;
+  longint watchdog_limit = 2_000_000;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  always #5 clk = ~clk;
 
-  always @(posedge clk) cycle <= cycle + 1;
+  oxl_maint_if maint_bus ();
+  oxl_issue_if issue_bus ();
+  oxl_cfg_if cfg_bus ();
 
-  function automatic void fail(string why);
-    errors++;
-    if (errors <= 10) $display("ERROR %s: %s (cycle %0d)", test_name, why, cycle);
-  endfunction
+  oxl_refresh u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .phy_init_done(phy_init_done),
+      .maint        (maint_bus),
+      .issue        (issue_bus),
+      .cfg          (cfg_bus)
+  );
+
+  typedef struct {
+    int unsigned rank;
+    int unsigned bank;
+    int unsigned rows[$];
+    bit          straddle;
+    bit          tight;
+    int unsigned filler_pct;
+    int unsigned budget[$];
+    int unsigned window_id;
+    int unsigned next;
+  } pattern_t;
 
   // Cycle watchdog
   always @(posedge clk) begin
-    if (watchdog_limit > 0 && cycle > watchdog_limit) begin
-      $display("FAIL %s: cycle watchdog at %0d cycles", test_name, cycle);
+    if (now > watchdog_limit) begin
+      $display("FAIL %s: cycle watchdog at %0d cycles", test_name, now);
       $finish;
     end
   end
 
-  // Stimulus
-  logic [      31:0] seed_a;
-  logic [      31:0] seed_b;
-  logic              seed_a_load;
-  logic              seed_b_load;
-  logic              sampler_enable;
-  logic [      15:0] sampler_prob;
-  logic              act_valid;
-  logic [RANK_W-1:0] act_rank;
-  logic [BANK_W-1:0] act_bank;
-  logic [ ROW_W-1:0] act_row;
-  logic              window_tick;
-  logic              drfm_enable;
-  logic [      11:0] threshold;
-  logic [      15:0] window;
+  // Configuration
+  cfg_t cfg;
+  timing_t tim;
+  cfg_pulse_t pulse;
 
-  // DUT outputs
-  logic              sample;
-  logic [      31:0] gold;
-  logic              seed_a_zero;
-  logic              seed_b_zero;
-  logic              post_valid;
-  logic [RANK_W-1:0] post_rank;
-  logic [BANK_W-1:0] post_bank;
-  logic [ ROW_W-1:0] post_row;
-
-  oxl_refresh_sampler u_sampler (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .seed_a     (seed_a),
-      .seed_b     (seed_b),
-      .seed_a_load(seed_a_load),
-      .seed_b_load(seed_b_load),
-      .enable     (sampler_enable),
-      .prob       (sampler_prob),
-      .act        (act_valid),
-      .sample     (sample),
-      .gold       (gold),
-      .seed_a_zero(seed_a_zero),
-      .seed_b_zero(seed_b_zero)
-  );
-
-  oxl_refresh_frt u_frt (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .act_valid  (act_valid),
-      .act_rank   (act_rank),
-      .act_bank   (act_bank),
-      .act_row    (act_row),
-      .act_sample (sample),
-      .window_tick(window_tick),
-      .drfm_enable(drfm_enable),
-      .threshold  (threshold),
-      .window     (window),
-      .post_valid (post_valid),
-      .post_rank  (post_rank),
-      .post_bank  (post_bank),
-      .post_row   (post_row)
-  );
-
-  // DRFM queue, driven on its own
-  logic              q_push;
-  logic [BANK_W-1:0] q_push_bank;
-  logic [ ROW_W-1:0] q_push_row;
-  logic              q_pop;
-  logic              q_head_valid;
-  logic [BANK_W-1:0] q_head_bank;
-  logic [ ROW_W-1:0] q_head_row;
-  logic              q_full;
-  logic              q_drop;
-
-  oxl_refresh_drfmq #(
-      .DEPTH(TB_QUEUE_DEPTH)
-  ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (q_push),
-      .push_bank (q_push_bank),
-      .push_row  (q_push_row),
-      .pop       (q_pop),
-      .head_valid(q_head_valid),
-      .head_bank (q_head_bank),
-      .head_row  (q_head_row),
-      .full      (q_full),
-      .drop      (q_drop)
-  );
-
-  // RAA counters of rank 0
-  logic                      ref_all;
-  logic                      ref_set;
-  logic [               1:0] ref_set_index;
-  logic                      rfm_enable;
-  logic [               7:0] raaimt;
-  logic [               9:0] raammt;
-  logic                      rfm_done;
-  logic                      rfm_valid;
-  logic                      rfm_urgent;
-  logic [               1:0] rfm_set;
-  logic [BANKS_PER_RANK-1:0] act_block;
-
-  oxl_refresh_raa u_raa (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .act              (act_valid && act_rank == '0),
-      .act_index        (IDX_W_TB'(act_bank)),
-      .refresh_all      (ref_all),
-      .refresh_set      (ref_set),
-      .refresh_set_index(ref_set_index),
-      .rfm_enable       (rfm_enable),
-      .raaimt           (raaimt),
-      .raammt           (raammt),
-      .rfm_done         (rfm_done),
-      .rfm_valid        (rfm_valid),
-      .rfm_urgent       (rfm_urgent),
-      .rfm_set          (rfm_set),
-      .act_block        (act_block)
-  );
-
-  // Whole refresh unit with a scheduler stand-in on its ports
-  logic u_phy_init_done;
-
-  oxl_maint_if u_maint_if ();
-  oxl_issue_if u_issue_if ();
-  oxl_cfg_if u_cfg_if ();
-
-  oxl_refresh u_unit (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .phy_init_done(u_phy_init_done),
-      .maint        (u_maint_if.refresh),
-      .issue        (u_issue_if.rx),
-      .cfg          (u_cfg_if.refresh)
-  );
-
-  assign u_issue_if.slot[1] = '0;
-
-  task automatic unit_config();
-    cfg_t    c;
-    timing_t t;
-    c                   = '0;
-    c.ref_enable        = 1'b1;
-    c.ref_postpone      = 4'd4;
-    c.rfm_enable        = 1'b1;
-    c.raaimt            = 8'd16;
-    c.raammt            = 10'd40;
-    c.drfm_enable       = 1'b1;
-    c.drfm_threshold    = 12'd20;
-    c.frt_window        = 16'd4;
-    c.sampler_enable    = 1'b1;
-    c.sampler_prob      = 16'd1500;
-    c.seed_a            = 32'h0000_0001;
-    c.seed_b            = 32'h0000_0001;
-    t                   = TIMING_DEFAULT;
-    t.refi              = 16'd800;
-    u_cfg_if.cfg        = c;
-    u_cfg_if.tim        = t;
-    u_cfg_if.pulse      = '0;
-    u_cfg_if.commit_req = 1'b0;
-    u_phy_init_done     = 1'b0;
-    u_issue_if.slot[0]  = '0;
-  endtask
-
-  function automatic bit covers(maint_t request, int unsigned bank);
-    unique case (request.cmd)
-      CMD_REFAB: return 1'b1;
-      CMD_REFSB, CMD_RFM: return (bank % BANKS_PER_GROUP) == (request.bank % BANKS_PER_GROUP);
-      CMD_DRFM: return bank == request.bank;
-      default: return 1'b0;
-    endcase
+  function automatic void default_config();
+    cfg = '0;
+    cfg.rob_cap = 7'd16;
+    cfg.rd_latency = 6'd16;
+    cfg.ref_enable = 1'b1;
+    cfg.ref_same_bank = 1'b0;
+    cfg.ref_postpone = 4'(POSTPONE_RESET);
+    cfg.rfm_enable = 1'b0;
+    cfg.raaimt = 8'd64;
+    cfg.raammt = 10'd192;
+    cfg.drfm_enable = 1'b1;
+    cfg.frt_window_log2 = 4'd6;
+    cfg.post_level = 20'd508;
+    cfg.sampler_enable = 1'b0;
+    cfg.sampler_prob = 16'd64;
+    cfg.seed_a = SEED_A_RESET;
+    cfg.seed_b = SEED_B_RESET;
+    tim = TIMING_DEFAULT;
+    pulse = '0;
   endfunction
 
-  function automatic int unsigned rank_of_priority(maint_level_e level, cmd_e cmd);
-    // Lower is first: urgent REF, RFM, DRFM, then pending RFM, DRFM, REF
-    int unsigned base;
-    base = (level == MAINT_URGENT) ? 0 : 3;
-    unique case (cmd)
-      CMD_REFAB, CMD_REFSB: return (level == MAINT_URGENT) ? 0 : 5;
-      CMD_RFM: return base + 1;
-      default: return base + 2;
-    endcase
-  endfunction
+  // Older register layouts keep a count threshold and a window in refreshes next to the
+  // post level, so they are driven with the same figures.
+  always_comb begin
+    cfg_bus.cfg = cfg;
+    cfg_bus.cfg.drfm_threshold = (cfg.post_level > 4095) ? 12'hFFF : 12'(cfg.post_level);
+    cfg_bus.cfg.frt_window = 16'(1) << ((cfg.frt_window_log2 > (cfg.ref_same_bank ? 14 : 13))
+                                        ? (cfg.ref_same_bank ? 14 : 13) : cfg.frt_window_log2);
+    cfg_bus.tim = tim;
+    cfg_bus.pulse = pulse;
+    cfg_bus.commit_req = 1'b0;
+  end
 
-  // Random ACTs around maintenance that the stand-in issues after a random
-  // wait, with a hammered bank in each rank
-  task automatic test_unit_maint();
-    longint      last_act    [RANKS] [BANKS_PER_RANK];
-    int unsigned wait_left   [RANKS];
-    int unsigned issued_rfm;
-    int unsigned issued_drfm;
-    int unsigned issued_ref;
-    longint      accepted;
-    longint      dropped;
-    int unsigned side;
-    bit          quiet;
-    maint_t      shown_q     [RANKS];
-    unit_config();
-    foreach (last_act[r, b]) last_act[r][b] = -100;
-    foreach (wait_left[r]) wait_left[r] = 0;
-    foreach (shown_q[r]) shown_q[r] = '{level: MAINT_IDLE, cmd: CMD_NOP, bank: '0, row: '0};
-    issued_rfm  = 0;
-    issued_drfm = 0;
-    issued_ref  = 0;
-    accepted    = 0;
-    dropped     = 0;
-    side        = 0;
-    quiet       = 1'b0;
-    repeat (20) @(negedge clk);
-    u_phy_init_done = 1'b1;
-    for (int i = 0; i < 120_000; i++) begin
-      issue_t cmd;
-      @(negedge clk);
-      quiet = (i >= 110_000);
+  // Reference state and the bench scheduler, all from the specification. They live in a class
+  // so that Verilator compiles each method once instead of copying it into every caller.
+  class bench_c;
+    string name = "";
+    int unsigned errors = 0;
+    longint now = 0;
+    longint reset_end = 0;
+    logic [31:0] rng = 32'h1;
+    cfg_t cfg;
+    timing_t tim;
+    maint_t req[RANKS];
+    logic [BANKS-1:0] act_block;
+    refresh_status_t st;
 
-      // What the unit posts this cycle
-      for (int r = 0; r < RANKS; r++) begin
-        maint_t shown;
-        shown = u_maint_if.req[r];
-        // A request taken by a free rank is its best source at that moment
-        if (shown_q[r].level == MAINT_IDLE && shown.level != MAINT_IDLE) begin
-          maint_t sources[3];
-          sources[0] = u_unit.ref_req[r];
-          sources[1] = u_unit.rfm_req[r];
-          sources[2] = u_unit.drfm_req[r];
-          foreach (sources[s]) begin
-            if (sources[s].level != MAINT_IDLE && rank_of_priority(
-                    sources[s].level, sources[s].cmd
-                ) < rank_of_priority(
-                    shown.level, shown.cmd
-                )) begin
-              fail($sformatf(
-                   "rank %0d took %s while %s was waiting",
-                   r,
-                   shown.cmd.name(),
-                   sources[s].cmd.name()
-                   ));
-            end
+    function automatic void fail(string why);
+      errors++;
+      if (errors <= 12) $display("ERROR %s cycle %0d: %s", name, now, why);
+    endfunction
+
+
+    // Random numbers on the fixed seed
+
+    function automatic int unsigned rand_below(int unsigned limit);
+      rng = rng ^ (rng << 13);
+      rng = rng ^ (rng >> 17);
+      rng = rng ^ (rng << 5);
+      return (limit == 0) ? 0 : rng % limit;
+    endfunction
+
+    function automatic int unsigned period();
+      return cfg.ref_same_bank ? PERIOD_SAME_BANK : PERIOD_ALL_BANK;
+    endfunction
+
+    function automatic int unsigned window();
+      int unsigned log2_period = cfg.ref_same_bank ? 14 : 13;
+      return 1 << ((cfg.frt_window_log2 > log2_period) ? log2_period : cfg.frt_window_log2);
+    endfunction
+
+    function automatic int unsigned limit_of_postpone();
+      return int'(cfg.ref_postpone) + 1;
+    endfunction
+
+    // Reference state, all from the specification
+
+    // Refresh count of every bank since reset, for the table windows, and since the start of the
+    // run, for the victim accounting. The run starts with the reset.
+    int unsigned bank_refreshes[BANKS];
+    int unsigned refsb_count[RANKS][SETS];
+    int unsigned refab_count[RANKS];
+    int unsigned refsb_next[RANKS];
+
+    // Frequent-row table and DRFM pending register per bank
+    bit          entry_valid[BANKS][ENTRIES];
+    int unsigned entry_row[BANKS][ENTRIES];
+    int unsigned entry_count[BANKS][ENTRIES];
+    int unsigned spill[BANKS];
+    bit          pending[BANKS];
+    int unsigned pending_row[BANKS];
+    longint      pending_since[BANKS];
+    int unsigned posts = 0;
+    int unsigned table_posts = 0;
+    int unsigned sampler_posts = 0;
+    int unsigned merges = 0;
+    int unsigned sat_strict = 0;
+    int unsigned sat_loose = 0;
+    int unsigned drfm_issued = 0;
+
+    // RAA counters
+    int unsigned raa[BANKS];
+
+    // Victim accounting
+    int unsigned victim[BANKS][int unsigned];
+    int unsigned victim_limit = 0;
+    int unsigned max_victim = 0;
+    int unsigned max_victim_bank = 0;
+    int unsigned max_victim_row = 0;
+    int unsigned over_limit = 0;
+
+    // Sampler prediction: every ACT with the cycle of its broadcast and whether it posted
+    longint      act_cycle[$];
+    bit          act_sampled[$];
+    int unsigned act_row_of[$];
+    int unsigned act_bank_of[$];
+    longint      seed_load_cycle[2][$];
+    logic [31:0] seed_load_value[2][$];
+
+    // Issue bookkeeping
+    longint      last_act[BANKS];
+    int unsigned acts = 0;
+    int unsigned maint_issued[RANKS];
+    longint      settle_until[RANKS];
+    bit          shown[RANKS];
+    maint_t      shown_req[RANKS];
+    longint      issue_at[RANKS];
+    logic [CLASS_NONE-1:0] eligible_history[RANKS][HISTORY];
+    logic [BANKS_PER_RANK-1:0] pending_history[RANKS][HISTORY];
+    int unsigned rfm_history[RANKS][HISTORY];
+    int unsigned max_owed_seen[RANKS];
+
+    function automatic int unsigned bank_index(int unsigned rank, int unsigned bank);
+      return rank * BANKS_PER_RANK + bank;
+    endfunction
+
+    function automatic int unsigned set_of(int unsigned bank);
+      return bank % BANKS_PER_GROUP;
+    endfunction
+
+    function automatic void reference_reset();
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        bank_refreshes[b] = 0;
+        spill[b] = 0;
+        pending[b] = 1'b0;
+        raa[b] = 0;
+        last_act[b] = -100;
+        victim[b].delete();
+        for (int unsigned e = 0; e < ENTRIES; e++) begin
+          entry_valid[b][e] = 1'b0;
+          entry_row[b][e] = 0;
+          entry_count[b][e] = 0;
+        end
+      end
+      for (int unsigned r = 0; r < RANKS; r++) begin
+        refab_count[r] = 0;
+        refsb_next[r] = 0;
+        maint_issued[r] = 0;
+        settle_until[r] = 0;
+        shown[r] = 1'b0;
+        issue_at[r] = 0;
+        max_owed_seen[r] = 0;
+        for (int unsigned s = 0; s < SETS; s++) refsb_count[r][s] = 0;
+        for (int unsigned h = 0; h < HISTORY; h++) begin
+          eligible_history[r][h] = '0;
+          pending_history[r][h] = '0;
+          rfm_history[r][h] = SETS;
+        end
+      end
+    endfunction
+
+    // Victim rule
+
+    function automatic void victim_clear(int unsigned b, longint row);
+      if (row >= 0 && row < longint'(ROWS)) victim[b].delete(int'(row));
+    endfunction
+
+    function automatic void victim_act(int unsigned b, int unsigned row);
+      for (int side = -1; side <= 1; side += 2) begin
+        longint v = longint'(row) + side;
+        if (v >= 0 && v < longint'(ROWS)) begin
+          int unsigned count = victim[b].exists(int'(v)) ? victim[b][int'(v)] + 1 : 1;
+          victim[b][int'(v)] = count;
+          if (count > max_victim) begin
+            max_victim = count;
+            max_victim_bank = b;
+            max_victim_row = int'(v);
           end
-        end
-        if (shown.level == MAINT_PENDING && shown.cmd inside {CMD_RFM, CMD_DRFM} &&
-            u_unit.ref_req[r].level == MAINT_URGENT) begin
-          fail($sformatf("rank %0d keeps a pending %s under an urgent refresh", r, shown.cmd.name()
-               ));
-        end
-        // A slow phase holds pending requests long enough for refreshes to
-        // turn urgent behind them
-        if (shown.level != MAINT_IDLE && shown_q[r].level == MAINT_IDLE) begin
-          wait_left[r] =
-              rand_below(shown.level == MAINT_URGENT ? 4 : (i >= 40_000 && i < 60_000) ? 1500 : 40);
-        end
-        if (shown.level == MAINT_URGENT && wait_left[r] > 4) wait_left[r] = rand_below(4);
-        shown_q[r] = shown;
-      end
-
-      // Slot 0: a due maintenance command first, else an ACT
-      cmd = '0;
-      for (int r = 0; r < RANKS; r++) begin
-        if (!cmd.valid && shown_q[r].level != MAINT_IDLE) begin
-          if (wait_left[r] == 0) begin
-            cmd.valid = 1'b1;
-            cmd.cmd   = shown_q[r].cmd;
-            cmd.rank  = RANK_W'(r);
-            cmd.bank  = shown_q[r].bank;
-            cmd.row   = shown_q[r].row;
-          end else begin
-            wait_left[r]--;
-          end
+          if (victim_limit != 0 && count == victim_limit + 1) over_limit++;
         end
       end
-      if (!cmd.valid && !quiet && rand_below(100) < 70) begin
-        int unsigned r;
-        int unsigned b;
-        r = rand_below(RANKS);
-        b = (rand_below(100) < 40) ? 3 : rand_below(BANKS_PER_RANK);
-        if (!u_maint_if.act_block[r*BANKS_PER_RANK+b] && !(shown_q[r].level != MAINT_IDLE && covers(
-                shown_q[r], b
-            )) && cycle - last_act[r][b] >= 3) begin
-          cmd.valid      = 1'b1;
-          cmd.cmd        = CMD_ACT;
-          cmd.rank       = RANK_W'(r);
-          cmd.bank       = BANK_W'(b);
-          cmd.row        = (b == 3) ? ROW_W'(500 + 2 * side) : ROW_W'(rand_below(65536));
-          side           = (side + 1) % 3;
-          last_act[r][b] = cycle;
+    endfunction
+
+    function automatic void victim_refresh(int unsigned b, int unsigned k);
+      int unsigned rows = ROWS / period();
+      int unsigned base = rows * (k % period());
+      for (int unsigned i = 0; i < rows; i++) victim_clear(b, longint'(base) + longint'(i));
+    endfunction
+
+    // Bank refresh: RAA, victim rows and the table window
+    function automatic void bank_refresh(int unsigned b);
+      victim_refresh(b, bank_refreshes[b]);
+      bank_refreshes[b]++;
+      raa[b] = (raa[b] > cfg.raaimt) ? raa[b] - cfg.raaimt : 0;
+      if (bank_refreshes[b] % window() == 0) begin
+        spill[b] = 0;
+        for (int unsigned e = 0; e < ENTRIES; e++) begin
+          entry_valid[b][e] = 1'b0;
+          entry_count[b][e] = 0;
         end
       end
-      if (cmd.valid && cmd.cmd == CMD_ACT &&
-          u_maint_if.act_block[cmd.rank*BANKS_PER_RANK+cmd.bank]) begin
-        fail("stand-in sent an ACT to a blocked bank");
-      end
-      u_issue_if.slot[0] = cmd;
-      // The next request of that rank is a fresh one and gets its own wait
-      if (cmd.valid && cmd.cmd != CMD_ACT)
-        shown_q[cmd.rank] = '{level: MAINT_IDLE, cmd: CMD_NOP, bank: '0, row: '0};
-      if (cmd.valid) begin
-        unique case (cmd.cmd)
-          CMD_RFM: issued_rfm++;
-          CMD_DRFM: issued_drfm++;
-          CMD_REFAB, CMD_REFSB: issued_ref++;
-          default: ;
-        endcase
-      end
+    endfunction
 
-      #1;
-      accepted += u_unit.g_rank[0].u_drfmq.accept + u_unit.g_rank[1].u_drfmq.accept;
-      dropped += u_unit.g_rank[0].u_drfmq.drop + u_unit.g_rank[1].u_drfmq.drop;
-      checks++;
-    end
+    // Sampler
+    function automatic logic [31:0] lfsr_step(logic [31:0] state, logic [31:0] taps);
+      return {^(state & taps), state[31:1]};
+    endfunction
 
-    @(negedge clk);
-    u_issue_if.slot[0] = '0;
-    #1;
-    if (u_cfg_if.refresh_st.rfm_count != 16'(issued_rfm)) fail("RFM counter differs");
-    if (u_cfg_if.refresh_st.drfm_count != 16'(issued_drfm)) fail("DRFM counter differs");
-    if (accepted != issued_drfm) begin
-      fail($sformatf("%0d DRFM posts queued, %0d issued after the drain", accepted, issued_drfm));
-    end
-    if (u_unit.g_rank[0].u_drfmq.head_valid || u_unit.g_rank[1].u_drfmq.head_valid) begin
-      fail("DRFM queue not drained");
-    end
-    $display("RESULT unit_maint: %0d refreshes, %0d RFM, %0d DRFM, %0d DRFM posts dropped",
-             issued_ref, issued_rfm, issued_drfm, dropped);
-    if (issued_rfm == 0 || issued_drfm == 0) fail("no RFM or no DRFM issued");
-  endtask
-
-  // Row-hammer accounting of the interface specification, kept per rank,
-  // bank and row, against ACTs paced at tRC per bank and tRRD_S per rank
-  int unsigned victim[int unsigned];
-  int unsigned since_rfm[int unsigned];
-  int unsigned refab_seen_count[RANKS];
-  int unsigned refsb_seen_count[RANKS][BANKS_PER_GROUP];
-  int unsigned victim_max;
-
-  function automatic int unsigned row_key(int unsigned rank, int unsigned bank, int unsigned row);
-    return (rank * BANKS_PER_RANK + bank) * 65536 + row;
-  endfunction
-
-  function automatic void victim_clear(int unsigned rank, int unsigned bank, int row);
-    if (row >= 0 && row < 65536) victim.delete(row_key(rank, bank, row));
-  endfunction
-
-  function automatic void oracle_command(issue_t cmd);
-    int unsigned rank;
-    int unsigned first;
-    rank = cmd.rank;
-    unique case (cmd.cmd)
-      CMD_ACT: begin
-        int unsigned key;
-        for (int side = -1; side <= 1; side += 2) begin
-          int neighbour;
-          neighbour = int'(cmd.row) + side;
-          if (neighbour >= 0 && neighbour < 65536) begin
-            key = row_key(rank, cmd.bank, neighbour);
-            victim[key] = victim.exists(key) ? victim[key] + 1 : 1;
-            if (victim[key] > victim_max) victim_max = victim[key];
-          end
-        end
-        key = row_key(rank, cmd.bank, cmd.row);
-        since_rfm[key] = since_rfm.exists(key) ? since_rfm[key] + 1 : 1;
-      end
-      CMD_REFAB: begin
-        first = 8 * (refab_seen_count[rank] % 8192);
-        refab_seen_count[rank]++;
-        for (int b = 0; b < BANKS_PER_RANK; b++) begin
-          for (int row = 0; row < 8; row++) victim_clear(rank, b, first + row);
-        end
-      end
-      CMD_REFSB: begin
-        int unsigned set;
-        set   = cmd.bank % BANKS_PER_GROUP;
-        first = 8 * (refsb_seen_count[rank][set] % 8192);
-        refsb_seen_count[rank][set]++;
-        for (int b = set; b < BANKS_PER_RANK; b += BANKS_PER_GROUP) begin
-          for (int row = 0; row < 8; row++) victim_clear(rank, b, first + row);
-        end
-      end
-      CMD_DRFM: begin
-        victim_clear(rank, cmd.bank, int'(cmd.row) - 1);
-        victim_clear(rank, cmd.bank, int'(cmd.row) + 1);
-      end
-      CMD_RFM: begin
-        int unsigned key;
-        int unsigned best_row  [BANKS_PER_RANK];
-        int unsigned best_count[BANKS_PER_RANK];
-        int unsigned seen      [             $];
-        foreach (best_count[b]) best_count[b] = 0;
-        // Keys run in row order within a bank, so the lower row wins a tie
-        if (since_rfm.first(key)) begin
-          do begin
-            int unsigned flat;
-            int unsigned b;
-            flat = key / 65536;
-            b    = flat % BANKS_PER_RANK;
-            if (flat / BANKS_PER_RANK == rank && b % BANKS_PER_GROUP == cmd.bank % BANKS_PER_GROUP)
-            begin
-              if (since_rfm[key] > best_count[b]) begin
-                best_count[b] = since_rfm[key];
-                best_row[b]   = key % 65536;
-              end
-              seen.push_back(key);
-            end
-          end while (since_rfm.next(
-              key
-          ));
-        end
-        foreach (seen[i]) since_rfm.delete(seen[i]);
-        for (int b = 0; b < BANKS_PER_RANK; b++) begin
-          if (best_count[b] > 0) begin
-            victim_clear(rank, b, int'(best_row[b]) - 1);
-            victim_clear(rank, b, int'(best_row[b]) + 1);
-          end
-        end
-      end
-      default: ;
-    endcase
-  endfunction
-
-  // Reset-value settings, a stand-in that paces ACTs by tRC, tRRD_S, tRFC,
-  // tRFM and tDRFM, and hammered rows in bank 3 of each rank: double-sided in
-  // the first half, eight-sided in the second
-  task automatic test_unit_hammer();
-    longint      busy_until     [RANKS] [BANKS_PER_RANK];
-    longint      rank_next      [RANKS];
-    int unsigned side           [RANKS];
-    int unsigned wait_left      [RANKS];
-    maint_t      shown_q        [RANKS];
-    int unsigned first_half_max;
-    int unsigned sides;
-    cfg_t        c;
-    int          setting;
-    unit_config();
-    c                = u_cfg_if.cfg;
-    c.raaimt         = 8'd64;
-    c.raammt         = 10'd192;
-    c.drfm_threshold = 12'd512;
-    c.frt_window     = 16'd4;
-    c.sampler_prob   = 16'd64;
-    // Other settings can be tried from the command line
-    if ($value$plusargs("THRESHOLD=%d", setting)) c.drfm_threshold = 12'(setting);
-    if ($value$plusargs("WINDOW=%d", setting)) c.frt_window = 16'(setting);
-    u_cfg_if.cfg = c;
-    u_cfg_if.tim = TIMING_DEFAULT;
-    foreach (busy_until[r, b]) busy_until[r][b] = 0;
-    foreach (rank_next[r]) rank_next[r] = 0;
-    foreach (side[r]) side[r] = 0;
-    foreach (wait_left[r]) wait_left[r] = 0;
-    foreach (shown_q[r]) shown_q[r] = '{level: MAINT_IDLE, cmd: CMD_NOP, bank: '0, row: '0};
-    victim_max = 0;
-    first_half_max = 0;
-    repeat (20) @(negedge clk);
-    u_phy_init_done = 1'b1;
-    for (int i = 0; i < 600_000; i++) begin
-      issue_t cmd;
-      @(negedge clk);
-      if (i == 300_000) begin
-        first_half_max = victim_max;
-        victim_max = 0;
-        victim.delete();
-      end
-      sides = (i < 300_000) ? 2 : 8;
-      for (int r = 0; r < RANKS; r++) begin
-        if (u_maint_if.req[r].level != MAINT_IDLE && shown_q[r].level == MAINT_IDLE) begin
-          wait_left[r] = rand_below(4);
-        end
-        shown_q[r] = u_maint_if.req[r];
-      end
-
-      cmd = '0;
-      for (int r = 0; r < RANKS; r++) begin
-        if (!cmd.valid && shown_q[r].level != MAINT_IDLE) begin
-          if (wait_left[r] == 0) begin
-            cmd.valid = 1'b1;
-            cmd.cmd   = shown_q[r].cmd;
-            cmd.rank  = RANK_W'(r);
-            cmd.bank  = shown_q[r].bank;
-            cmd.row   = shown_q[r].row;
-          end else begin
-            wait_left[r]--;
-          end
-        end
-      end
-      if (!cmd.valid) begin
-        int unsigned r;
-        int unsigned b;
-        r = rand_below(RANKS);
-        b = (rand_below(100) < 50) ? 3 : rand_below(BANKS_PER_RANK);
-        if (!u_maint_if.act_block[r*BANKS_PER_RANK+b] && !(shown_q[r].level != MAINT_IDLE && covers(
-                shown_q[r], b
-            )) && cycle >= busy_until[r][b] && cycle >= rank_next[r]) begin
-          cmd.valid = 1'b1;
-          cmd.cmd   = CMD_ACT;
-          cmd.rank  = RANK_W'(r);
-          cmd.bank  = BANK_W'(b);
-          if (b == 3) begin
-            cmd.row = ROW_W'(40_000 + 2 * (side[r] % sides));
-            side[r]++;
-          end else begin
-            cmd.row = ROW_W'(rand_below(65536));
-          end
-          busy_until[r][b] = cycle + TIMING_DEFAULT.rc / NCK_PER_CYCLE + 1;
-          rank_next[r] = cycle + TIMING_DEFAULT.rrd_s / NCK_PER_CYCLE;
-        end
-      end
-
-      // Maintenance takes its banks out for its own time
-      if (cmd.valid && cmd.cmd != CMD_ACT) begin
-        int unsigned span;
-        unique case (cmd.cmd)
-          CMD_REFAB: span = TIMING_DEFAULT.rfc / NCK_PER_CYCLE + 1;
-          CMD_REFSB: span = TIMING_DEFAULT.rfcsb / NCK_PER_CYCLE + 1;
-          CMD_RFM:   span = TIMING_DEFAULT.rfm / NCK_PER_CYCLE + 1;
-          default:   span = TIMING_DEFAULT.drfm / NCK_PER_CYCLE + 1;
-        endcase
-        for (int b = 0; b < BANKS_PER_RANK; b++) begin
-          if (covers(cmd_as_request(cmd), b)) busy_until[cmd.rank][b] = cycle + span;
-        end
-        shown_q[cmd.rank] = '{level: MAINT_IDLE, cmd: CMD_NOP, bank: '0, row: '0};
-      end
-      u_issue_if.slot[0] = cmd;
-      if (cmd.valid) oracle_command(cmd);
-      checks++;
-    end
-    @(negedge clk);
-    u_issue_if.slot[0] = '0;
-    $display(
-        "RESULT unit_hammer: highest victim count %0d double-sided, %0d eight-sided, threshold %0d",
-        first_half_max, victim_max, c.drfm_threshold);
-    if (first_half_max >= c.drfm_threshold) fail("double-sided victim reached the DRFM threshold");
-    if (victim_max >= c.drfm_threshold) fail("eight-sided victim reached the DRFM threshold");
-  endtask
-
-  function automatic maint_t cmd_as_request(issue_t cmd);
-    return '{level: MAINT_PENDING, cmd: cmd.cmd, bank: cmd.bank, row: cmd.row};
-  endfunction
-
-  // Reference LFSRs, stepped from the polynomials as written
-  logic [31:0] model_a;
-  logic [31:0] model_b;
-  logic        model_a_zero;
-  logic        model_b_zero;
-
-  function automatic logic [31:0] lfsr_step(logic [31:0] state, logic [32:0] poly);
-    logic feedback;
-    feedback = 1'b0;
-    for (int i = 0; i < 32; i++) begin
-      if (poly[i]) feedback ^= state[i];
-    end
-    return {feedback, state[31:1]};
-  endfunction
-
-  // Reference Misra-Gries table, one ACT at a time
-  bit          m_valid    [TB_BANKS]     [TB_ENTRIES];
-  int unsigned m_row      [TB_BANKS]     [TB_ENTRIES];
-  int unsigned m_count    [TB_BANKS]     [TB_ENTRIES];
-  int unsigned m_spill    [TB_BANKS];
-  int unsigned m_ticks;
-
-  // True ACT counts since the row's last post or the last clear
-  int unsigned truth      [int unsigned];
-  int unsigned window_acts[TB_BANKS];
-
-  function automatic void model_clear();
-    for (int b = 0; b < TB_BANKS; b++) begin
-      m_spill[b] = 0;
-      window_acts[b] = 0;
-      for (int i = 0; i < TB_ENTRIES; i++) begin
-        m_valid[b][i] = 1'b0;
-        m_row[b][i]   = 0;
-        m_count[b][i] = 0;
-      end
-    end
-    truth.delete();
-  endfunction
-
-  function automatic int unsigned sat_inc(int unsigned value);
-    return (value >= TB_COUNT_MAX) ? TB_COUNT_MAX : value + 1;
-  endfunction
-
-  // Returns whether the ACT posts a DRFM
-  function automatic bit model_act(int unsigned bank, int unsigned row, bit sampled);
-    int found;
-    bit post;
-    int unsigned value;
-    found = -1;
-    post  = 1'b0;
-    for (int i = 0; i < TB_ENTRIES; i++) begin
-      if (found < 0 && m_valid[bank][i] && m_row[bank][i] == row) found = i;
-    end
-    if (found >= 0) begin
-      value = sat_inc(m_count[bank][found]);
-    end else begin
-      for (int i = 0; i < TB_ENTRIES; i++) begin
-        if (found < 0 && (!m_valid[bank][i] || m_count[bank][i] <= m_spill[bank])) found = i;
-      end
-      if (found >= 0) begin
-        m_valid[bank][found] = 1'b1;
-        m_row[bank][found]   = row;
-        value                = sat_inc(m_spill[bank]);
-      end
-    end
-    if (found >= 0) begin
-      if (drfm_enable && value >= threshold) begin
-        post  = 1'b1;
-        value = m_spill[bank];
-      end
-      m_count[bank][found] = value;
-    end else begin
-      m_spill[bank] = sat_inc(m_spill[bank]);
-    end
-    return post || (drfm_enable && sampled);
-  endfunction
-
-  // Expected posts and words, due a fixed number of cycles after the ACT
-  typedef struct {
-    longint      due;
-    bit          post;
-    int unsigned rank;
-    int unsigned bank;
-    int unsigned row;
-    int unsigned flat;
-    bit          valid[TB_ENTRIES];
-    int unsigned erow[TB_ENTRIES];
-    int unsigned count[TB_ENTRIES];
-    int unsigned spill;
-  } expect_t;
-
-  expect_t expected      [$];
-  longint  posts_seen;
-  longint  acts_sent;
-  longint  samples_seen;
-  longint  table_posts;
-
-  // Stimulus knobs
-  int      p_act;
-  int      p_same_bank;
-  int      row_span;
-  int      bank_span;
-  int      hammer_mode;
-  int      hot_bank;
-  int      hot_row;
-  int      sides;
-  int      p_tick;
-  int      tick_every;
-  bit      check_sampler;
-  int      last_bank;
-  int      side_index;
-
-  function automatic int unsigned rand_below(int unsigned limit);
-    return (limit == 0) ? 0 : $urandom % limit;
-  endfunction
-
-  task automatic pick_act();
-    int unsigned flat;
-    int unsigned row;
-    act_valid = (rand_below(100) < p_act);
-    if (!act_valid) return;
-    unique case (hammer_mode)
-      // Random banks and rows, with a chance of repeating the bank
-      0: begin
-        if (rand_below(100) < p_same_bank) flat = last_bank;
-        else flat = rand_below(bank_span);
-        row = rand_below(row_span);
-      end
-      // One bank, an aggressor set of 'sides' rows two apart plus decoys
-      default: begin
-        flat = hot_bank;
-        if (rand_below(100) < 80) begin
-          row = hot_row + 2 * side_index;
-          side_index = (side_index + 1) % sides;
-        end else begin
-          row = rand_below(row_span) + 1000;
-        end
-      end
-    endcase
-    last_bank = flat;
-    act_rank  = RANK_W'(flat / BANKS_PER_RANK);
-    act_bank  = BANK_W'(flat % BANKS_PER_RANK);
-    act_row   = ROW_W'(row);
-  endtask
-
-  // Checks of the registered outputs, in the cycle they are due
-  task automatic check_due();
-    if (expected.size() > 0 && expected[0].due == cycle) begin
-      expect_t   e;
-      frt_word_t w;
-      e = expected.pop_front();
-      checks++;
-      if (post_valid !== e.post) begin
-        fail($sformatf(
-             "post %0b, expected %0b for bank %0d row %0d", post_valid, e.post, e.flat, e.row));
-      end else if (e.post && (post_rank != e.rank || post_bank != e.bank || post_row != e.row)) begin
-        fail($sformatf(
-             "post rank %0d bank %0d row %0d, expected %0d %0d %0d",
-             post_rank,
-             post_bank,
-             post_row,
-             e.rank,
-             e.bank,
-             e.row
-             ));
-      end
-      if (!u_frt.wb_valid_q || 32'(u_frt.wb_flat_q) != e.flat) begin
-        fail($sformatf("no write-back of bank %0d", e.flat));
+    // Table update for one ACT, and the posts it makes
+    function automatic void table_act(int unsigned b, int unsigned row, bit sampled);
+      int unsigned hit = ENTRIES;
+      int unsigned free = ENTRIES;
+      int unsigned count;
+      bit untracked;
+      bit post;
+      for (int unsigned e = 0; e < ENTRIES; e++)
+        if (entry_valid[b][e] && entry_row[b][e] == row && hit == ENTRIES) hit = e;
+      untracked = (hit == ENTRIES);
+      if (!untracked) begin
+        entry_count[b][hit]++;
+        count = entry_count[b][hit];
       end else begin
-        w = u_frt.wb_word_q;
-        if (32'(w.spill) != e.spill) begin
-          fail($sformatf("bank %0d spill %0d, expected %0d", e.flat, w.spill, e.spill));
+        for (int unsigned e = 0; e < ENTRIES; e++)
+          if (entry_count[b][e] == spill[b] && free == ENTRIES) free = e;
+        if (free != ENTRIES) begin
+          entry_valid[b][free] = 1'b1;
+          entry_row[b][free] = row;
+          entry_count[b][free] = spill[b] + 1;
+          count = entry_count[b][free];
+        end else begin
+          spill[b]++;
+          count = spill[b];
         end
-        for (int i = 0; i < TB_ENTRIES; i++) begin
-          if (w.entry[i].valid != e.valid[i] ||
-              (e.valid[i] && (32'(w.entry[i].row) != e.erow[i] ||
-                              32'(w.entry[i].count) != e.count[i]))) begin
-            fail($sformatf(
-                 "bank %0d entry %0d (%0b, row %0d, count %0d), expected (%0b, %0d, %0d)",
-                 e.flat,
-                 i,
-                 w.entry[i].valid,
-                 w.entry[i].row,
-                 w.entry[i].count,
-                 e.valid[i],
-                 e.erow[i],
-                 e.count[i]
-                 ));
+      end
+      // A posting entry returns to the spillover count at its DRFM, so an entry equal to the
+      // spillover count is always there and the spillover count stops at POST_LEVEL - 1. From
+      // there every untracked ACT posts through the entry it takes. The specification counts
+      // saturation posts only once the spillover count has reached POST_LEVEL, which then never
+      // happens, and the architecture counts every post of an untracked row. Both counts are
+      // kept, and the DUT's count must lie between them.
+      post = cfg.drfm_enable && count >= cfg.post_level;
+      if (post && untracked) sat_loose++;
+      if (post && untracked && (free == ENTRIES ? spill[b] - 1 : spill[b]) >= cfg.post_level)
+        sat_strict++;
+
+      if (pending[b]) begin
+        if (sampled && cfg.drfm_enable && !post) merges++;
+        if (post) fail($sformatf("bench fault: table post to bank %0d while its DRFM is pending", b));
+        return;
+      end
+      if (post) begin
+        table_posts++;
+      end else if (sampled && cfg.drfm_enable) begin
+        sampler_posts++;
+        post = 1'b1;
+      end
+      if (post) begin
+        posts++;
+        pending[b] = 1'b1;
+        pending_row[b] = row;
+        pending_since[b] = now;
+      end
+    endfunction
+
+    function automatic void drfm_done(int unsigned b, int unsigned row);
+      if (!pending[b] || pending_row[b] != row) begin
+        fail($sformatf("DRFM of bank %0d row 0x%04h issued with no such post pending", b, row));
+        return;
+      end
+      pending[b] = 1'b0;
+      drfm_issued++;
+      for (int unsigned e = 0; e < ENTRIES; e++)
+        if (entry_valid[b][e] && entry_row[b][e] == row) entry_count[b][e] = spill[b];
+      victim_clear(b, longint'(row) - 1);
+      victim_clear(b, longint'(row) + 1);
+    endfunction
+
+    // Sampler reference. The state is rebuilt from reset at the end of a run, so only the ACT
+    // cycles and the seed loads are kept here.
+    logic [31:0] lfsr_a;
+    logic [31:0] lfsr_b;
+
+    // Apply one broadcast command to the reference. Sampling is decided later for the sampler
+    // test, so the reference takes the sampled flag from the DUT's own post in that test only.
+    function automatic void reference_command(issue_t c, bit sampled);
+      int unsigned r = c.rank;
+      int unsigned b = bank_index(c.rank, c.bank);
+      case (c.cmd)
+        CMD_ACT: begin
+          acts++;
+          last_act[b] = now;
+          raa[b] = (raa[b] < RAA_MAX) ? raa[b] + 1 : RAA_MAX;
+          victim_act(b, c.row);
+          act_cycle.push_back(now);
+          act_row_of.push_back(c.row);
+          act_bank_of.push_back(b);
+          act_sampled.push_back(1'b0);
+          if (!trust_dut_posts) table_act(b, c.row, sampled);
+        end
+        CMD_REFAB: begin
+          refab_count[r]++;
+          for (int unsigned k = 0; k < BANKS_PER_RANK; k++) bank_refresh(bank_index(r, k));
+        end
+        CMD_REFSB: begin
+          int unsigned s = set_of(c.bank);
+          if (s != refsb_next[r])
+            fail($sformatf("REFsb of set %0d, set %0d is next in order", s, refsb_next[r]));
+          refsb_next[r] = (s + 1) % SETS;
+          refsb_count[r][s]++;
+          for (int unsigned g = 0; g < BANK_GROUPS; g++)
+            bank_refresh(bank_index(r, g * BANKS_PER_GROUP + s));
+        end
+        CMD_RFM: begin
+          int unsigned s = set_of(c.bank);
+          for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
+            int unsigned k = bank_index(r, g * BANKS_PER_GROUP + s);
+            raa[k] = (raa[k] > cfg.raaimt) ? raa[k] - cfg.raaimt : 0;
           end
         end
+        CMD_DRFM: drfm_done(b, c.row);
+        default: ;
+      endcase
+    endfunction
+
+    // RFM the reference asks for in a rank: the set whose highest counter is largest, lower set on
+    // a tie, once a bank is at RAAIMT
+    function automatic int unsigned rfm_set(int unsigned r, output bit due, output bit urgent);
+      int unsigned best_set = 0;
+      int unsigned best = 0;
+      due = 1'b0;
+      urgent = 1'b0;
+      for (int unsigned s = 0; s < SETS; s++) begin
+        int unsigned top = 0;
+        for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
+          int unsigned k = raa[bank_index(r, g * BANKS_PER_GROUP + s)];
+          if (k > top) top = k;
+        end
+        if (top > best) begin
+          best = top;
+          best_set = s;
+        end
       end
-      if (post_valid) posts_seen++;
-    end else if (post_valid) begin
-      fail("post with no ACT due");
-    end
-  endtask
-
-  // Misra-Gries guarantee on the model: the estimate of a row never falls
-  // below its true count, and an untracked row never exceeds the spillover.
-  function automatic void check_guarantee(int unsigned bank, int unsigned row);
-    int unsigned key;
-    int unsigned estimate;
-    bit          tracked;
-    key = bank * 65536 + row;
-    tracked = 1'b0;
-    estimate = m_spill[bank];
-    for (int i = 0; i < TB_ENTRIES; i++) begin
-      if (m_valid[bank][i] && m_row[bank][i] == row) begin
-        tracked  = 1'b1;
-        estimate = m_count[bank][i];
+      if (cfg.rfm_enable && best >= cfg.raaimt) begin
+        due = 1'b1;
+        urgent = best >= cfg.raammt;
       end
-    end
-    if (truth.exists(key) && truth[key] > estimate && estimate < TB_COUNT_MAX) begin
-      fail($sformatf(
-           "bank %0d row %0d true count %0d above estimate %0d (tracked %0b)",
-           bank,
-           row,
-           truth[key],
-           estimate,
-           tracked
-           ));
-    end
-    if (truth.exists(key) && truth[key] * (TB_ENTRIES + 1) > window_acts[bank] && !tracked) begin
-      fail($sformatf(
-           "bank %0d row %0d with %0d of %0d ACTs is not in the table",
-           bank,
-           row,
-           truth[key],
-           window_acts[bank]
-           ));
-    end
-  endfunction
+      return best_set;
+    endfunction
 
-  // One cycle: check what is due, drive, check the sampler, advance the models
-  task automatic step_cycle(bit drive_acts);
-    bit          clear;
-    bit          posted;
-    int unsigned flat;
-    int unsigned key;
-    expect_t     e;
+    function automatic int unsigned owed_status(int unsigned r);
+      return (r == 0) ? st.owed_r0 : st.owed_r1;
+    endfunction
 
-    @(negedge clk);
-    check_due();
+    function automatic logic [BANKS_PER_RANK-1:0] pending_mask(int unsigned r);
+      logic [BANKS_PER_RANK-1:0] mask = '0;
+      for (int unsigned k = 0; k < BANKS_PER_RANK; k++) mask[k] = pending[bank_index(r, k)];
+      return mask;
+    endfunction
 
-    // Sampler state
-    if (u_sampler.lfsr_a_q !== model_a || u_sampler.lfsr_b_q !== model_b) begin
-      fail($sformatf(
-           "LFSR state %08x %08x, expected %08x %08x",
-           u_sampler.lfsr_a_q,
-           u_sampler.lfsr_b_q,
-           model_a,
-           model_b
-           ));
-    end
-    if (seed_a_zero !== model_a_zero || seed_b_zero !== model_b_zero) begin
-      fail($sformatf(
-           "seed zero flags %0b%0b, expected %0b%0b",
-           seed_a_zero,
-           seed_b_zero,
-           model_a_zero,
-           model_b_zero
-           ));
-    end
+    function automatic logic [CLASS_NONE-1:0] eligible(int unsigned r);
+      bit due;
+      bit urgent;
+      int unsigned owed = owed_status(r);
+      logic [CLASS_NONE-1:0] mask = '0;
+      void'(rfm_set(r, due, urgent));
+      mask[CLASS_URGENT_REF] = cfg.ref_enable && owed >= limit_of_postpone();
+      mask[CLASS_URGENT_RFM] = due && urgent;
+      mask[CLASS_DRFM] = pending_mask(r) != '0;
+      mask[CLASS_RFM] = due;
+      mask[CLASS_REF] = cfg.ref_enable && owed != 0;
+      return mask;
+    endfunction
 
-    if (drive_acts) pick_act();
-    else act_valid = 1'b0;
-    window_tick = (tick_every > 0) ? ((cycle % tick_every) == 0) : (rand_below(1000) < p_tick);
+    function automatic class_e class_of(maint_t q);
+      case (q.cmd)
+        CMD_REFAB, CMD_REFSB: return (q.level == MAINT_URGENT) ? CLASS_URGENT_REF : CLASS_REF;
+        CMD_RFM: return (q.level == MAINT_URGENT) ? CLASS_URGENT_RFM : CLASS_RFM;
+        CMD_DRFM: return CLASS_DRFM;
+        default: return CLASS_NONE;
+      endcase
+    endfunction
 
-    #1;
-    if (gold !== (model_a ^ model_b)) fail("Gold output differs from the model");
-    if (sample !== (sampler_enable && act_valid && ((model_a ^ model_b) & 32'hffff) < sampler_prob))
-    begin
-      fail($sformatf("sample %0b, model disagrees (gold %08x, prob %0d)", sample, gold, sampler_prob
-           ));
-    end
-    checks++;
+    function automatic string request_text(maint_t q);
+      return $sformatf("%s level %0d bank %0d row 0x%04h", q.cmd.name(), q.level, q.bank, q.row);
+    endfunction
 
-    // Window clear happens before this cycle's ACT
-    clear = 1'b0;
-    if (window_tick) begin
-      m_ticks++;
-      if (m_ticks >= ((window == 0) ? 1 : window)) begin
-        clear   = 1'b1;
-        m_ticks = 0;
+    // Scheduler of the bench: maintenance after a random delay, ACTs from the patterns
+
+    int unsigned maint_delay_max = 4;
+    bit lazy_refresh = 1'b0;
+    bit rogue_acts = 1'b0;
+    bit check_choice = 1'b1;
+    bit trust_dut_posts = 1'b0;
+    int unsigned spacing = SPACING;
+
+    // Sampler test: the DUT's DRFM requests say which ACTs were sampled
+    function automatic void dut_post(int unsigned r, int unsigned bank, int unsigned row);
+      int unsigned b = bank_index(r, bank);
+      for (int i = act_cycle.size() - 1; i >= 0; i--) begin
+        if (act_bank_of[i] == b && act_row_of[i] == row) begin
+          act_sampled[i] = 1'b1;
+          break;
+        end
       end
-    end
-    if (clear) model_clear();
-
-    if (act_valid) begin
-      acts_sent++;
-      flat = act_rank * BANKS_PER_RANK + act_bank;
-      key  = flat * 65536 + act_row;
-      if (sample) samples_seen++;
-      posted = model_act(flat, act_row, sample);
-      window_acts[flat]++;
-      truth[key] = truth.exists(key) ? truth[key] + 1 : 1;
-      if (posted && !(drfm_enable && sample)) table_posts++;
-      if (posted) truth[key] = 0;
-      check_guarantee(flat, act_row);
-      e.due  = cycle + POST_LATENCY;
-      e.post = posted;
-      e.rank = act_rank;
-      e.bank = act_bank;
-      e.row  = act_row;
-      e.flat = flat;
-      for (int i = 0; i < TB_ENTRIES; i++) begin
-        e.valid[i] = m_valid[flat][i];
-        e.erow[i]  = m_row[flat][i];
-        e.count[i] = m_count[flat][i];
+      if (!pending[b]) begin
+        pending[b] = 1'b1;
+        pending_row[b] = row;
+        pending_since[b] = now;
+        sampler_posts++;
+        posts++;
       end
-      e.spill = m_spill[flat];
-      expected.push_back(e);
-    end
+    endfunction
 
-    // LFSR models step at the edge
-    if (seed_a_load) begin
-      model_a      = (seed_a == 0) ? REF_SEED_FIXED : seed_a;
-      model_a_zero = (seed_a == 0);
-    end else begin
-      model_a = lfsr_step(model_a, REF_POLY_A);
-    end
-    if (seed_b_load) begin
-      model_b      = (seed_b == 0) ? REF_SEED_FIXED : seed_b;
-      model_b_zero = (seed_b == 0);
-    end else begin
-      model_b = lfsr_step(model_b, REF_POLY_B);
-    end
+    function automatic void release_maint();
+      for (int unsigned r = 0; r < RANKS; r++) issue_at[r] = now;
+    endfunction
 
-    // Test code that runs after this edge acts on the next cycle. The delay
-    // keeps its input changes clear of the edge itself.
-    @(posedge clk);
-    #1;
-  endtask
+    // Checks on the requests and blocks, once per cycle before the bench drives its command
+    function automatic void observe();
+      for (int unsigned r = 0; r < RANKS; r++) begin
+        maint_t q = req[r];
+        int unsigned owed = owed_status(r);
 
-  // One process steps the cycles, so the stepping code is built only once
-  int run_left;
-  bit run_drive;
+        if (owed > max_owed_seen[r]) max_owed_seen[r] = owed;
+        if (cfg.ref_enable && owed > limit_of_postpone())
+          fail($sformatf("rank %0d owes %0d refreshes, limit %0d", r, owed, limit_of_postpone()));
+
+        // History of what the reference allows, newest first
+        for (int unsigned h = HISTORY - 1; h > 0; h--) begin
+          eligible_history[r][h] = eligible_history[r][h-1];
+          pending_history[r][h] = pending_history[r][h-1];
+          rfm_history[r][h] = rfm_history[r][h-1];
+        end
+        eligible_history[r][0] = eligible(r);
+        pending_history[r][0] = pending_mask(r);
+        begin
+          bit due;
+          bit urgent;
+          int unsigned s = rfm_set(r, due, urgent);
+          rfm_history[r][0] = due ? s : SETS;
+        end
+
+        if (now < settle_until[r]) continue;
+        if (q.level == MAINT_IDLE) begin
+          if (shown[r]) fail($sformatf("rank %0d dropped its request %s before issue", r,
+                                       request_text(shown_req[r])));
+          shown[r] = 1'b0;
+          continue;
+        end
+
+        if (!shown[r]) begin
+          class_e shown_class = class_of(q);
+          logic [CLASS_NONE-1:0] stable = '1;
+          logic [BANKS_PER_RANK-1:0] stable_pending = '1;
+          shown[r] = 1'b1;
+          shown_req[r] = q;
+          issue_at[r] = now + rand_below(maint_delay_max + 1);
+
+          // Higher classes and lower pending banks that were due in every cycle of the history
+          for (int unsigned h = 0; h < HISTORY; h++) begin
+            stable &= eligible_history[r][h];
+            stable_pending &= pending_history[r][h];
+          end
+          if (shown_class == CLASS_NONE) begin
+            fail($sformatf("rank %0d shows an unknown request %s", r, request_text(q)));
+          end else if (check_choice) begin
+            for (int unsigned k = 0; k < shown_class; k++)
+              if (stable[k])
+                fail($sformatf("rank %0d shows %s while class %0d has been due", r, request_text(q),
+                               k));
+          end
+          if (q.cmd == CMD_DRFM && !trust_dut_posts) begin
+            int unsigned b = bank_index(r, q.bank);
+            if (!pending[b] || pending_row[b] != q.row)
+              fail($sformatf("rank %0d asks for %s, which no post left pending", r, request_text(q)));
+            else if (check_choice)
+              for (int unsigned k = 0; k < q.bank; k++)
+                if (stable_pending[k])
+                  fail($sformatf("rank %0d asks for %s while bank %0d has been pending", r,
+                                 request_text(q), k));
+          end
+          if (q.cmd == CMD_DRFM && trust_dut_posts) dut_post(r, q.bank, q.row);
+          if (q.cmd == CMD_REFSB && q.bank[BA_W-1:0] != refsb_next[r])
+            fail($sformatf("rank %0d asks for %s, set %0d is next", r, request_text(q),
+                           refsb_next[r]));
+          if (q.cmd == CMD_RFM) begin
+            bit seen = 1'b0;
+            for (int unsigned h = 0; h < HISTORY; h++) seen |= (rfm_history[r][h] == q.bank[BA_W-1:0]);
+            if (!seen)
+              fail($sformatf("rank %0d asks for %s, the reference asks for set %0d", r,
+                             request_text(q), rfm_history[r][0]));
+          end
+        end else if (q.cmd != shown_req[r].cmd || q.bank != shown_req[r].bank
+                     || (q.cmd == CMD_DRFM && q.row != shown_req[r].row)) begin
+          fail($sformatf("rank %0d changed its request from %s to %s before issue", r,
+                         request_text(shown_req[r]), request_text(q)));
+          shown_req[r] = q;
+        end
+      end
+
+      // A bank whose DRFM has been pending a few cycles takes no ACT
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (pending[b] && now - pending_since[b] >= HISTORY && !act_block[b])
+          fail($sformatf("bank %0d has a DRFM pending since cycle %0d and is not blocked", b,
+                         pending_since[b]));
+        if (cfg.rfm_enable && raa[b] >= cfg.raammt && now - last_act[b] >= HISTORY
+            && !act_block[b])
+          fail($sformatf("bank %0d at RAA %0d, RAAMMT %0d, is not blocked", b, raa[b], cfg.raammt));
+      end
+    endfunction
+
+    // ACT candidates come from the pattern generator, set per test
+
+    pattern_t patterns[$];
+    int unsigned background_pct = 0;
+    int unsigned pattern_rr = 0;
+
+    function automatic bit bank_ready(int unsigned b);
+      return !act_block[b] && !pending[b] && now - last_act[b] >= spacing;
+    endfunction
+
+    function automatic int unsigned draw_budget();
+      int unsigned p = cfg.post_level;
+      case (rand_below(5))
+        0, 1: return (p > 1) ? p - 1 : 0;
+        2: return p + p / 2;
+        3: return 2 * p;
+        default: return p / 2;
+      endcase
+    endfunction
+
+    function automatic bit pattern_act(int unsigned i, output issue_t c);
+      pattern_t pat = patterns[i];
+      int unsigned b = bank_index(pat.rank, pat.bank);
+      int unsigned id = bank_refreshes[b] / window();
+      int unsigned phase = bank_refreshes[b] % window();
+      c = '0;
+      if (!bank_ready(b)) return 1'b0;
+      if (id != pat.window_id || pat.budget.size() == 0) begin
+        pat.window_id = id;
+        pat.budget.delete();
+        foreach (pat.rows[k])
+          pat.budget.push_back((pat.tight && cfg.post_level > 1) ? cfg.post_level - 1 : draw_budget());
+      end
+      if (pat.straddle && phase >= window() / 8 && phase < window() - window() / 8) begin
+        patterns[i] = pat;
+        return 1'b0;
+      end
+      c.valid = 1'b1;
+      c.cmd = CMD_ACT;
+      c.rank = pat.rank;
+      c.bank = pat.bank;
+      if (rand_below(100) < pat.filler_pct) begin
+        c.row = ROW_W'(rand_below(ROWS));
+        patterns[i] = pat;
+        return 1'b1;
+      end
+      for (int unsigned k = 0; k < pat.rows.size(); k++) begin
+        int unsigned j = (pat.next + k) % pat.rows.size();
+        if (pat.budget[j] != 0) begin
+          pat.budget[j]--;
+          pat.next = j + 1;
+          c.row = ROW_W'(pat.rows[j]);
+          patterns[i] = pat;
+          return 1'b1;
+        end
+      end
+      patterns[i] = pat;
+      return 1'b0;
+    endfunction
+
+    function automatic bit next_act(output issue_t c);
+      c = '0;
+      for (int unsigned k = 0; k < patterns.size(); k++) begin
+        int unsigned i = (pattern_rr + k) % patterns.size();
+        if (pattern_act(i, c)) begin
+          pattern_rr = i + 1;
+          return 1'b1;
+        end
+      end
+      if (rand_below(100) < background_pct) begin
+        int unsigned r = rand_below(RANKS);
+        int unsigned k = rand_below(BANKS_PER_RANK);
+        if (bank_ready(bank_index(r, k))) begin
+          c.valid = 1'b1;
+          c.cmd = CMD_ACT;
+          c.rank = r;
+          c.bank = k;
+          c.row = ROW_W'(rand_below(ROWS));
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Directed ACTs, used before the pattern generator when present
+    issue_t directed[$];
+
+    function automatic bit maint_command(output issue_t c);
+      c = '0;
+      for (int unsigned k = 0; k < RANKS; k++) begin
+        int unsigned r = (now % 2 == 0) ? k : RANKS - 1 - k;
+        maint_t q = shown_req[r];
+        if (!shown[r] || now < issue_at[r]) continue;
+        if (lazy_refresh && (q.cmd == CMD_REFAB || q.cmd == CMD_REFSB)
+            && req[r].level != MAINT_URGENT)
+          continue;
+        c.valid = 1'b1;
+        c.cmd = q.cmd;
+        c.rank = r;
+        c.bank = q.bank;
+        c.row = q.row;
+        shown[r] = 1'b0;
+        settle_until[r] = now + SETTLE;
+        maint_issued[r]++;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    bit assume_sampled = 1'b0;
+
+    // Checks at the end of every run
+    function automatic void check_posts();
+      int unsigned left = 0;
+      for (int unsigned b = 0; b < BANKS; b++) if (pending[b]) left++;
+      if (left != 0) fail($sformatf("%0d posted DRFMs were never asked for", left));
+      if (st.drfm_count != 16'(drfm_issued) && drfm_issued < 16'hFFFF)
+        fail($sformatf("DRFM count %0d, the bench issued %0d", st.drfm_count,
+                       drfm_issued));
+    endfunction
+
+    // Replays the two LFSRs from reset in bench cycles, with the seed loads, and compares the ACTs
+    // from first to last (exclusive) with the DUT's choice at a fixed offset. A load takes effect
+    // in the cycle after its pulse.
+    function automatic int sampler_offset(int first, int last, output int unsigned mismatches);
+      longint span = act_cycle[last-1] + 8 - reset_end;
+      logic [31:0] a[$];
+      logic [31:0] b[$];
+      logic [31:0] state_a = SEED_A_RESET;
+      logic [31:0] state_b = SEED_B_RESET;
+      int best = -99;
+      mismatches = 32'hFFFF_FFFF;
+      for (longint k = 0; k <= span; k++) begin
+        longint at = reset_end + k;
+        a.push_back(state_a);
+        b.push_back(state_b);
+        state_a = lfsr_step(state_a, TAPS_A);
+        state_b = lfsr_step(state_b, TAPS_B);
+        foreach (seed_load_cycle[0][i]) if (seed_load_cycle[0][i] == at) state_a = seed_load_value[0][i];
+        foreach (seed_load_cycle[1][i]) if (seed_load_cycle[1][i] == at) state_b = seed_load_value[1][i];
+      end
+      for (int offset = -3; offset <= 3; offset++) begin
+        int unsigned wrong = 0;
+        for (int i = first; i < last; i++) begin
+          longint k = act_cycle[i] - reset_end + offset;
+          bit predicted = (k >= 0) && (((a[k] ^ b[k]) & 32'hFFFF) < cfg.sampler_prob);
+          if (predicted != act_sampled[i]) wrong++;
+        end
+        if (wrong < mismatches) begin
+          mismatches = wrong;
+          best = offset;
+        end
+      end
+      return best;
+    endfunction
+
+  endclass
+
+  bench_c bench = new();
+
+  // One cycle: check the outputs, drive the broadcast, update the reference. The cycle runs in a
+  // process of its own, and step() only starts it, because Verilator would otherwise copy the
+  // whole reference into every caller and the build would take many minutes.
+  event step_go;
+  event step_done;
 
   initial begin
-    run_left = 0;
     forever begin
-      wait (run_left > 0);
-      step_cycle(run_drive);
-      run_left--;
+      issue_t c;
+      bit have;
+      @(step_go);
+      @(negedge clk);
+      bench.now = now;
+      bench.cfg = cfg;
+      bench.tim = tim;
+      for (int unsigned r = 0; r < RANKS; r++) bench.req[r] = maint_bus.req[r];
+      bench.act_block = maint_bus.act_block;
+      bench.st = cfg_bus.refresh_st;
+      bench.observe();
+      have = bench.maint_command(c);
+      if (!have && bench.directed.size() != 0) begin
+        int unsigned b = bench.bank_index(bench.directed[0].rank, bench.directed[0].bank);
+        if (bench.rogue_acts || bench.bank_ready(b)) begin
+          c = bench.directed.pop_front();
+          have = 1'b1;
+        end
+      end
+      if (!have) have = bench.next_act(c);
+      issue_bus.slot[0] = have ? c : '0;
+      issue_bus.slot[1] = '0;
+      if (have) bench.reference_command(c, bench.assume_sampled);
+      @(posedge clk);
+      #1;
+      pulse = '0;
+      now++;
+      ->step_done;
     end
   end
 
-  task automatic run(int n, bit drive_acts = 1'b1);
-    run_drive = drive_acts;
-    run_left  = n;
-    wait (run_left == 0);
+  task automatic step();
+    ->step_go;
+    @(step_done);
+  endtask
+
+  task automatic run(longint cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic run_refreshes(int unsigned count);
+    while (bench.bank_refreshes[0] < count) step();
+  endtask
+
+  // Reset with the PHY already up, as after a controller reset
+  task automatic reset_unit();
+    rst_n = 1'b0;
+    issue_bus.slot[0] = '0;
+    issue_bus.slot[1] = '0;
+    repeat (4) @(posedge clk);
+    #1;
+    bench.cfg = cfg;
+    bench.tim = tim;
+    bench.reference_reset();
+    rst_n = 1'b1;
+    reset_end = now;
+    bench.reset_end = now;
   endtask
 
   task automatic drain();
-    seed_a_load = 1'b0;
-    seed_b_load = 1'b0;
-    run(POST_LATENCY + 2, 1'b0);
+    int unsigned guard = 0;
+    bench.patterns.delete();
+    bench.background_pct = 0;
+    while (guard < 2000) begin
+      bit any = 1'b0;
+      for (int unsigned b = 0; b < BANKS; b++) any |= bench.pending[b];
+      if (!any) break;
+      step();
+      guard++;
+    end
+    run(8);
   endtask
 
-  task automatic reset_all();
-    rst_n          = 1'b0;
-    seed_a         = 32'h0000_0001;
-    seed_b         = 32'h0000_0001;
-    seed_a_load    = 1'b0;
-    seed_b_load    = 1'b0;
-    sampler_enable = 1'b0;
-    sampler_prob   = 16'd64;
-    act_valid      = 1'b0;
-    act_rank       = '0;
-    act_bank       = '0;
-    act_row        = '0;
-    window_tick    = 1'b0;
-    drfm_enable    = 1'b1;
-    threshold      = 12'd64;
-    window         = 16'd4;
-    q_push         = 1'b0;
-    q_push_bank    = '0;
-    q_push_row     = '0;
-    q_pop          = 1'b0;
-    ref_all        = 1'b0;
-    ref_set        = 1'b0;
-    ref_set_index  = '0;
-    rfm_enable     = 1'b1;
-    raaimt         = 8'd64;
-    raammt         = 10'd192;
-    rfm_done       = 1'b0;
-    p_act          = 50;
-    p_same_bank    = 30;
-    row_span       = 40;
-    bank_span      = TB_BANKS;
-    hammer_mode    = 0;
-    hot_bank       = 5;
-    hot_row        = 100;
-    sides          = 2;
-    side_index     = 0;
-    p_tick         = 0;
-    tick_every     = 0;
-    last_bank      = 0;
-    // Reset is released just after an edge, so the first cycle checked
-    // holds the reset value and the next edge takes the first step.
-    repeat (3) @(posedge clk);
-    #1;
-    rst_n        = 1'b1;
-    model_a      = REF_SEED_FIXED;
-    model_b      = REF_SEED_FIXED;
-    model_a_zero = 1'b0;
-    model_b_zero = 1'b0;
-    m_ticks      = 0;
-    model_clear();
-    expected.delete();
-  endtask
+  // Refresh: owed count at the limit after reset, the request at once urgent, and the count
+  // kept against time when the bench waits for every refresh to turn urgent
+  task automatic test_refresh(bit same_bank);
+    longint begin_cycle;
+    int unsigned paid;
+    longint due;
+    int unsigned owed;
+    default_config();
+    cfg.ref_same_bank = same_bank;
+    tim.refi = 16'd400;
+    reset_unit();
+    repeat (3) step();
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      if (bench.owed_status(r) != bench.limit_of_postpone())
+        bench.fail($sformatf("rank %0d owes %0d refreshes after reset, expected the limit %0d", r,
+                       bench.owed_status(r), bench.limit_of_postpone()));
+      if (maint_bus.req[r].level != MAINT_URGENT
+          || maint_bus.req[r].cmd != (same_bank ? CMD_REFSB : CMD_REFAB))
+        bench.fail($sformatf("rank %0d shows %s after reset, expected an urgent refresh", r,
+                       bench.request_text(maint_bus.req[r])));
+    end
 
-  // Sampler tests
-  task automatic test_sampler_reset();
-    run(200_000, 1'b0);
-  endtask
-
-  task automatic test_sampler_seed();
-    for (int round = 0; round < 20; round++) begin
-      seed_a = $urandom;
-      seed_b = $urandom;
-      seed_a_load = rand_below(2) == 0;
-      seed_b_load = !seed_a_load || rand_below(2) == 0;
-      run(1, 1'b0);
-      seed_a_load = 1'b0;
-      seed_b_load = 1'b0;
-      // The first state after the load is the seed itself
-      run(1, 1'b0);
-      run(rand_below(20_000) + 1, 1'b0);
+    bench.lazy_refresh = 1'b1;
+    bench.maint_delay_max = 2;
+    begin_cycle = now;
+    run(100 * 100);
+    due = (now - reset_end) * NCK_PER_CYCLE / tim.refi;
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      paid = same_bank ? bench.refsb_count[r][0] : bench.refab_count[r];
+      if (same_bank) for (int unsigned s = 1; s < SETS; s++)
+        if (bench.refsb_count[r][s] < paid) paid = bench.refsb_count[r][s];
+      owed = bench.owed_status(r);
+      $display("RESULT refresh rank %0d: %0d refreshes due since reset, %0d paid, %0d owed, at most %0d owed",
+               r, due + bench.limit_of_postpone(), paid, owed, bench.max_owed_seen[r]);
+      if (paid + owed > due + bench.limit_of_postpone() + 1 || paid + owed + 1 < due + bench.limit_of_postpone())
+        bench.fail($sformatf("rank %0d paid %0d and owes %0d, but %0d refreshes fell due", r, paid, owed,
+                       due + bench.limit_of_postpone()));
+      if (bench.max_owed_seen[r] != bench.limit_of_postpone())
+        bench.fail($sformatf("rank %0d owed at most %0d while refreshes waited to turn urgent", r,
+                       bench.max_owed_seen[r]));
     end
   endtask
 
-  task automatic test_sampler_zero_seed();
-    seed_a = 32'h0;
-    seed_a_load = 1'b1;
-    run(1, 1'b0);
-    seed_a_load = 1'b0;
-    run(1000, 1'b0);
-    if (!seed_a_zero || seed_b_zero) fail("zero seed on A not flagged alone");
-    seed_b = 32'h0;
-    seed_b_load = 1'b1;
-    run(1, 1'b0);
-    seed_b_load = 1'b0;
-    run(1000, 1'b0);
-    if (!seed_a_zero || !seed_b_zero) fail("zero seeds on A and B not both flagged");
-    // Both registers now run from the fixed value, never from zero
-    run(50_000, 1'b0);
-    seed_a = 32'h1234_5678;
-    seed_a_load = 1'b1;
-    run(1, 1'b0);
-    seed_a_load = 1'b0;
-    run(1000, 1'b0);
-    if (seed_a_zero || !seed_b_zero) fail("non-zero seed on A did not clear its flag alone");
-    // Zero seed and a pulse in the same cycle on both
-    seed_a = 32'h0;
-    seed_b = 32'h0;
-    seed_a_load = 1'b1;
-    seed_b_load = 1'b1;
-    run(1, 1'b0);
-    seed_a_load = 1'b0;
-    seed_b_load = 1'b0;
-    run(1000, 1'b0);
-  endtask
-
-  task automatic test_sampler_rate();
-    real rate;
-    real target;
-    sampler_enable = 1'b1;
-    drfm_enable    = 1'b1;
-    threshold      = 12'd4095;
-    sampler_prob   = 16'd1024;
-    p_act          = 100;
-    row_span       = 60_000;
-    seed_a         = $urandom;
-    seed_b         = $urandom;
-    seed_a_load    = 1'b1;
-    seed_b_load    = 1'b1;
-    run(1, 1'b0);
-    seed_a_load = 1'b0;
-    seed_b_load = 1'b0;
-    run(400_000);
-    drain();
-    rate   = real'(samples_seen) / real'(acts_sent);
-    target = 1024.0 / 65536.0;
-    $display("RESULT sampler_rate: %0d of %0d ACTs sampled, %f against %f", samples_seen,
-             acts_sent, rate, target);
-    if (rate < target * 0.9 || rate > target * 1.1) fail("sample rate off by more than 10%");
-    // Disabled sampler takes nothing
-    sampler_enable = 1'b0;
-    samples_seen   = 0;
-    run(10_000);
-    drain();
-    if (samples_seen != 0) fail("disabled sampler sampled");
-  endtask
-
-  // Table tests
-  task automatic test_frt_random();
-    threshold = 12'd24;
-    window    = 16'd2;
-    for (int round = 0; round < 6; round++) begin
-      // Rounds 4 and 5 clear the table often enough to keep the spillover
-      // below the threshold; the others let it flood
-      p_tick         = (round >= 4) ? 10 : 0;
-      p_act          = (round == 0) ? 100 : 30 + 20 * round;
-      p_same_bank    = (round == 1) ? 90 : 30;
-      bank_span      = (round == 2) ? 2 : TB_BANKS;
-      row_span       = (round == 3) ? 400 : 24;
-      sampler_enable = (round == 3 || round == 5);
-      sampler_prob   = 16'd2000;
-      run(50_000);
+  // Victim rule over one full row period, with double-sided, many-sided, wide and straddling
+  // patterns and background ACTs. The limit is the lowest unsaturated one for the bench's rate.
+  // The double-sided and straddling aggressors take POST_LEVEL - 1 ACTs in every window, which is
+  // the most that never posts, so their victims come close to T. The others draw their counts
+  // per window at random, around the post level.
+  task automatic test_hammer(bit same_bank, bit saturate);
+    int unsigned windows;
+    int unsigned rows_total;
+    int unsigned refreshes;
+    pattern_t pat;
+    default_config();
+    cfg.ref_same_bank = same_bank;
+    tim.refi = same_bank ? 16'd192 : 16'd128;
+    if (saturate) begin
+      cfg.frt_window_log2 = same_bank ? 4'd14 : 4'd13;
+      cfg.post_level = 20'd16;
+    end else begin
+      cfg.frt_window_log2 = 4'd6;
+      cfg.post_level = same_bank ? 20'd28 : 20'd24;
     end
-    drain();
-    $display("RESULT frt_random: %0d ACTs, %0d table posts", acts_sent, table_posts);
-  endtask
+    reset_unit();
+    windows = bench.period() / bench.window() + 1;
+    bench.victim_limit = 2 * windows * cfg.post_level;
+    bench.maint_delay_max = 3;
 
-  task automatic test_frt_hammer();
-    hammer_mode = 1;
-    p_act       = 100;
-    row_span    = 64;
-    window      = 16'd1;
-    tick_every  = 4000;
-    for (int round = 0; round < 6; round++) begin
-      sides     = (round < 2) ? 2 : 3 + 5 * round;
-      threshold = 12'(round < 3 ? 64 : 400);
-      hot_bank  = rand_below(TB_BANKS);
-      hot_row   = rand_below(60_000);
-      run(40_000);
-      drain();
+    pat.window_id = 0;
+    pat.next = 0;
+    pat.straddle = 0;
+    pat.tight = !saturate;
+    pat.filler_pct = saturate ? 60 : 0;
+    pat.rank = 0;
+    pat.bank = 3;
+    pat.rows = '{1000, 1002};
+    bench.patterns.push_back(pat);
+    pat.filler_pct = 0;
+    pat.tight = 0;
+    pat.rank = 1;
+    pat.bank = 10;
+    pat.rows.delete();
+    for (int unsigned i = 0; i < 10; i++) pat.rows.push_back(20000 + 2 * i);
+    bench.patterns.push_back(pat);
+    pat.rank = 0;
+    pat.bank = 17;
+    pat.rows.delete();
+    for (int unsigned i = 0; i < 24; i++) pat.rows.push_back(40000 + 2 * i);
+    bench.patterns.push_back(pat);
+    pat.rank = 1;
+    pat.bank = 30;
+    pat.straddle = 1;
+    pat.tight = !saturate;
+    pat.rows = '{60001, 60003};
+    bench.patterns.push_back(pat);
+    bench.background_pct = 20;
+
+    refreshes = saturate ? bench.period() / 8 : bench.period() + bench.window();
+    run_refreshes(refreshes);
+    drain();
+    bench.check_posts();
+
+    $display(
+        "RESULT %s: max victim count %0d (bank %0d row 0x%04h) against T %0d, %0d steps over, POST_LEVEL %0d, window %0d, R %0d, %0d refreshes of bank 0, %0d ACT, %0d posts (%0d table), %0d saturation posts counted (bench %0d to %0d), %0d DRFM",
+        test_name, bench.max_victim, bench.max_victim_bank, bench.max_victim_row, bench.victim_limit, bench.over_limit,
+        cfg.post_level, bench.window(), bench.period(), bench.bank_refreshes[0], bench.acts, bench.posts, bench.table_posts,
+        cfg_bus.refresh_st.frt_sat_count, bench.sat_strict, bench.sat_loose, bench.drfm_issued);
+    if (bench.over_limit != 0 || bench.max_victim > bench.victim_limit)
+      bench.fail($sformatf("max victim count %0d passes T %0d", bench.max_victim, bench.victim_limit));
+    if (bench.table_posts == 0) bench.fail("no table post in the run");
+    if (saturate) begin
+      if (!cfg_bus.refresh_st.frt_sat || cfg_bus.refresh_st.frt_sat_count == 0
+          || cfg_bus.refresh_st.frt_sat_count < 16'(bench.sat_strict)
+          || cfg_bus.refresh_st.frt_sat_count > 16'(bench.sat_loose) || bench.sat_loose == 0)
+        bench.fail($sformatf("saturation: status %0d, count %0d, expected %0d to %0d",
+                       cfg_bus.refresh_st.frt_sat, cfg_bus.refresh_st.frt_sat_count, bench.sat_strict,
+                       bench.sat_loose));
+    end else if (cfg_bus.refresh_st.frt_sat || bench.sat_loose != 0) begin
+      bench.fail($sformatf("saturation below the unsaturated limit: status %0d, count %0d, bench %0d",
+                     cfg_bus.refresh_st.frt_sat, cfg_bus.refresh_st.frt_sat_count, bench.sat_loose));
     end
-    drain();
-    $display("RESULT frt_hammer: %0d ACTs, %0d table posts", acts_sent, table_posts);
-    if (table_posts == 0) fail("hammer streams posted no DRFM from the table");
   endtask
 
-  task automatic test_frt_epoch();
-    threshold = 12'd40;
-    row_span  = 30;
-    p_tick    = 2;
-    for (int round = 0; round < 4; round++) begin
-      window = 16'(round);
-      run(30_000);
+  function automatic issue_t act_of(int unsigned rank, int unsigned bank, int unsigned row);
+    issue_t c = '0;
+    c.valid = 1'b1;
+    c.cmd = CMD_ACT;
+    c.rank = rank;
+    c.bank = bank;
+    c.row = ROW_W'(row);
+    return c;
+  endfunction
+
+  task automatic play_directed();
+    int unsigned guard = 0;
+    while (bench.directed.size() != 0 && guard < 5000) begin
+      step();
+      guard++;
     end
-    // A bank left idle across two clears must still read as empty
-    window    = 16'd1;
-    p_tick    = 0;
-    bank_span = 1;
-    run(2000);
-    run(100, 1'b0);
-    window_tick = 1'b1;
-    tick_every  = 50;
-    run(200, 1'b0);
-    tick_every = 0;
-    run(2000);
-    // Clear in the cycles around back-to-back ACTs of one bank
-    p_same_bank = 100;
-    p_act       = 100;
-    tick_every  = 7;
-    run(20_000);
-    tick_every = 0;
-    drain();
-  endtask
-
-  task automatic test_frt_post();
-    bank_span = 1;
-    row_span  = 1;
-    p_act     = 100;
-    threshold = 12'd10;
-    run(500);
-    drain();
-    if (posts_seen != 50) fail($sformatf("%0d posts from 500 ACTs at threshold 10", posts_seen));
-    // Threshold zero posts every ACT, and a disabled table posts nothing
-    threshold = 12'd0;
-    run(200);
-    drain();
-    drfm_enable = 1'b0;
-    posts_seen  = 0;
-    run(6000);
-    drain();
-    if (posts_seen != 0) fail("posts with DRFM disabled");
-    drfm_enable = 1'b1;
-    threshold   = 12'd4095;
-    run(200);
-    drain();
-  endtask
-
-  // DRFM queue: merge, drop and order against a queue model
-  task automatic test_drfm_queue();
-    int unsigned model_bank[$];
-    int unsigned model_row [$];
-    longint      drops;
-    longint      merges;
-    drops  = 0;
-    merges = 0;
-    for (int i = 0; i < 20_000; i++) begin
-      bit hit;
-      bit pop_now;
-      bit exp_drop;
-      @(negedge clk);
-      if ((model_bank.size() > 0) != q_head_valid) fail("queue head valid differs");
-      else if (q_head_valid && (q_head_bank != model_bank[0] || q_head_row != model_row[0]))
-        fail("queue head differs");
-      if (q_full != (model_bank.size() == TB_QUEUE_DEPTH)) fail("queue full differs");
-      q_push      = rand_below(100) < 60;
-      q_push_bank = BANK_W'(rand_below(3));
-      q_push_row  = ROW_W'(rand_below(4));
-      q_pop       = q_head_valid && rand_below(100) < 30;
-      #1;
-      hit = 1'b0;
-      foreach (model_bank[j]) begin
-        if (model_bank[j] == q_push_bank && model_row[j] == q_push_row) hit = 1'b1;
-      end
-      pop_now  = q_pop && model_bank.size() > 0;
-      exp_drop = q_push && !hit && model_bank.size() == TB_QUEUE_DEPTH && !pop_now;
-      if (q_drop != exp_drop) fail("queue drop differs");
-      checks++;
-      if (q_push && hit) merges++;
-      if (exp_drop) drops++;
-      if (pop_now) begin
-        void'(model_bank.pop_front());
-        void'(model_row.pop_front());
-      end
-      if (q_push && !hit && !exp_drop) begin
-        model_bank.push_back(q_push_bank);
-        model_row.push_back(q_push_row);
-      end
+    if (bench.directed.size() != 0) begin
+      bench.fail($sformatf("%0d directed ACTs found their banks blocked for 5000 cycles",
+                     bench.directed.size()));
+      bench.directed.delete();
     end
-    @(negedge clk);
-    q_push = 1'b0;
-    q_pop  = 1'b0;
-    $display("RESULT drfm_queue: %0d merged, %0d dropped", merges, drops);
-    if (drops == 0 || merges == 0) fail("queue stream hit no merge or no drop");
   endtask
 
-  // RAA counters and RFM request against a counter model
+  // Sampler posts to a bank whose DRFM is pending are merged and counted, and the pending row
+  // stays the first one. The bench breaks the block on purpose here, to reach the merge.
+  task automatic test_merge();
+    issue_t idle = '0;
+    default_config();
+    cfg.sampler_enable = 1'b1;
+    cfg.sampler_prob = 16'hFFFF;
+    cfg.post_level = 20'hF_FFFF;
+    tim.refi = 16'hFFFF;
+    reset_unit();
+    bench.maint_delay_max = 0;
+    run(60);
+
+    bench.maint_delay_max = 1_000_000;
+    bench.assume_sampled = 1'b1;
+    bench.rogue_acts = 1'b1;
+    for (int unsigned i = 0; i < 4; i++) begin
+      bench.directed.push_back(act_of(0, 5, 300 + 7 * i));
+      repeat (8) bench.directed.push_back(idle);
+    end
+    play_directed();
+    bench.rogue_acts = 1'b0;
+    bench.assume_sampled = 1'b0;
+    run(4);
+    if (!bench.shown[0] || bench.shown_req[0].cmd != CMD_DRFM || bench.shown_req[0].row != 300)
+      bench.fail($sformatf("rank 0 shows %s, expected the DRFM of the first row 0x012c",
+                     bench.request_text(maint_bus.req[0])));
+    bench.release_maint();
+    bench.maint_delay_max = 0;
+    run(20);
+    drain();
+    $display("RESULT merge: %0d sampler posts, %0d merged, DRFM_MERGE count %0d, %0d DRFM",
+             bench.sampler_posts, bench.merges, cfg_bus.refresh_st.drfm_merge_count, bench.drfm_issued);
+    if (cfg_bus.refresh_st.drfm_merge_count != 16'(bench.merges) || bench.merges != 3)
+      bench.fail($sformatf("DRFM_MERGE count %0d, expected %0d merges of 3 rogue ACTs",
+                     cfg_bus.refresh_st.drfm_merge_count, bench.merges));
+    if (bench.drfm_issued != 1) bench.fail($sformatf("%0d DRFM issued, expected one", bench.drfm_issued));
+    bench.check_posts();
+  endtask
+
+  function automatic void expect_rfm(int unsigned set, maint_level_e level, string what);
+    if (!bench.shown[0] || bench.shown_req[0].cmd != CMD_RFM || bench.shown_req[0].bank[BA_W-1:0] != set
+        || maint_bus.req[0].level != level)
+      bench.fail($sformatf("%s: rank 0 shows %s, expected RFM of set %0d at level %0d", what,
+                     bench.request_text(maint_bus.req[0]), set, level));
+  endfunction
+
+  // RAA counters and RFM: set choice, tie rule, levels and the block at RAAMMT. The directed
+  // ACTs go to banks whose set has an RFM pending, so they pass the block on purpose.
   task automatic test_raa();
-    int unsigned counts         [BANKS_PER_RANK];
-    int unsigned rfms;
-    int unsigned pending_since;
-    int unsigned history        [             3] [BANKS_PER_RANK];
-    bit          rfm_valid_prev;
-    rfm_valid_prev = 1'b0;
-    foreach (counts[b]) counts[b] = 0;
-    foreach (history[h, b]) history[h][b] = 0;
-    rfms          = 0;
-    pending_since = 0;
-    raaimt        = 8'd16;
-    raammt        = 10'd40;
-    for (int i = 0; i < 60_000; i++) begin
-      int unsigned max_count;
-      int unsigned best_set;
-      int unsigned set_max[4];
-      @(negedge clk);
-      for (int b = 0; b < BANKS_PER_RANK; b++) begin
-        if (32'(u_raa.raa_q[b]) != counts[b]) begin
-          fail($sformatf("RAA bank %0d is %0d, expected %0d", b, u_raa.raa_q[b], counts[b]));
-        end
-        // act_block follows the count of the previous cycle
-        if (act_block[b] != (history[0][b] >= raammt)) fail($sformatf("act_block of bank %0d", b));
-      end
-      // A new request names the set with the highest count two cycles back
-      foreach (set_max[s]) set_max[s] = 0;
-      for (int b = 0; b < BANKS_PER_RANK; b++) begin
-        if (history[1][b] > set_max[b%4]) set_max[b%4] = history[1][b];
-      end
-      best_set = 0;
-      for (int s = 1; s < 4; s++) if (set_max[s] > set_max[best_set]) best_set = s;
-      if (rfm_valid && !rfm_valid_prev && 32'(rfm_set) != best_set) begin
-        fail($sformatf("RFM request for set %0d, highest count in set %0d", rfm_set, best_set));
-      end
-      rfm_valid_prev = rfm_valid;
-      max_count = 0;
-      for (int b = 0; b < BANKS_PER_RANK; b++) if (counts[b] > max_count) max_count = counts[b];
-      if (max_count >= raaimt && !rfm_valid) pending_since++;
-      else pending_since = 0;
-      if (pending_since > 3) fail("bank at RAAIMT with no RFM request");
-      if (rfm_urgent && !rfm_valid) fail("urgent without a request");
-      // Drive ACTs to rank 0 only, never to a blocked bank
-      act_valid = rand_below(100) < 70;
-      act_rank  = '0;
-      act_bank  = BANK_W'(rand_below(8) == 0 ? 3 : rand_below(BANKS_PER_RANK));
-      if (act_block[IDX_W_TB'(act_bank)]) act_valid = 1'b0;
-      act_row = '0;
-      ref_all = !act_valid && rand_below(2000) == 0;
-      ref_set = !act_valid && !ref_all && rand_below(1000) == 0;
-      ref_set_index = 2'(rand_below(4));
-      // An RFM on the broadcast both ends the request and refreshes its set
-      rfm_done = !act_valid && !ref_all && !ref_set && rfm_valid && rand_below(20) == 0;
-      if (rfm_done) begin
-        ref_set       = 1'b1;
-        ref_set_index = rfm_set;
-      end
-      #1;
-      for (int h = 2; h > 0; h--) history[h] = history[h-1];
-      history[0] = counts;
-      for (int b = 0; b < BANKS_PER_RANK; b++) begin
-        if (ref_all || (ref_set && b % 4 == ref_set_index)) begin
-          counts[b] = (counts[b] > raaimt) ? counts[b] - raaimt : 0;
-        end else if (act_valid && act_bank == b && counts[b] < 1023) begin
-          counts[b]++;
-        end
-      end
-      if (rfm_done) rfms++;
-      checks++;
+    default_config();
+    cfg.rfm_enable = 1'b1;
+    cfg.drfm_enable = 1'b0;
+    cfg.raaimt = 8'd8;
+    cfg.raammt = 10'd20;
+    tim.refi = 16'd8000;
+    reset_unit();
+    bench.maint_delay_max = 0;
+    run(40);
+
+    // Set 0 reaches RAAIMT first, then sets 1 and 2 tie above it
+    bench.maint_delay_max = 1_000_000;
+    bench.rogue_acts = 1'b1;
+    for (int unsigned i = 0; i < 8; i++) bench.directed.push_back(act_of(0, 0, i));
+    for (int unsigned i = 0; i < 9; i++) begin
+      bench.directed.push_back(act_of(0, 6, 100 + i));
+      bench.directed.push_back(act_of(0, 1, 200 + i));
     end
-    @(negedge clk);
-    act_valid = 1'b0;
-    ref_all   = 1'b0;
-    ref_set   = 1'b0;
-    rfm_done  = 1'b0;
-    $display("RESULT raa: %0d RFMs issued", rfms);
-    if (rfms == 0) fail("no RFM was requested");
+    play_directed();
+    run(6);
+    expect_rfm(0, MAINT_PENDING, "first bank at RAAIMT");
+    bench.release_maint();
+    run(8);
+    expect_rfm(1, MAINT_PENDING, "tie between sets 1 and 2");
+    bench.release_maint();
+    run(8);
+    expect_rfm(2, MAINT_PENDING, "largest counter");
+
+    // RAAMMT in set 2 makes its RFM urgent and blocks the bank
+    for (int unsigned i = 0; i < 11; i++) bench.directed.push_back(act_of(0, 6, 300 + i));
+    play_directed();
+    run(6);
+    expect_rfm(2, MAINT_URGENT, "bank at RAAMMT");
+    if (!maint_bus.act_block[6]) bench.fail("bank 6 at RAAMMT is not blocked");
+    bench.rogue_acts = 1'b0;
+    bench.release_maint();
+    bench.maint_delay_max = 0;
+    run(10);
+
+    // Random ACTs with RFM on, every request checked as it shows
+    bench.background_pct = 90;
+    run(20_000);
+    bench.background_pct = 0;
+    drain();
+    $display("RESULT raa: %0d ACT, %0d RFM", bench.acts, cfg_bus.refresh_st.rfm_count);
+    if (cfg_bus.refresh_st.rfm_count == 0) bench.fail("no RFM in the run");
+
+    // RFM_ENABLE clear: no RFM and no block, whatever the counters
+    cfg.rfm_enable = 1'b0;
+    run(4);
+    for (int unsigned i = 0; i < 40; i++) bench.directed.push_back(act_of(1, 9, 500 + i));
+    play_directed();
+    run(6);
+    for (int unsigned r = 0; r < RANKS; r++)
+      if (maint_bus.req[r].cmd == CMD_RFM && maint_bus.req[r].level != MAINT_IDLE)
+        bench.fail("RFM requested with RFM_ENABLE clear");
+    if (maint_bus.act_block[BANKS_PER_RANK+9] && bench.owed_status(1) == 0)
+      bench.fail("bank 9 of rank 1 blocked with RFM_ENABLE clear");
+  endtask
+
+  // Sampler: every post must match the specification's LFSRs at one fixed offset between the
+  // bench's cycle and the DUT's, before and after a zero seed. The table never posts here.
+  task automatic test_sampler();
+    int split;
+    int offset_before;
+    int offset_after;
+    int unsigned wrong_before;
+    int unsigned wrong_after;
+    int unsigned sampled = 0;
+    default_config();
+    cfg.sampler_enable = 1'b1;
+    cfg.sampler_prob = 16'd16384;
+    cfg.post_level = 20'hF_FFFF;
+    tim.refi = 16'hFFFF;
+    reset_unit();
+    bench.trust_dut_posts = 1'b1;
+    bench.check_choice = 1'b0;
+    bench.spacing = 16;
+    bench.maint_delay_max = 0;
+    bench.background_pct = 100;
+    run(3000);
+
+    if (cfg_bus.refresh_st.seed_a_zero || cfg_bus.refresh_st.seed_b_zero)
+      bench.fail("a seed zero bit is set after reset");
+    bench.seed_load_cycle[0].push_back(now);
+    bench.seed_load_value[0].push_back(SEED_A_RESET);
+    cfg.seed_a = '0;
+    pulse.seed_a_load = 1'b1;
+    split = bench.act_cycle.size();
+    step();
+    run(3);
+    if (!cfg_bus.refresh_st.seed_a_zero || cfg_bus.refresh_st.seed_b_zero)
+      bench.fail($sformatf("zero SEED_A: SEED_A_ZERO %0d, SEED_B_ZERO %0d",
+                     cfg_bus.refresh_st.seed_a_zero, cfg_bus.refresh_st.seed_b_zero));
+    run(3000);
+    bench.background_pct = 0;
+    drain();
+
+    foreach (bench.act_sampled[i]) sampled += bench.act_sampled[i];
+    offset_before = bench.sampler_offset(0, split, wrong_before);
+    offset_after = bench.sampler_offset(split + 2, bench.act_cycle.size(), wrong_after);
+    $display(
+        "RESULT sampler: %0d ACT, %0d sampled at PROB %0d; before the zero seed %0d mismatches at offset %0d, after it %0d at offset %0d",
+        bench.act_cycle.size(), sampled, cfg.sampler_prob, wrong_before, offset_before, wrong_after,
+        offset_after);
+    if (bench.act_cycle.size() < 500) bench.fail("too few ACTs to judge the sampler");
+    if (wrong_before != 0 || wrong_after != 0)
+      bench.fail($sformatf("sampled ACTs differ from the LFSRs: %0d and %0d mismatches", wrong_before,
+                     wrong_after));
+
+    // A non-zero seed clears the bit
+    cfg.seed_a = 32'h1357_9BDF;
+    pulse.seed_a_load = 1'b1;
+    step();
+    run(3);
+    if (cfg_bus.refresh_st.seed_a_zero) bench.fail("SEED_A_ZERO stays set after a non-zero seed");
   endtask
 
   initial begin
-    errors = 0;
-    checks = 0;
-    cycle = 0;
-    posts_seen = 0;
-    acts_sent = 0;
-    samples_seen = 0;
-    table_posts = 0;
-    watchdog_limit = 5_000_000;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "sampler_reset";
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "refresh";
+    bench.name = test_name;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    reset_all();
-    unique case (test_name)
-      "sampler_reset":     test_sampler_reset();
-      "sampler_seed":      test_sampler_seed();
-      "sampler_zero_seed": test_sampler_zero_seed();
-      "sampler_rate":      test_sampler_rate();
-      "frt_random":        test_frt_random();
-      "frt_hammer":        test_frt_hammer();
-      "frt_epoch":         test_frt_epoch();
-      "frt_post":          test_frt_post();
-      "drfm_queue":        test_drfm_queue();
-      "raa":               test_raa();
-      "unit_maint":        test_unit_maint();
-      "unit_hammer":       test_unit_hammer();
-      default: begin
-        $display("FAIL %s: unknown test", test_name);
-        $finish;
-      end
+    bench.rng = 32'h9E37_79B9 ^ seed;
+    default_config();
+    issue_bus.slot[0] = '0;
+    issue_bus.slot[1] = '0;
+    case (test_name)
+      "refresh": test_refresh(0);
+      "refresh_same_bank": test_refresh(1);
+      "hammer": test_hammer(0, 0);
+      "hammer_same_bank": test_hammer(1, 0);
+      "hammer_saturated": test_hammer(0, 1);
+      "merge": test_merge();
+      "raa": test_raa();
+      "sampler": test_sampler();
+      default: bench.fail("unknown test");
     endcase
-    if (expected.size() != 0) fail($sformatf("%0d expected posts never checked", expected.size()));
-    if (errors == 0) begin
-      if (acts_sent > 0) begin
-        $display("PASS %s (seed %0d, %0d checks, %0d ACTs, %0d posts)", test_name, seed, checks,
-                 acts_sent, posts_seen);
-      end else begin
-        $display("PASS %s (seed %0d, %0d checks)", test_name, seed, checks);
-      end
-    end else begin
-      $display("FAIL %s: %0d errors", test_name, errors);
-    end
+    if (bench.errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, bench.errors);
     $finish;
   end
 
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on BLKSEQ */

@@ -1,25 +1,44 @@
-# Hammer management unit testbench, included from the top Makefile.
+# Refresh and hammer unit testbench and the DRAM model's own test, included from the top Makefile.
 # The testbench mixes int arithmetic with field widths, so its width warnings are off.
 
 REFRESH_BUILD := $(BUILD)/hammer
 REFRESH_BIN := $(REFRESH_BUILD)/obj/Voxl_refresh_tb
-REFRESH_SOURCES := rtl/oxl_pkg.sv rtl/oxl_refresh_pkg.sv rtl/oxl_issue_if.sv \
-	rtl/oxl_maint_if.sv rtl/oxl_cfg_if.sv rtl/oxl_ram_1r1w.sv rtl/oxl_refresh_sampler.sv \
-	rtl/oxl_refresh_frt.sv rtl/oxl_refresh_drfmq.sv rtl/oxl_refresh_raa.sv rtl/oxl_refresh.sv \
-	rtl/chk/oxl_ram_1r1w_chk.sv rtl/chk/oxl_refresh_chk.sv rtl/chk/oxl_refresh_hammer_chk.sv \
-	rtl/chk/oxl_refresh_sampler_chk.sv rtl/chk/oxl_refresh_drfmq_chk.sv \
-	rtl/chk/oxl_refresh_raa_chk.sv dv/refresh/oxl_refresh_tb.sv
-REFRESH_TESTS := sampler_reset sampler_seed sampler_zero_seed sampler_rate frt_random \
-	frt_hammer frt_epoch frt_post drfm_queue raa unit_maint unit_hammer
+REFRESH_RTL := $(filter rtl/oxl_pkg.sv rtl/oxl_refresh%.sv rtl/oxl_issue_if.sv rtl/oxl_maint_if.sv \
+	rtl/oxl_cfg_if.sv rtl/oxl_ram_1r1w.sv,$(shell cat $(RTL_F)))
+REFRESH_CHK := $(filter rtl/chk/oxl_refresh% rtl/chk/oxl_ram_1r1w_chk.sv,$(shell cat $(CHK_F)))
+REFRESH_SOURCES := $(REFRESH_RTL) $(REFRESH_CHK) dv/refresh/oxl_refresh_tb.sv
+REFRESH_TESTS := refresh refresh_same_bank hammer hammer_same_bank hammer_saturated merge raa \
+	sampler
 REFRESH_SEED ?= 1
 
 # Known issues: tests that fail and stay in the list without failing the run.
-# unit_hammer: at the reset settings a double-sided victim reaches 888 and an
-# eight-sided one 2,038 against the DRFM threshold of 512, which the row-hammer
-# accounting of the interface specification requires them to stay below.
-REFRESH_KNOWN := unit_hammer
+# refresh, refresh_same_bank: the owed count is 0 after reset, where the reset rules of the
+# interface specification put it at the limit with an urgent refresh.
+# hammer, hammer_same_bank, hammer_saturated, merge: a bank with a posted DRFM is not blocked,
+# and the posts follow the earlier count threshold instead of the post level.
+# sampler: the LFSRs leave reset at 1 instead of the specified dense seeds; a copy of the bench
+# with reset seeds of 1 matched every sampled ACT.
+REFRESH_KNOWN := refresh refresh_same_bank hammer hammer_same_bank hammer_saturated merge sampler
 
-.PHONY: refresh-test refresh-scripts
+# The DRAM-and-PHY model's own test, run with the unit tests
+MODEL_TEST_BIN := $(REFRESH_BUILD)/model/Voxl_dram_model_tb
+MODEL_TEST_SOURCES := rtl/oxl_pkg.sv dv/model/oxl_dram_model.sv dv/model/tests/oxl_dram_model_tb.sv
+
+.PHONY: refresh-test refresh-scripts model-test
+
+$(MODEL_TEST_BIN): $(MODEL_TEST_SOURCES)
+	@mkdir -p $(REFRESH_BUILD)/model
+	verilator --binary --timing -j 2 -Wno-fatal --top-module oxl_dram_model_tb \
+	  -Mdir $(REFRESH_BUILD)/model -o Voxl_dram_model_tb $(MODEL_TEST_SOURCES) \
+	  > $(REFRESH_BUILD)/model/build.log 2>&1 || { tail -40 $(REFRESH_BUILD)/model/build.log; exit 1; }
+
+model-test: $(MODEL_TEST_BIN)
+	@mkdir -p $(REFRESH_BUILD)/logs $(dir $(RESULTS))
+	@log=$(REFRESH_BUILD)/logs/dram_model.log; $(MODEL_TEST_BIN) > $$log 2>&1; code=$$?; \
+	grep -E "^(FAIL|PASS)" $$log; \
+	if [ $$code -eq 0 ] && grep -q "^PASS oxl_dram_model_tb" $$log && ! grep -q "^FAIL" $$log; then \
+	  echo "pass dram_model_selftest" >> $(RESULTS); \
+	else echo "fail dram_model_selftest" >> $(RESULTS); exit 1; fi
 
 $(REFRESH_BIN): $(REFRESH_SOURCES)
 	@mkdir -p $(REFRESH_BUILD)
@@ -33,9 +52,10 @@ refresh-scripts:
 # A test passes only with exit status 0, its own PASS line and no FAIL line.
 # Each outcome is also added to the results file that make test summarizes,
 # and a listed known issue that fails is recorded as known.
-refresh-test: $(REFRESH_BIN)
+refresh-test: $(REFRESH_BIN) $(MODEL_TEST_BIN)
 	@mkdir -p $(REFRESH_BUILD)/logs $(dir $(RESULTS))
 	@status=0; \
+	$(MAKE) --no-print-directory model-test || status=1; \
 	if python3 scripts/check_lfsr.py; then echo "pass refresh_check_lfsr" >> $(RESULTS); \
 	else echo "fail refresh_check_lfsr" >> $(RESULTS); status=1; fi; \
 	for t in $(REFRESH_TESTS); do \
