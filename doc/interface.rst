@@ -117,20 +117,27 @@ which it does after restoring ``HOST_CFG.RD_LATENCY``, the timing set and the
 hammer registers. AXI requests that arrive earlier are accepted and wait in
 the queues. Maintenance and recovery commands do not wait for the enable.
 
-The write-data pipeline, from the write-queue read to ``phy_wr_data``, holds
-no reset. Reset only stops new WRs from entering it, so every WR issued
-before the reset still gets its data ``WRDATA_DELAY`` cycles after the WR.
-``rst_n`` must be held low for at least ``WRDATA_DELAY`` + 2 cycles, so the
-pipeline is empty when reset ends.
+The write-data pipeline, from the write-queue read to ``phy_wr_data``, is a
+chain of ``WRDATA_DELAY`` stages that hold no reset. Reset only stops new WRs
+from entering it, so every WR issued before the reset, including one issued
+in a cycle in which ``rst_n`` is low, still gets its data ``WRDATA_DELAY``
+cycles after the WR. ``rst_n`` must be held low for at least ``WRDATA_DELAY``
++ 1 cycles (five), so that the chain is empty when reset ends, also after
+power-up, when its stages start with unknown values.
 
 A read-data valid that arrives after reset while no RD has issued since the
 reset is a post-reset return. Its word is dropped and counted in
-CNT_POST_RESET, with no record and no interrupt.
+CNT_POST_RESET, with no record and no interrupt. Once an RD has issued, a
+valid outside its due cycle is a PHY protocol error again. Recovery keeps
+every rank idle for longer than any read latency, so every return of an RD
+from before the reset arrives while no RD has issued.
 
 The bounds on refresh postponement and on victim counts (`Row-hammer
 accounting`_) are stated for operation without reset. A reset can add to
 them the refreshes that fall due during the reset and recovery, and a row
-period that contains a reset may give a victim up to 2 T.
+period that contains a reset may give a victim up to
+``T x (R / F + 2) / (R / F + 1)``, at most 1.5 ``T`` (see `Hammer
+management`_).
 
 Address map
 -----------
@@ -428,9 +435,12 @@ owed are those due minus the smallest count of REFsb over the four sets. A
 REFab pays one refresh in either mode. A rank owes at most
 ``REF_CFG.POSTPONE`` + 1 refreshes at any time, so no refresh is postponed
 more than ``POSTPONE`` intervals. This holds during write drains, timing
-commits and any traffic. A refresh is pending while one is owed, and no ACT
-goes to a rank (all-bank mode) or bank set (same-bank mode) whose refresh is
-pending. It turns urgent when the owed count reaches the limit.
+commits and any traffic. A rank takes a new value of REF_SAME_BANK only
+while it shows no refresh request and has issued the same number of REFsb to
+every bank set, so a shown REFab never turns into a REFsb or back. A
+refresh is pending while one is owed, and no ACT goes to a rank (all-bank
+mode) or bank set (same-bank mode) whose refresh is pending. It turns urgent
+when the owed count reaches the limit.
 
 Scheduling
 ----------
@@ -534,35 +544,49 @@ refreshes of a bank with ``CTRL.REF_SAME_BANK`` = 0, 16,384 with it set) and
 A WINDOW_LOG2 above log2 ``R`` is taken as log2 ``R``. For example, in normal
 mode at the reset window of 64 refreshes ``R / F + 1`` is 129, so ``T`` =
 131,072 gives ``P`` = 508, the reset value. In same-bank mode at the same
-window it is 257, and the same ``T`` gives 255. The refresh mode and P must
-be changed together.
+window it is 257, and the same ``T`` gives 255. The refresh mode, the window
+and P are changed together, in the order given at the end of this section.
 
 The table holds 16 entries (row, count) and a spillover count per bank,
-counts of 20 bits. For an ACT of row ``r`` the table of its bank is updated as
-follows:
+with counts of 20 bits that stop at 1,048,575. An empty table has every entry
+at row 0 with count 0, equal to the spillover count. For an ACT of row ``r``
+the table of its bank is updated as follows:
 
-- If an entry holds ``r``, its count rises by one.
+- If an entry holds ``r`` (the lowest-numbered one, if several hold it), its
+  count rises by one.
 - Otherwise the lowest-numbered entry whose count equals the spillover count
-  takes ``r`` with the spillover count plus one. Every entry starts at 0,
-  equal to the spillover count.
+  takes ``r`` with the spillover count plus one.
 - Otherwise the spillover count rises by one.
 
-An entry's count is therefore never below the ACTs of its row in the
-window, and a row without an entry has had at most the spillover count.
-When ``CTRL.DRFM_ENABLE`` is set and the updated count reaches ``P``, a DRFM
-of ``r`` is posted. When the spillover count has reached ``P``, every ACT of
-a row without an entry posts a DRFM of its row (a saturation post), which is
-counted in CNT_FRT_SAT and sets STATUS.FRT_SATURATED and ``IRQ_FRT_SAT``.
+The ACT's updated count is the new count of its entry in the first two cases
+and the new spillover count in the third. An entry's count is therefore
+never below the ACTs of its row in the window, and a row without an entry
+has had at most the spillover count. When ``CTRL.DRFM_ENABLE`` is set and
+the updated count is at least ``P``, a DRFM of ``r`` is posted. A post for
+an ACT whose row had no entry is a saturation post. It happens once the
+spillover count has reached ``P - 1``, and from then on every ACT of a row
+without an entry posts. Saturation posts are counted in CNT_FRT_SAT, and each
+sets STATUS.FRT_SATURATED and ``IRQ_FRT_SAT``.
 
-A bank's table is emptied at every F-th refresh of that bank, counting the
-REFab of its rank and the REFsb of its bank set. Windows are counted in
-refresh commands, so postponement cannot stretch them. An ACT in the cycle
-of the emptying refresh counts in the new window.
+Refreshes are counted per bank set from 0 at reset, every REFab of the rank
+and every REFsb of the set adding one. A bank's table is emptied at each
+refresh that brings its set's count to a multiple of ``F``. Windows are
+counted in refresh commands, so postponement cannot stretch them. ACTs and
+refreshes take effect in command order, so an ACT before the emptying
+refresh is emptied with its window. When a rank takes a new refresh mode
+(see `Refresh`_) or the effective WINDOW_LOG2 changes, every table of the
+rank is emptied and its counts restart at 0.
 
 A post sets the bank's DRFM pending register to the row. While it is set,
-the bank takes no ACT, and its DRFM request is urgent within the
-MAINT_HIT limit. When the DRFM issues the register clears and the entry's
-count returns to the spillover count of the bank. No post is ever dropped.
+the bank takes no ACT, and its DRFM request is urgent within the MAINT_HIT
+limit. When the DRFM issues the register clears, and at the bank's next ACT,
+before that ACT is counted, the lowest-numbered entry holding the row returns
+to the spillover count. No post is ever dropped. A bank also takes no ACT in
+the four cycles after each of its ACTs, while its table update is in flight,
+so every post is in its register before the bank's next ACT and a post never
+finds its bank's register set. If an ACT reached a pending bank anyway, its
+post would be merged with the register, which keeps its row, and counted in
+CNT_DRFM_MERGE. CNT_DRFM_MERGE therefore reads 0 in operation.
 
 The sampler XORs two 32-bit Fibonacci LFSRs with feedback polynomials
 x^32 + x^22 + x^2 + x + 1 (A) and x^32 + x^26 + x^23 + x^22 + x^16 + x^12 +
@@ -579,13 +603,31 @@ enough that the low bits of the XOR are uniform from the first cycle. An ACT
 is sampled when ``CTRL.SAMPLER_ENABLE`` is set and bits 15:0 of the XOR in
 its broadcast cycle are below ``SAMPLER_PROB.PROB``. A sampled ACT posts a
 DRFM of its row when DRFM_ENABLE is set, unless the table posts for the same
-ACT. A sampler post to a bank whose DRFM pending register is already set is
-merged with it and counted in CNT_DRFM_MERGE.
+ACT. A sampler post is handled like a table post, and its DRFM brings the
+row's entry back to the spillover count in the same way.
 
 Each rank shows one maintenance request at a time. A free rank takes, in
 this order, an urgent refresh, an urgent RFM, a DRFM of its lowest-numbered
 pending bank, a pending RFM and a pending refresh, and keeps it until its
-command is on the broadcast. A DRFM request is always urgent.
+command is on the broadcast. A DRFM request is always urgent, and it keeps
+its bank and row even if a lower-numbered bank posts while it waits. A post
+can be offered from the sixth cycle after the broadcast cycle of its ACT. A
+held RFM is shown urgent while the rank's refresh is urgent.
+
+A controller reset, a refresh-mode change or a window change restarts the
+windows with empty tables, and a reset also clears every DRFM pending
+register. A row period that contains one such restart has at most
+``R / F + 2`` windows, and in each of them an aggressor takes at most ``P``
+ACTs before it posts or its window ends. Across a reset that leaves the mode
+and window as they were, a victim therefore takes at most
+``2 x (R / F + 2) x P`` ACTs, which is at most
+``T x (R / F + 2) / (R / F + 1)``. In normal mode at the reset window that is
+132,080 for ``T`` = 131,072 (1.008 ``T``), and at ``F`` = ``R`` it is 1.5
+``T``. Across a mode or window change the parts of the period before and after
+the change each give a victim at most ``T``, so the bound is 2 ``T``, provided
+the smaller of the old and new ``P`` is in force at every moment. Software
+therefore writes POST_LEVEL before the change when ``P`` falls and after it
+when ``P`` rises. Each further reset within one row period adds ``2 P``.
 
 Row-hammer accounting
 ---------------------
@@ -635,6 +677,9 @@ No W beat waits for a read burst, so WREADY never depends on the R channel.
 A W beat to a line with reads waiting to forward from its write-queue slot
 is held until their copies are in the reorder buffer, which needs no R
 handshake, and while it is held the splitter tags no new read of that line.
+The wait is therefore bounded by the copies already counted. A read tagged
+in the cycle before a W beat's compare holds that beat for one cycle, until
+the read's forward decision is made.
 
 .. list-table::
    :header-rows: 1
@@ -717,6 +762,15 @@ A compare in the cycle of a WR broadcast treats the slot as freed, so a read
 then goes to DRAM (its RD follows the WR) and a W beat takes a new slot.
 The read latency is cut to one cycle, because only the order of returns
 matters here.
+
+The timing unit of the RTL registers its finalists on arrival, so a
+finalist of cycle ``k + 1`` is on the broadcast, or rejected, in cycle
+``k + 3``, one cycle later than in the table. The WR data fetch, the DRAM
+command and the slot free move with the broadcast, and ``locked`` still
+covers ``k + 1`` and ``k + 2``. A W beat compared in ``k + 3`` therefore
+meets either the broadcast, which frees the slot, or the reject, which
+unlocks it. Both models still step the timing of the table and were not run
+again with the extra cycle.
 
 Both models check the properties below. A model passes only when the checker
 reports no error and has proved the liveness property for every state.
@@ -830,15 +884,26 @@ and the RTL must follow them.
        the whole line with a fresh codeword or is dropped on an
        uncorrectable merge, where scrub would not write back either
    * - a scrub request whose line is in the untagged range of a burst
-     - it is held until those lines have tags, like a W beat
+     - it is accepted at once. A scrub carries no new data, so a line
+       tagged later either forwards from the scrub slot and takes the
+       merge's data and status, or goes to DRAM, where the line holds the
+       same data with or without the write-back
+   * - a W beat waits on a forward count
+     - the splitter skips the requester whose head burst is at that line
+       and serves the others, so no new read of the line gets a tag while
+       the count is not zero
    * - a W beat or a read meets a cancelled slot
      - a cancelled slot is left out of every compare. The W beat takes a new
        slot, and the read goes to DRAM
    * - the write-after-read compare
-     - it looks at AXI reads whose RD has not issued. Merge reads belong to
-       the slot itself, and forwarded reads are left out
+     - it looks at AXI reads whose RD has not issued, from the cycle after
+       the read's tag, so reads that are not yet in the scheduler's pool are
+       seen. In the cycle right after the tag the read's W beats are held
+       instead. Merge reads belong to the slot itself, and forwarded reads
+       are left out
    * - a forward copy and a W beat in flight to the same slot
-     - the copy waits for the beat's RAM write
+     - the copy waits for the beat's RAM write, also while merge fills of
+       other slots keep the write port
    * - a W beat and a merge fill want the write-queue RAM write port
      - the fill wins and the beat waits a cycle, with WREADY low
 
@@ -905,13 +970,17 @@ Bursts
 ------
 
 Accepted read bursts wait in a queue per requester of 16 bursts. A burst
-leaves its queue when its last line has a tag. The interconnect must keep at
-most 16 read bursts of one requester outstanding, from the AR handshake to
-RLAST. Under that limit a queue never fills, so ARREADY never drops for one
-requester because of another. If the limit is broken, ARREADY stays low
-while the queue of the waiting AR's requester is full, which stalls the AR
-channel and loses nothing. One requester keeps at most 16 lines in flight,
-so a stream of single-line probes needs at least four active requesters to
+leaves its queue when its last line has a tag. The splitter serves the
+requesters with a burst in turn, one line a cycle, and skips a requester
+that holds ``HOST_CFG.ROB_CAP`` reorder-buffer slots. The interconnect must
+keep at most 16 read bursts of one requester outstanding, from the AR
+handshake to RLAST. Under that limit a queue never fills, so ARREADY never
+drops for one requester because of another. If the limit is broken, the AR
+that finds its queue full is still accepted and waits in a one-entry skid
+register, and ARREADY is low from the next cycle until that AR has moved
+into its queue. This stalls the AR channel and loses nothing. ARREADY comes
+from that register only. One requester keeps at most 16 lines in flight, so
+a stream of single-line probes needs at least four active requesters to
 reach the activation bound.
 
 Only ``AxSIZE`` = 6 (64 bytes) is served, with INCR bursts of 1 to 256 beats
@@ -947,8 +1016,8 @@ Errors
      - that read poisoned, record, ``IRQ_PHY_ERR``
    * - record FIFO full
      - record dropped, overflow flag set, drop counted, ``IRQ_REC_OVERFLOW``
-   * - host event queue full (PHY errors, merge results)
-     - event counted in CNT_EVENT_DROP, ``IRQ_EVENT_DROP``
+   * - host event queue full (stray and missing read-data valids, uncorrectable merge reads)
+     - event counted in CNT_EVENT_DROP, ``IRQ_EVENT_DROP``. AXI request errors are never dropped, because AW waits for room and one entry is always free for an AR error
    * - read-data valid after reset before any RD
      - word dropped, counted in CNT_POST_RESET
    * - frequent-row table spillover at the post level
@@ -1030,7 +1099,10 @@ any bounded-distance Reed-Solomon decoder gives the same codeword results.
 The mark is sampled in the cycle the line enters the decoder (``ret_valid``),
 from ``mark_valid`` and ``mark_dev`` of the line's rank, and it applies to all
 four codewords of that line. A change of the mark affects only lines that
-enter later. A ``mark_dev`` value of 10 to 15 counts as no mark.
+enter later. A ``mark_dev`` value of 10 to 15 counts as no mark. Every
+decoded line carries the mark it was decoded with, on both paths, as
+``marked`` and ``mark_dev`` of ``dec``. ``marked`` is 0 when there was no
+mark, and ``mark_dev`` then has no meaning.
 
 The corrections of the four codewords then go through the line check:
 
@@ -1481,16 +1553,23 @@ no further effect.
 Scrub and marking
 ~~~~~~~~~~~~~~~~~
 
-Every corrected AXI read whose corrections are not all in the marked device
-of its rank queues its line for a demand scrub (when DEMAND_ENABLE is set).
-The queue holds 8 lines. A line that finds it full is dropped and counted in
-CNT_DEMAND_DROP, and the patrol reaches it later. The patrol starts at line
+Every line is judged against the mark it was decoded with, which its report
+carries (``marked`` and ``mark_dev``, sampled at the decoder input). The
+rank's mark when the report arrives may differ, because a mark can change
+while reads are in flight, and it is not used for this. A line is "in the
+mark" when it was decoded with a mark and every device it corrected is the
+marked one.
+
+Every corrected AXI read that is not in the mark queues its line for a demand
+scrub (when DEMAND_ENABLE is set). The queue holds 8 lines. A line that finds
+it full is dropped and counted in CNT_DEMAND_DROP, and the patrol reaches it
+later. The patrol starts at line
 0 after reset and asks for the next line, in line order and wrapping after
 line 2^29 - 1, once per PATROL_INTERVAL cycles while PATROL_ENABLE is set.
 Demand lines go ahead of the patrol. At most one patrol line is owed at a
 time, so a patrol that the host holds off for many intervals does not catch
-up with a burst of lines afterwards. A scrub line whose corrections are not
-all in the marked device is written back and counted in CNT_SCRUB_WRITE.
+up with a burst of lines afterwards. A corrected scrub line that is not in
+the mark is written back and counted in CNT_SCRUB_WRITE.
 
 Each of the twenty devices (ten per rank) has an 8-bit bucket. It rises by
 one for every corrected line with a correction in that device, saturating at
@@ -1500,10 +1579,27 @@ BUCKET_THRESHOLD. In a rank with no mark and with AUTO_MARK_ENABLE set, the
 lowest-numbered device that crosses is marked (DEV_MARKED). Any other device
 that crosses on the same line, and any device other than the marked one that
 crosses in a marked rank, gives one SECOND_DEV record with those devices in
-its mask. The mark takes effect three cycles after the report of the line
-that crossed, and lines already past the decoder input keep their mode.
+its mask. Whether a crossing marks a device or gives SECOND_DEV depends on
+the rank's mark in the cycle of the crossing, so a rank is never marked
+twice. The mark takes effect three cycles after the report of the line that
+crossed, and lines already past the decoder input keep their mode.
+
+A second device that fails completely in a marked rank makes every line of
+that rank uncorrectable, so it gives poisoned lines and no corrections. Each
+rank therefore also has an 8-bit bucket of poisoned lines. It rises by one
+for every poisoned line of the rank that was decoded with a mark, from any
+source (AXI read, merge read or scrub read) but never for a lost line, and
+it saturates, leaks and crosses like a device bucket, with the same
+BUCKET_THRESHOLD and BUCKET_LEAK. A crossing gives one SECOND_DEV record with
+the rank and the line's address. Its device mask is empty, because a
+poisoned line does not show which device failed. For example, with
+BUCKET_THRESHOLD at 12 and no leak step in between, the twelfth poisoned
+read of a marked rank gives the record, and the first eleven give only
+their UNCORR_READ records. Poisoned lines decoded without a mark never
+count, because before a mark one failing device plus a stray error already
+poisons a line, which says nothing about a second device.
 
 A MARK write acts when ``pstrb[0]`` is set. SET marks DEVICE in RANK,
 replacing any mark there, and is ignored for a DEVICE above 9. CLEAR removes
-the mark of RANK and empties its ten buckets. When both are set, SET wins
-unless it is ignored. Software marks raise no record or interrupt.
+the mark of RANK and empties its ten device buckets and its poisoned-line
+bucket. When both are set, SET wins unless it is ignored. Software marks raise no record or interrupt.

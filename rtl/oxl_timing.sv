@@ -3,9 +3,11 @@
 // Counters in nCK for every rule are kept per bank, per bank group and per
 // rank. They hold all commands up to the previous broadcast, and the command
 // on the broadcast now is added through small phase masks, so the issue stage
-// of this cycle sees every command before the one it places. The issue stage
-// picks one finalist per slot at its earliest legal phase and registers it as
-// the next broadcast, which also drives the PHY command ports.
+// of this cycle sees every command before the one it places. Finalists are
+// registered on arrival, and in the next cycle the issue stage picks one per
+// slot at its earliest legal phase and registers it as the broadcast, which
+// also drives the PHY command ports. A finalist offered in cycle k is thus on
+// the broadcast, or rejected, in cycle k + 2.
 module oxl_timing
   import oxl_pkg::*;
   import oxl_timing_pkg::*;
@@ -13,6 +15,7 @@ module oxl_timing
     parameter  int unsigned RANKS_P           = RANKS,
     parameter  int unsigned BANK_GROUPS_P     = BANK_GROUPS,
     parameter  int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
+    parameter  int unsigned RECOVERY_NCK_P    = (1 << T_W) - 1,
     localparam int unsigned BANKS_PER_RANK_P  = BANK_GROUPS_P * BANKS_PER_GROUP_P
 ) (
     input logic              clk,
@@ -202,6 +205,7 @@ module oxl_timing
 
   // Per-bank state
   logic     [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            open_now;
+  logic     [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            known_now;
   logic     [RANKS_P-1:0][BANKS_PER_RANK_P-1:0][ROW_W-1:0] row_now;
   ph_mask_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            act_mask;
   ph_mask_t [RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            ref_mask;
@@ -238,6 +242,7 @@ module oxl_timing
           .cas_effect (cas_effect),
           .aprd_effect(aprd_effect),
           .open_now   (open_now[r][b]),
+          .known_now  (known_now[r][b]),
           .row_now    (row_now[r][b]),
           .act_mask   (act_mask[r][b]),
           .ref_mask   (ref_mask[r][b]),
@@ -355,8 +360,11 @@ module oxl_timing
         .expired(rank_expired[r][1])
     );
 
+    // The rank-wide counter starts at its recovery wait, so no command goes
+    // out before everything issued ahead of a reset has completed.
     oxl_timing_cnt #(
-        .W(T_W)
+        .W          (T_W),
+        .RESET_COUNT(RECOVERY_NCK_P)
     ) u_any (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -428,6 +436,7 @@ module oxl_timing
 
   // Issue stage
   logic issue_enable;
+  logic fin_held;
 
   assign issue_enable = init_q && tim_stable;
 
@@ -441,6 +450,7 @@ module oxl_timing
       .enable           (issue_enable),
       .fin              (cand.fin),
       .open_now         (open_now),
+      .known_now        (known_now),
       .row_now          (row_now),
       .act_mask         (act_mask),
       .ref_mask         (ref_mask),
@@ -458,19 +468,19 @@ module oxl_timing
       .bus_mask         (bus_mask[NCK_PER_CYCLE-1:0]),
       .slot_q           (slot_q),
       .issued_q         (cand.issued),
-      .rejected_q       (cand.rejected)
+      .rejected_q       (cand.rejected),
+      .held             (fin_held)
   );
 
   assign issue.slot = slot_q;
 
   // Readiness toward the scheduler. Bit MASK_AHEAD of each mask tells whether
-  // the command may go in the cycle after next, which is the cycle the
-  // scheduler's next finalists will be placed in.
+  // the command may go at phase 3 of the cycle after next.
   logic idle_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank.open   <= '0;
+      bank.open   <= '1;
       bank.row    <= '0;
       bank.act_ok <= '0;
       bank.rd_ok  <= '0;
@@ -488,10 +498,10 @@ module oxl_timing
           bank.row[flat] <= row_now[r][b];
           bank.act_ok[flat] <= !open_now[r][b] && act_mask[r][b][MASK_AHEAD] &&
               group_act_mask[r][g][MASK_AHEAD] && rank_act_mask[r][MASK_AHEAD];
-          bank.rd_ok[flat] <= open_now[r][b] && cas_mask[r][b][MASK_AHEAD] &&
+          bank.rd_ok[flat] <= open_now[r][b] && known_now[r][b] && cas_mask[r][b][MASK_AHEAD] &&
               group_rd_mask[r][g][MASK_AHEAD] && rank_rd_mask[r][MASK_AHEAD] &&
               rank_any_mask[r][MASK_AHEAD];
-          bank.wr_ok[flat] <= open_now[r][b] && cas_mask[r][b][MASK_AHEAD] &&
+          bank.wr_ok[flat] <= open_now[r][b] && known_now[r][b] && cas_mask[r][b][MASK_AHEAD] &&
               group_wr_mask[r][g][MASK_AHEAD] && rank_wr_mask[r][MASK_AHEAD] &&
               rank_any_mask[r][MASK_AHEAD];
           bank.pre_ok[flat] <= open_now[r][b] && pre_mask[r][b][MASK_AHEAD] &&
@@ -503,8 +513,9 @@ module oxl_timing
     end
   end
 
-  // The command chosen this cycle is on the broadcast when idle is read
-  assign bank.idle = idle_q && !slot_q[0].valid && !slot_q[1].valid;
+  // The command chosen this cycle is on the broadcast when idle is read, and a
+  // held finalist may still issue
+  assign bank.idle = idle_q && !slot_q[0].valid && !slot_q[1].valid && !fin_held;
 
   // Fields this unit does not read
   logic unused;

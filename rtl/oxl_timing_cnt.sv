@@ -10,7 +10,8 @@ module oxl_timing_cnt
   import oxl_timing_pkg::*;
 #(
     parameter int unsigned W = T_W,
-    parameter int unsigned SOURCES = 1
+    parameter int unsigned SOURCES = 1,
+    parameter int unsigned RESET_COUNT = 0
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -53,7 +54,7 @@ module oxl_timing_cnt
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q <= '0;
+      count_q <= W'(RESET_COUNT);
     end else if (raise_valid && raise > count_dec) begin
       count_q <= raise;
     end else begin
