@@ -222,13 +222,36 @@ module oxl_sched
           merge: desc.rd.kind == KIND_MERGE,
           age: '0,
           next_hit: 1'b0,
-          mixed: 1'b0
+          mixed: 1'b0,
+          shared: 1'b0
       };
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       rd_offer[b] = rd_head[b];
       if (!rd_head[b].valid && desc.rd_valid && rd_enq_bank[b]) rd_offer[b] = rd_fresh;
+    end
+  end
+
+  // Presence of each kind
+  // Registered, so a write or read of the other kind can still be offered in
+  // the cycle after the preferred kind appears.
+  logic [RANKS_P-1:0] rank_reads_q;
+  logic writes_ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rank_reads_q <= '0;
+      writes_ready_q <= 1'b0;
+    end else begin
+      rank_reads_q <= '0;
+      writes_ready_q <= 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (rd_head[b].valid) rank_reads_q[b/RANK_BANKS] <= 1'b1;
+        if (wr_head[b].valid && wr_allowed_q[wr_head[b].tag[WQ_IDX_W-1:0]]) begin
+          writes_ready_q <= 1'b1;
+        end
+      end
     end
   end
 
@@ -248,6 +271,8 @@ module oxl_sched
         .pre_ok       (bank.pre_ok[b]),
         .enable         (cfg.cfg.sched_enable),
         .drain          (drain),
+        .rank_reads     (rank_reads_q[b/RANK_BANKS]),
+        .writes_ready   (writes_ready_q),
         .blacklist      (blacklist_active),
         .maint_pending  (maint_pending[b]),
         .maint_urgent   (maint_urgent[b]),

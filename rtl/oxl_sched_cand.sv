@@ -1,8 +1,10 @@
 // Candidate of one bank
 //
 // The bank picks the head of its active queue (writes in drain mode, reads
-// otherwise, the other queue when the active one has nothing eligible) and
-// turns it into ACT, RD, WR or PRE against the open row. We count the column
+// otherwise) and turns it into ACT, RD, WR or PRE against the open row. The
+// other queue is offered only when the preferred kind is absent: in read mode
+// a write goes when its rank has no read queued, and in a drain a read other
+// than a merge read goes when no eligible write is queued. We count the column
 // commands since the ACT and since ACTs to the bank were blocked, so the
 // row-hit limits end a run with auto-precharge. A bank whose row is unknown
 // after reset only offers its recovery PRE. The candidate is registered as the
@@ -29,6 +31,8 @@ module oxl_sched_cand
 
     input logic                  enable,
     input logic                  drain,
+    input logic                  rank_reads,
+    input logic                  writes_ready,
     input logic [REQUESTERS-1:0] blacklist,
     input logic                  maint_pending,
     input logic                  maint_urgent,
@@ -73,11 +77,11 @@ module oxl_sched_cand
   logic hit;
   logic act_suppress;
 
-  assign rd_avail = rd_head.valid;
-  assign wr_avail = wr_head.valid && wr_allowed;
+  assign rd_avail = rd_head.valid && (!drain || rd_head.merge || !writes_ready);
+  assign wr_avail = wr_head.valid && wr_allowed && (drain || !rank_reads);
   assign use_wr = drain ? wr_avail : wr_avail && !rd_avail;
   assign sel = use_wr ? wr_head : rd_head;
-  assign have = use_wr || sel.valid;
+  assign have = use_wr || rd_avail;
   assign hit = open && !row_unknown && sel.row == open_row;
   assign act_suppress = maint_pending || act_block || quiesce || !enable;
 
@@ -112,7 +116,9 @@ module oxl_sched_cand
         ap: !sel.next_hit || row_last || blocked_last,
         tag: sel.tag
     };
-    cand.prio[PRIO_CLEAN] = !(have && blacklist[sel.requester]);
+    // A listed head that another requester waits behind keeps its priority,
+    // so the blacklist cannot hold that request up behind it.
+    cand.prio[PRIO_CLEAN] = !(have && blacklist[sel.requester] && !sel.shared);
     cand.prio[PRIO_PREFER] = drain ? use_wr || sel.merge : !use_wr;
     cand.prio[PRIO_AGE_W-1:0] = age_bucket(sel.age);
     bare_pre = 1'b0;
@@ -151,9 +157,9 @@ module oxl_sched_cand
     end
   end
 
-  // The selected head's mixed flag is read through rd_head and wr_head
+  // The selected head's valid and mixed flags are read through rd_head and wr_head
   logic unused;
-  assign unused = sel.mixed;
+  assign unused = sel.valid || sel.mixed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

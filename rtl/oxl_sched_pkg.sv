@@ -15,7 +15,8 @@ package oxl_sched_pkg;
   localparam logic [PRIO_W-1:0] PRIO_MAINT_URGENT = 8'hFF;
   localparam logic [PRIO_W-1:0] PRIO_MAINT_PENDING = 8'h7F;
 
-  // Head of one bank queue; mixed is set while the queue holds more than one row
+  // Head of one bank queue; mixed is set while the queue holds more than one
+  // row, shared while it holds more than one requester
   typedef struct packed {
     logic             valid;
     logic [TAG_W-1:0] tag;
@@ -26,6 +27,7 @@ package oxl_sched_pkg;
     logic [AGE_W-1:0] age;
     logic             next_hit;
     logic             mixed;
+    logic             shared;
   } head_t;
 
   // Candidate of one bank; rank and bank follow from its position

@@ -7,8 +7,10 @@
 // reloads the head from the pool entry its next pointer names, and at most
 // one CAS pop and one drop pop happen per cycle, on different queues. Each
 // queue also counts the neighbours in it that differ in row, which tells the
-// row-hit limit whether a miss waits behind the head, and every queued read
-// is compared against the read age limit for the drain exit.
+// row-hit limit whether a miss waits behind the head, and likewise the
+// neighbours that differ in requester, which lifts the blacklist demotion of
+// a head that another requester waits behind. Every queued read is compared
+// against the read age limit for the drain exit.
 module oxl_sched_queue
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
@@ -50,12 +52,14 @@ module oxl_sched_queue
   logic [POOL-1:0] pool_merge;
   logic [POOL-1:0][TAG_W-1:0] pool_next;
   logic [POOL-1:0] pool_next_hit;
+  logic [POOL-1:0] pool_next_same;
   logic [POOL-1:0][AGE_W-1:0] pool_age;
 
   // Queue state
   head_t [QUEUES-1:0] head;
   logic [QUEUES-1:0][TAG_W-1:0] tail;
   logic [QUEUES-1:0][TAG_W-1:0] head_next;
+  logic [QUEUES-1:0] head_next_same;
 
   logic [QUEUES-1:0] enq;
   logic [QUEUES-1:0] pop_cas;
@@ -86,6 +90,8 @@ module oxl_sched_queue
   logic wr_link;
   logic rd_same_row;
   logic wr_same_row;
+  logic rd_same_requester;
+  logic wr_same_requester;
 
   always_comb begin
     rd_tail_sel = '0;
@@ -100,6 +106,8 @@ module oxl_sched_queue
     end
     rd_same_row = rd_enq.row == pool_row[rd_tail_sel];
     wr_same_row = wr_enq.row == pool_row[wr_tail_sel];
+    rd_same_requester = rd_enq.requester == pool_requester[rd_tail_sel];
+    wr_same_requester = wr_enq.requester == pool_requester[wr_tail_sel];
   end
 
   // Refill reads for the two pop ports
@@ -109,6 +117,8 @@ module oxl_sched_queue
   head_t drop_refill;
   logic [TAG_W-1:0] cas_refill_next;
   logic [TAG_W-1:0] drop_refill_next;
+  logic cas_refill_same;
+  logic drop_refill_same;
 
   always_comb begin
     cas_next  = '0;
@@ -126,7 +136,8 @@ module oxl_sched_queue
         merge: pool_merge[cas_next],
         age: age_step(pool_age[cas_next]),
         next_hit: pool_next_hit[cas_next],
-        mixed: 1'b0
+        mixed: 1'b0,
+        shared: 1'b0
     };
     drop_refill = '{
         valid: 1'b1,
@@ -137,10 +148,13 @@ module oxl_sched_queue
         merge: pool_merge[drop_next],
         age: age_step(pool_age[drop_next]),
         next_hit: pool_next_hit[drop_next],
-        mixed: 1'b0
+        mixed: 1'b0,
+        shared: 1'b0
     };
     cas_refill_next = pool_next[cas_next];
     drop_refill_next = pool_next[drop_next];
+    cas_refill_same = pool_next_same[cas_next];
+    drop_refill_same = pool_next_same[drop_next];
   end
 
   // Pool writes
@@ -169,10 +183,12 @@ module oxl_sched_queue
     if (rd_link) begin
       pool_next[rd_tail_sel] <= rd_enq.tag;
       pool_next_hit[rd_tail_sel] <= rd_same_row;
+      pool_next_same[rd_tail_sel] <= rd_same_requester;
     end
     if (wr_link) begin
       pool_next[wr_tail_sel] <= wr_enq.tag;
       pool_next_hit[wr_tail_sel] <= wr_same_row;
+      pool_next_same[wr_tail_sel] <= wr_same_requester;
     end
   end
 
@@ -185,14 +201,18 @@ module oxl_sched_queue
     desc_t in;
     /* verilator lint_on UNUSEDSIGNAL */
     logic same_row;
+    logic same_requester;
     head_t refill;
     logic [TAG_W-1:0] refill_next;
+    logic refill_same;
     head_t fresh;
 
     assign in = IS_WRITE ? wr_enq : rd_enq;
     assign same_row = IS_WRITE ? wr_same_row : rd_same_row;
+    assign same_requester = IS_WRITE ? wr_same_requester : rd_same_requester;
     assign refill = pop_drop[q] ? drop_refill : cas_refill;
     assign refill_next = pop_drop[q] ? drop_refill_next : cas_refill_next;
+    assign refill_same = pop_drop[q] ? drop_refill_same : cas_refill_same;
     assign fresh = '{
             valid: 1'b1,
             tag: in.tag,
@@ -202,7 +222,8 @@ module oxl_sched_queue
             merge: in.kind == KIND_MERGE,
             age: '0,
             next_hit: 1'b0,
-            mixed: 1'b0
+            mixed: 1'b0,
+            shared: 1'b0
         };
 
     always_ff @(posedge clk) begin
@@ -210,6 +231,7 @@ module oxl_sched_queue
         head[q] <= '0;
         tail[q] <= '0;
         head_next[q] <= '0;
+        head_next_same[q] <= 1'b0;
       end else begin
         head[q].age <= age_step(head[q].age);
 
@@ -226,9 +248,11 @@ module oxl_sched_queue
           head[q] <= refill;
           if (refill.tag == tail[q]) begin
             head[q].next_hit <= enq[q] && same_row;
+            head_next_same[q] <= enq[q] && same_requester;
             if (enq[q]) head_next[q] <= in.tag;
           end else begin
             head_next[q] <= refill_next;
+            head_next_same[q] <= refill_same;
           end
           if (enq[q]) tail[q] <= in.tag;
         end else if (enq[q]) begin
@@ -236,6 +260,7 @@ module oxl_sched_queue
             head[q] <= fresh;
           end else if (single[q]) begin
             head[q].next_hit <= same_row;
+            head_next_same[q] <= same_requester;
             head_next[q] <= in.tag;
           end
           tail[q] <= in.tag;
@@ -244,19 +269,26 @@ module oxl_sched_queue
     end
   end
 
-  // Row changes between neighbours
+  // Row and requester changes between neighbours
   logic [QUEUES-1:0][BREAK_W-1:0] breaks;
+  logic [QUEUES-1:0][BREAK_W-1:0] requester_breaks;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       breaks <= '0;
+      requester_breaks <= '0;
     end else begin
       for (int q = 0; q < QUEUES; q++) begin
         logic same_row;
-        logic leaving;
+        logic same_requester;
+        logic popping;
         same_row = (q < NUM_BANKS) ? rd_same_row : wr_same_row;
-        leaving = (pop_cas[q] || pop_drop[q]) && !single[q] && !head[q].next_hit;
-        breaks[q] <= breaks[q] + BREAK_W'(link[q] && !same_row) - BREAK_W'(leaving);
+        same_requester = (q < NUM_BANKS) ? rd_same_requester : wr_same_requester;
+        popping = (pop_cas[q] || pop_drop[q]) && !single[q];
+        breaks[q] <= breaks[q] + BREAK_W'(link[q] && !same_row) -
+            BREAK_W'(popping && !head[q].next_hit);
+        requester_breaks[q] <= requester_breaks[q] + BREAK_W'(link[q] && !same_requester) -
+            BREAK_W'(popping && !head_next_same[q]);
       end
     end
   end
@@ -267,6 +299,8 @@ module oxl_sched_queue
       wr_head[b] = head[NUM_BANKS+b];
       rd_head[b].mixed = |breaks[b];
       wr_head[b].mixed = |breaks[NUM_BANKS+b];
+      rd_head[b].shared = |requester_breaks[b];
+      wr_head[b].shared = |requester_breaks[NUM_BANKS+b];
     end
   end
 
