@@ -8,6 +8,7 @@ module oxl_sched_chk
     parameter int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
     parameter int unsigned MAX_WAIT = 100000,
     parameter int unsigned BL_SERVE_BOUND = 24,
+    parameter int unsigned SEEN = 8,
     localparam int unsigned RANK_BANKS = BANK_GROUPS_P * BANKS_PER_GROUP_P,
     localparam int unsigned NUM_BANKS = RANKS_P * RANK_BANKS,
     localparam int unsigned POOL = 2 ** TAG_W
@@ -15,7 +16,7 @@ module oxl_sched_chk
     input logic clk,
     input logic rst_n,
 
-    // Only tag, kind and requester of a descriptor are checked here
+    // Rank and bank of a descriptor come in through the queue selects
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                  rd_valid,
     input desc_t                 rd,
@@ -58,6 +59,8 @@ module oxl_sched_chk
     input logic       [NUM_BANKS-1:0]        act_block,
     input logic       [  RANKS_P-1:0]        maint_live,
     input logic       [          7:0]        maint_hit_limit,
+    input logic       [          7:0]        row_hit_limit,
+    input logic                              drain,
     input bank_cand_t [NUM_BANKS-1:0]        bank_cand
 );
 
@@ -70,6 +73,7 @@ module oxl_sched_chk
   logic [POOL-1:0][QUEUE_W-1:0] tag_queue;
   logic [POOL-1:0][SEQ_W-1:0] tag_seq;
   logic [POOL-1:0][REQ_W-1:0] tag_requester;
+  logic [POOL-1:0][ROW_W-1:0] tag_row;
   logic [POOL-1:0][31:0] tag_wait;
   logic [QUEUES-1:0][SEQ_W-1:0] push_count;
   logic [QUEUES-1:0][SEQ_W-1:0] pop_count;
@@ -118,6 +122,7 @@ module oxl_sched_chk
         tag_queue[rd.tag] <= QUEUE_W'(rd_queue);
         tag_seq[rd.tag] <= push_count[rd_queue];
         tag_requester[rd.tag] <= rd.requester;
+        tag_row[rd.tag] <= rd.row;
         push_count[rd_queue] <= push_count[rd_queue] + 1'b1;
       end
       if (wr_valid) begin
@@ -125,6 +130,7 @@ module oxl_sched_chk
         tag_queue[wr.tag] <= QUEUE_W'(wr_queue);
         tag_seq[wr.tag] <= push_count[wr_queue];
         tag_requester[wr.tag] <= wr.requester;
+        tag_row[wr.tag] <= wr.row;
         push_count[wr_queue] <= push_count[wr_queue] + 1'b1;
       end
     end
@@ -494,6 +500,130 @@ module oxl_sched_chk
     else $error("bank %0d took more than %0d column commands with ACTs blocked", b, blocked_cap);
   end
 
+  // Row-hit limit
+  // While a request that misses the open row has been queued for SEEN cycles,
+  // so every command chosen since has seen it, a column command to the bank
+  // is at most the ROW_HIT-th since the ACT, or the first when ROW_HIT is 0.
+  logic [NUM_BANKS-1:0][ROW_W-1:0] act_row;
+  logic [NUM_BANKS-1:0][7:0] row_cas;
+  logic [NUM_BANKS-1:0] miss_queued;
+  logic [NUM_BANKS-1:0][3:0] miss_for;
+  logic [3:0] row_limit_for;
+  logic [7:0] row_hit_limit_last;
+  logic [7:0] row_cap;
+  logic [NUM_BANKS-1:0] act_hit;
+
+  assign row_cap = (row_hit_limit == '0) ? 8'd1 : row_hit_limit;
+
+  always_comb begin
+    act_hit = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (slot[0].valid && slot[0].cmd == CMD_ACT && slot[0].rank == RANK_W'(b / RANK_BANKS) &&
+          slot[0].bank == {BG_W'((b % RANK_BANKS) / BANKS_PER_GROUP_P),
+                           BA_W'((b % RANK_BANKS) % BANKS_PER_GROUP_P)}) begin
+        act_hit[b] = 1'b1;
+      end
+    end
+    miss_queued = '0;
+    for (int t = 0; t < POOL; t++) begin
+      int unsigned bank_index;
+      bank_index = int'(tag_queue[t]) % NUM_BANKS;
+      if (queued[t] && tag_row[t] != act_row[bank_index]) miss_queued[bank_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_row <= '0;
+      row_cas <= '0;
+      miss_for <= '0;
+      row_limit_for <= '0;
+      row_hit_limit_last <= '0;
+    end else begin
+      row_hit_limit_last <= row_hit_limit;
+      if (row_hit_limit != row_hit_limit_last) row_limit_for <= '0;
+      else if (!(&row_limit_for)) row_limit_for <= row_limit_for + 4'd1;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (act_hit[b]) begin
+          act_row[b] <= slot[0].row;
+          row_cas[b] <= '0;
+        end else if (cas_pop && col_issue_hit[b] && !(&row_cas[b])) begin
+          row_cas[b] <= row_cas[b] + 8'd1;
+        end
+        if (!miss_queued[b] || act_hit[b]) miss_for[b] <= '0;
+        else if (!(&miss_for[b])) miss_for[b] <= miss_for[b] + 4'd1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_row_hit
+    a_row_hits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cas_pop && col_issue_hit[b] && miss_for[b] >= 4'(SEEN) && row_limit_for >= 4'(SEEN) |->
+        row_cas[b] < row_cap)
+    else $error("bank %0d took column command %0d of its row with a miss queued, limit %0d",
+                b, row_cas[b] + 8'd1, row_cap);
+  end
+
+  // Other kind only when the preferred kind is absent
+  // In read mode a WR goes to a rank only when no read is queued for it, and
+  // in a drain a RD other than a merge read only when no eligible write
+  // heads a bank queue. Both are checked once the condition has held for
+  // SEEN cycles, which covers the commands already chosen.
+  logic [RANKS_P-1:0] rank_read_queued;
+  logic [RANKS_P-1:0][3:0] rank_read_for;
+  logic write_ready;
+  logic [3:0] write_ready_for;
+  logic [3:0] mode_for;
+  logic drain_last;
+
+  always_comb begin
+    rank_read_queued = '0;
+    for (int t = 0; t < POOL; t++) begin
+      if (queued[t] && int'(tag_queue[t]) < NUM_BANKS) begin
+        rank_read_queued[int'(tag_queue[t])/RANK_BANKS] = 1'b1;
+      end
+    end
+    write_ready = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (wr_head[b].valid && eligible[wr_head[b].tag[WQ_IDX_W-1:0]] &&
+          !cancel[wr_head[b].tag[WQ_IDX_W-1:0]]) begin
+        write_ready = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rank_read_for <= '0;
+      write_ready_for <= '0;
+      mode_for <= '0;
+      drain_last <= 1'b0;
+    end else begin
+      drain_last <= drain;
+      if (drain != drain_last) mode_for <= '0;
+      else if (!(&mode_for)) mode_for <= mode_for + 4'd1;
+      for (int r = 0; r < RANKS_P; r++) begin
+        if (!rank_read_queued[r]) rank_read_for[r] <= '0;
+        else if (!(&rank_read_for[r])) rank_read_for[r] <= rank_read_for[r] + 4'd1;
+      end
+      if (!write_ready) write_ready_for <= '0;
+      else if (!(&write_ready_for)) write_ready_for <= write_ready_for + 4'd1;
+    end
+  end
+
+  a_read_mode_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cas_pop && slot[1].cmd == CMD_WR && !drain && mode_for >= 4'(SEEN) |->
+      rank_read_for[slot[1].rank] < 4'(SEEN))
+  else $error("WR to rank %0d in read mode while reads wait for the rank", slot[1].rank);
+
+  a_drain_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cas_pop && slot[1].cmd == CMD_RD && cas_tag < MERGE_TAG_BASE && drain &&
+      mode_for >= 4'(SEEN) |-> write_ready_for < 4'(SEEN))
+  else $error("RD in a drain while an eligible write heads a bank queue");
+
   // Scheduling disabled: no request command issues once the chosen ones are out
   logic [2:0] disabled_for;
 
@@ -551,5 +681,7 @@ bind oxl_sched oxl_sched_chk #(
     .act_block      (maint.act_block),
     .maint_live     (maint_live),
     .maint_hit_limit(cfg.cfg.maint_hit_limit),
+    .row_hit_limit  (cfg.cfg.row_hit_limit),
+    .drain          (drain),
     .bank_cand      (bank_cand)
 );
