@@ -455,18 +455,41 @@ when the write queue holds ``SCHED_WM.WQ_HIGH`` lines or its oldest line has
 waited ``SCHED_WM.WR_AGE_LIMIT`` cycles. In a drain writes are preferred.
 The drain ends at the first of these:
 
-- the write queue holds ``SCHED_WM.WQ_LOW`` lines or fewer;
+- the write queue holds ``SCHED_WM.WQ_LOW`` lines or fewer and no line in
+  it has waited ``WR_AGE_LIMIT`` cycles;
 - ``DRAIN_CFG.WR_MAX`` WRs have issued in the drain;
 - at least ``DRAIN_CFG.WR_MIN`` WRs have issued in the drain and a queued
   read of a requester that is not blacklisted has waited more than
   ``READ_AGE.RD_AGE_LIMIT`` cycles, counted from the later of its arrival
   in the scheduler and the start of the drain.
 
-After a drain that ended on the WR count or the read age, no drain starts
-until ``DRAIN_CFG.RD_MIN`` reads have issued or no read is queued. In either
-mode a request of the other kind issues when no request of the preferred
-kind can. A saturated write stream therefore alternates bounded drains with
-read service.
+A drain started by the write age limit therefore runs until the aged line
+has issued, even when it is the only line queued. After a drain that ended
+on the WR count or the read age, no drain starts until ``DRAIN_CFG.RD_MIN``
+reads have issued or no read is queued. A saturated write stream therefore
+alternates bounded drains with read service.
+
+A request of the other kind is offered only where the preferred kind is
+absent:
+
+- In read mode a bank offers a WR only while no read is queued for its rank.
+- In a drain a bank offers a RD only while no bank queue has an eligible
+  write at its head. Merge reads are offered in both modes, so a write queue
+  full of partial writes cannot deadlock.
+
+A write that is not eligible (it waits for its merge read, for reads that
+forward from it or for an older read of its line) does not hold reads back.
+The two rules differ because the turnarounds differ. The write-to-read
+turnaround delays only reads of the rank that took the WR, but the
+read-to-write turnaround holds the whole data bus. Without these rules a
+command of the other kind restarts the turnaround that keeps the preferred
+kind from being ready, so the preferred kind can wait without bound. For
+example, a writer that sends one WR to rank 0 every 13 cycles would keep
+every rank-0 read waiting in read mode while the write queue stays nearly
+empty, and in a drain a read streamer would keep every WR waiting, so the
+drain never reaches ``WR_MIN``. The presence of each kind is sampled a cycle
+before the candidates are formed, so a command of the other kind that was
+already chosen when the preferred kind appeared can still issue.
 
 The scheduler sees an exit condition within 2 cycles, and a WR chosen before
 the drain ended (at most one per rank) can still issue after it. With
@@ -508,6 +531,16 @@ blacklisted when it takes ``BLACKLIST.BL_THRESHOLD`` consecutive column
 commands, and the list is cleared every ``BLACKLIST.BL_INTERVAL`` cycles. A
 blacklisted requester's requests still issue when no other request can.
 
+The blacklist demotes a bank queue head only while every request in that
+queue (the bank's read queue or its write queue) belongs to the head's
+requester. A head that a request of another requester waits behind keeps
+its normal priority. For example, a probe queued behind a blacklisted
+streamer in one bank waits only for the streamer's requests ahead of it,
+and the row-hit limit closes the streamer's row after ``ROW_HIT`` column
+commands each time, so the probe is not held until the list clears. Other
+requesters can therefore speed up a blacklisted requester's requests in a
+bank they share, but only those queued ahead of their own.
+
 A request of a blacklisted requester that is the only request queued in the
 scheduler takes its column command within 24 cycles. Cycles in which its
 next command (PRE, ACT or the column command) waits for a DRAM timing rule
@@ -516,6 +549,18 @@ nor cycles with a maintenance request, recovery, a timing commit or
 SCHED_ENABLE clear. ``make formal`` proves this bound at
 one rank of two banks, bounded to depth 40, and the top-level tests check it
 in every run.
+
+While other requests compete, the scheduler gives a demoted request no
+bound. It issues only in a cycle in which no ready request of a requester
+that is not blacklisted is offered for the same command slot, and other
+requesters can fill every slot (several probe requesters near the
+activation bound do). The list clears at most ``BL_INTERVAL`` + 2 cycles
+after the requester was listed, and the request then competes by age like
+any other. Its requester is listed again, though, as soon as its other
+requests take ``BL_THRESHOLD`` consecutive column commands, which can
+happen before this request issues, so not even the interval bounds the
+wait. A request in a bank queue shared with another requester is not
+demoted (see above), so it waits as any other request does.
 
 Hammer management
 -----------------
