@@ -7,7 +7,8 @@ module oxl_sched_chk
     parameter int unsigned BANK_GROUPS_P = BANK_GROUPS,
     parameter int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
     parameter int unsigned MAX_WAIT = 100000,
-    parameter int unsigned BL_SERVE_BOUND = 4096,
+    parameter int unsigned BL_SERVE_BOUND = 24,
+    parameter int unsigned SEEN = 8,
     localparam int unsigned RANK_BANKS = BANK_GROUPS_P * BANKS_PER_GROUP_P,
     localparam int unsigned NUM_BANKS = RANKS_P * RANK_BANKS,
     localparam int unsigned POOL = 2 ** TAG_W
@@ -15,7 +16,7 @@ module oxl_sched_chk
     input logic clk,
     input logic rst_n,
 
-    // Only tag, kind and requester of a descriptor are checked here
+    // Rank and bank of a descriptor come in through the queue selects
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                  rd_valid,
     input desc_t                 rd,
@@ -42,6 +43,7 @@ module oxl_sched_chk
     input logic [NUM_BANKS-1:0] drop_bank,
 
     input logic [NUM_BANKS-1:0]            open,
+    input logic [NUM_BANKS-1:0]            row_unknown,
     input logic [NUM_BANKS-1:0][ROW_W-1:0] open_row,
     input logic [NUM_BANKS-1:0]            bank_open,
     input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row,
@@ -49,7 +51,17 @@ module oxl_sched_chk
     input logic                  commit_req,
     input logic                  quiet,
     input logic [REQUESTERS-1:0] blacklist,
-    input logic [          15:0] bl_interval
+    input logic [          15:0] bl_interval,
+
+    input logic                              sched_enable,
+    input logic                              recovery,
+    input logic       [NUM_BANKS-1:0]        maint_pending,
+    input logic       [NUM_BANKS-1:0]        act_block,
+    input logic       [  RANKS_P-1:0]        maint_live,
+    input logic       [          7:0]        maint_hit_limit,
+    input logic       [          7:0]        row_hit_limit,
+    input logic                              drain,
+    input bank_cand_t [NUM_BANKS-1:0]        bank_cand
 );
 
   localparam int unsigned QUEUES = 2 * NUM_BANKS;
@@ -61,6 +73,7 @@ module oxl_sched_chk
   logic [POOL-1:0][QUEUE_W-1:0] tag_queue;
   logic [POOL-1:0][SEQ_W-1:0] tag_seq;
   logic [POOL-1:0][REQ_W-1:0] tag_requester;
+  logic [POOL-1:0][ROW_W-1:0] tag_row;
   logic [POOL-1:0][31:0] tag_wait;
   logic [QUEUES-1:0][SEQ_W-1:0] push_count;
   logic [QUEUES-1:0][SEQ_W-1:0] pop_count;
@@ -109,6 +122,7 @@ module oxl_sched_chk
         tag_queue[rd.tag] <= QUEUE_W'(rd_queue);
         tag_seq[rd.tag] <= push_count[rd_queue];
         tag_requester[rd.tag] <= rd.requester;
+        tag_row[rd.tag] <= rd.row;
         push_count[rd_queue] <= push_count[rd_queue] + 1'b1;
       end
       if (wr_valid) begin
@@ -116,6 +130,7 @@ module oxl_sched_chk
         tag_queue[wr.tag] <= QUEUE_W'(wr_queue);
         tag_seq[wr.tag] <= push_count[wr_queue];
         tag_requester[wr.tag] <= wr.requester;
+        tag_row[wr.tag] <= wr.row;
         push_count[wr_queue] <= push_count[wr_queue] + 1'b1;
       end
     end
@@ -233,13 +248,15 @@ module oxl_sched_chk
 
   // Finalists
   logic [NUM_BANKS-1:0] fin_banks;
-  logic [NUM_BANKS-1:0] fin_banks_last;
+  logic [NUM_BANKS-1:0] fin_masking;
+  logic [NUM_BANKS-1:0] fin_masking_last;
   logic fin_unique;
   logic fin_cas_queued;
   logic fin_alt_group;
 
   always_comb begin
     fin_banks = '0;
+    fin_masking = '0;
     fin_unique = 1'b1;
     fin_cas_queued = 1'b1;
     fin_alt_group = 1'b1;
@@ -250,6 +267,9 @@ module oxl_sched_chk
             if (fin[r][f].bank == {BG_W'(i / BANKS_PER_GROUP_P), BA_W'(i % BANKS_PER_GROUP_P)}) begin
               if (fin_banks[r*RANK_BANKS+i]) fin_unique = 1'b0;
               fin_banks[r*RANK_BANKS+i] = 1'b1;
+              if (is_cas_cmd(fin[r][f].cmd) && !fin[r][f].ap) begin
+                fin_masking[r*RANK_BANKS+i] = 1'b1;
+              end
             end
           end
         end
@@ -266,15 +286,16 @@ module oxl_sched_chk
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) fin_banks_last <= '0;
-    else fin_banks_last <= fin_banks;
+    if (!rst_n) fin_masking_last <= '0;
+    else fin_masking_last <= fin_masking;
   end
 
   a_fin_unique :
   assert property (@(posedge clk) disable iff (!rst_n) fin_unique);
 
+  // After a column finalist without auto-precharge the bank skips a cycle
   a_fin_not_masked :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|(fin_banks & fin_banks_last)))
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(fin_banks & fin_masking_last)))
   else $error("finalist offered while its bank waits for a result");
 
   a_fin_cas_queued :
@@ -366,7 +387,8 @@ module oxl_sched_chk
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     a_open_agrees :
     assert property (@(posedge clk) disable iff (!rst_n)
-        open[b] && open_for[b] == 2'd3 |-> bank_open[b] && bank_row[b] == open_row[b])
+        open[b] && !row_unknown[b] && open_for[b] == 2'd3 |->
+        bank_open[b] && bank_row[b] == open_row[b])
     else $error("bank %0d open in the scheduler but not in bank_if", b);
   end
 
@@ -393,31 +415,22 @@ module oxl_sched_chk
       quiet && commit_req |-> !slot[0].valid && !slot[1].valid);
 
   // Blacklist
-  // A listed requester must leave the list within one interval, and a
-  // requester that alone has requests queued must get a column grant within
-  // BL_SERVE_BOUND cycles even while listed.
+  // A listed requester must leave the list within one interval. The service
+  // bound is the one the formal harness proves: a request of a blacklisted
+  // requester that is the only request queued takes its column command
+  // within BL_SERVE_BOUND cycles. The harness's timing unit takes a legal
+  // command within two tries, so here we leave out the cycles in which the
+  // request's bank candidate waits for DRAM timing or a write waits for its
+  // slot to become eligible, and every cycle with maintenance, recovery, a
+  // commit or scheduling disabled.
   logic [REQUESTERS-1:0][16:0] listed_for;
-  logic [REQUESTERS-1:0][31:0] alone_for;
-  logic [REQUESTERS-1:0] has_queued;
-
-  always_comb begin
-    has_queued = '0;
-    for (int t = 0; t < POOL; t++) if (queued[t]) has_queued[tag_requester[t]] = 1'b1;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       listed_for <= '0;
-      alone_for  <= '0;
     end else begin
       for (int q = 0; q < REQUESTERS; q++) begin
         listed_for[q] <= blacklist[q] ? listed_for[q] + 1'b1 : '0;
-        if (blacklist[q] && has_queued == REQUESTERS'(1 << q) &&
-            !(cas_pop && tag_requester[cas_tag] == REQ_W'(q))) begin
-          alone_for[q] <= alone_for[q] + 1;
-        end else begin
-          alone_for[q] <= '0;
-        end
       end
     end
   end
@@ -427,11 +440,203 @@ module oxl_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         listed_for[q] <= {1'b0, bl_interval} + 17'd2)
     else $error("requester %0d blacklisted past one interval", q);
-
-    a_bl_served :
-    assert property (@(posedge clk) disable iff (!rst_n) alone_for[q] < BL_SERVE_BOUND)
-    else $error("blacklisted requester %0d not served within %0d cycles", q, BL_SERVE_BOUND);
   end
+
+  logic [TAG_W-1:0] lone_tag;
+  logic lone;
+  logic lone_excused;
+  logic [31:0] lone_for;
+
+  always_comb begin
+    int unsigned bank_index;
+    lone_tag = '0;
+    for (int t = 0; t < POOL; t++) if (queued[t]) lone_tag = TAG_W'(t);
+    lone = $countones(queued) == 1 && blacklist[tag_requester[lone_tag]];
+    bank_index = int'(tag_queue[lone_tag]) % NUM_BANKS;
+    lone_excused = !sched_enable || recovery || commit_req || |maint_live || |act_block ||
+        (bank_cand[bank_index].valid && !bank_cand[bank_index].prio[PRIO_READY]) ||
+        (lone_tag >= WQ_TAG_BASE && !(eligible[lone_tag[WQ_IDX_W-1:0]] &&
+                                      !cancel[lone_tag[WQ_IDX_W-1:0]]));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lone_for <= '0;
+    end else if (!lone || (cas_pop && cas_tag == lone_tag)) begin
+      lone_for <= '0;
+    end else if (!lone_excused) begin
+      lone_for <= lone_for + 1;
+    end
+  end
+
+  a_bl_served :
+  assert property (@(posedge clk) disable iff (!rst_n) lone_for < BL_SERVE_BOUND)
+  else $error("blacklisted request tag %0d alone and not served within %0d cycles", lone_tag,
+              BL_SERVE_BOUND);
+
+  // Maintenance hit limit
+  // Once ACTs to a bank are blocked, its open row takes at most MAINT_HIT
+  // further column commands, or one when MAINT_HIT is 0.
+  logic [NUM_BANKS-1:0][7:0] blocked_cas;
+  logic [7:0] blocked_cap;
+
+  assign blocked_cap = (maint_hit_limit == '0) ? 8'd1 : maint_hit_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_cas <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!(maint_pending[b] || act_block[b])) blocked_cas[b] <= '0;
+        else if (cas_pop && col_issue_hit[b] && !(&blocked_cas[b]))
+          blocked_cas[b] <= blocked_cas[b] + 8'd1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_blocked
+    a_maint_hits :
+    assert property (@(posedge clk) disable iff (!rst_n) blocked_cas[b] <= blocked_cap)
+    else $error("bank %0d took more than %0d column commands with ACTs blocked", b, blocked_cap);
+  end
+
+  // Row-hit limit
+  // While a request that misses the open row has been queued for SEEN cycles,
+  // so every command chosen since has seen it, a column command to the bank
+  // is at most the ROW_HIT-th since the ACT, or the first when ROW_HIT is 0.
+  logic [NUM_BANKS-1:0][ROW_W-1:0] act_row;
+  logic [NUM_BANKS-1:0][7:0] row_cas;
+  logic [NUM_BANKS-1:0] miss_queued;
+  logic [NUM_BANKS-1:0][3:0] miss_for;
+  logic [3:0] row_limit_for;
+  logic [7:0] row_hit_limit_last;
+  logic [7:0] row_cap;
+  logic [NUM_BANKS-1:0] act_hit;
+
+  assign row_cap = (row_hit_limit == '0) ? 8'd1 : row_hit_limit;
+
+  always_comb begin
+    act_hit = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (slot[0].valid && slot[0].cmd == CMD_ACT && slot[0].rank == RANK_W'(b / RANK_BANKS) &&
+          slot[0].bank == {BG_W'((b % RANK_BANKS) / BANKS_PER_GROUP_P),
+                           BA_W'((b % RANK_BANKS) % BANKS_PER_GROUP_P)}) begin
+        act_hit[b] = 1'b1;
+      end
+    end
+    miss_queued = '0;
+    for (int t = 0; t < POOL; t++) begin
+      int unsigned bank_index;
+      bank_index = int'(tag_queue[t]) % NUM_BANKS;
+      if (queued[t] && tag_row[t] != act_row[bank_index]) miss_queued[bank_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_row <= '0;
+      row_cas <= '0;
+      miss_for <= '0;
+      row_limit_for <= '0;
+      row_hit_limit_last <= '0;
+    end else begin
+      row_hit_limit_last <= row_hit_limit;
+      if (row_hit_limit != row_hit_limit_last) row_limit_for <= '0;
+      else if (!(&row_limit_for)) row_limit_for <= row_limit_for + 4'd1;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (act_hit[b]) begin
+          act_row[b] <= slot[0].row;
+          row_cas[b] <= '0;
+        end else if (cas_pop && col_issue_hit[b] && !(&row_cas[b])) begin
+          row_cas[b] <= row_cas[b] + 8'd1;
+        end
+        if (!miss_queued[b] || act_hit[b]) miss_for[b] <= '0;
+        else if (!(&miss_for[b])) miss_for[b] <= miss_for[b] + 4'd1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_row_hit
+    a_row_hits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cas_pop && col_issue_hit[b] && miss_for[b] >= 4'(SEEN) && row_limit_for >= 4'(SEEN) |->
+        row_cas[b] < row_cap)
+    else $error("bank %0d took column command %0d of its row with a miss queued, limit %0d",
+                b, row_cas[b] + 8'd1, row_cap);
+  end
+
+  // Other kind only when the preferred kind is absent
+  // In read mode a WR goes to a rank only when no read is queued for it, and
+  // in a drain a RD other than a merge read only when no eligible write
+  // heads a bank queue. Both are checked once the condition has held for
+  // SEEN cycles, which covers the commands already chosen.
+  logic [RANKS_P-1:0] rank_read_queued;
+  logic [RANKS_P-1:0][3:0] rank_read_for;
+  logic write_ready;
+  logic [3:0] write_ready_for;
+  logic [3:0] mode_for;
+  logic drain_last;
+
+  always_comb begin
+    rank_read_queued = '0;
+    for (int t = 0; t < POOL; t++) begin
+      if (queued[t] && int'(tag_queue[t]) < NUM_BANKS) begin
+        rank_read_queued[int'(tag_queue[t])/RANK_BANKS] = 1'b1;
+      end
+    end
+    write_ready = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (wr_head[b].valid && eligible[wr_head[b].tag[WQ_IDX_W-1:0]] &&
+          !cancel[wr_head[b].tag[WQ_IDX_W-1:0]]) begin
+        write_ready = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rank_read_for <= '0;
+      write_ready_for <= '0;
+      mode_for <= '0;
+      drain_last <= 1'b0;
+    end else begin
+      drain_last <= drain;
+      if (drain != drain_last) mode_for <= '0;
+      else if (!(&mode_for)) mode_for <= mode_for + 4'd1;
+      for (int r = 0; r < RANKS_P; r++) begin
+        if (!rank_read_queued[r]) rank_read_for[r] <= '0;
+        else if (!(&rank_read_for[r])) rank_read_for[r] <= rank_read_for[r] + 4'd1;
+      end
+      if (!write_ready) write_ready_for <= '0;
+      else if (!(&write_ready_for)) write_ready_for <= write_ready_for + 4'd1;
+    end
+  end
+
+  a_read_mode_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cas_pop && slot[1].cmd == CMD_WR && !drain && mode_for >= 4'(SEEN) |->
+      rank_read_for[slot[1].rank] < 4'(SEEN))
+  else $error("WR to rank %0d in read mode while reads wait for the rank", slot[1].rank);
+
+  a_drain_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cas_pop && slot[1].cmd == CMD_RD && cas_tag < MERGE_TAG_BASE && drain &&
+      mode_for >= 4'(SEEN) |-> write_ready_for < 4'(SEEN))
+  else $error("RD in a drain while an eligible write heads a bank queue");
+
+  // Scheduling disabled: no request command issues once the chosen ones are out
+  logic [2:0] disabled_for;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) disabled_for <= '0;
+    else if (sched_enable) disabled_for <= '0;
+    else if (!(&disabled_for)) disabled_for <= disabled_for + 3'd1;
+  end
+
+  a_disabled_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disabled_for == 3'd7 |-> !cas_pop && !(slot[0].valid && slot[0].cmd == CMD_ACT))
+  else $error("ACT, RD or WR issued with scheduling disabled");
 
 endmodule
 
@@ -462,11 +667,21 @@ bind oxl_sched oxl_sched_chk #(
     .drop_slot    (drop_slot_q),
     .drop_bank    (drop_bank_q),
     .open         (open),
+    .row_unknown  (row_unknown),
     .open_row     (open_row),
     .bank_open    (bank.open),
     .bank_row     (bank.row),
     .commit_req   (cfg.commit_req),
     .quiet        (quiet_q),
-    .blacklist    (blacklist_active),
-    .bl_interval  (cfg.cfg.bl_interval)
+    .blacklist      (blacklist_active),
+    .bl_interval    (cfg.cfg.bl_interval),
+    .sched_enable   (cfg.cfg.sched_enable),
+    .recovery       (cfg.sched_st.recovery),
+    .maint_pending  (maint_pending),
+    .act_block      (maint.act_block),
+    .maint_live     (maint_live),
+    .maint_hit_limit(cfg.cfg.maint_hit_limit),
+    .row_hit_limit  (cfg.cfg.row_hit_limit),
+    .drain          (drain),
+    .bank_cand      (bank_cand)
 );
