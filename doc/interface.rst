@@ -638,15 +638,18 @@ The message model (``model/ordering_msg.m``) takes one event per step: AR
 accept, split (tag or forward), W accept or hold, scrub accept, forward copy,
 merge return, choose, issue, reject, read return, drop and free. Issue
 broadcasts reach the host in the step they happen, and read returns arrive
-later in RD order. A message that arrives in a state that does not expect it
+later in RD order. A read line is ordered in its split step, and the split
+waits while a W beat to its line waits on a forward count. A message that arrives in a state that does not expect it
 is an error, for example a return for a tag with no RD issued or a WR
 broadcast for a slot that is not locked.
 
 The pipeline model (``model/ordering_pipe.m``) advances the host and the
 scheduler one controller cycle per step. Each cycle the inputs are chosen
 freely: an AR, a W beat, whether the splitter serves the burst, a scrub
-request or a DRAM fault, which column candidate is sampled, whether the
-finalist issues, and whether a waiting forward copy gets the RAM ports. Its
+request, a DRAM fault or a merge fill of another line's slot, which column
+candidate is sampled, whether the finalist issues, and whether a waiting
+forward copy gets the RAM ports. The other line's fill takes the write-queue
+write port for two cycles, as two merge returns in a row do. Its
 timing is below (cycle ``k`` is the cycle of the first event in a row).
 
 .. list-table::
@@ -657,13 +660,14 @@ timing is below (cycle ``k`` is the cycle of the first event in a row).
    * - W handshake, compare against every slot, hold decision, strobes
      - ``k``
    * - W beat RAM write
-     - ``k + 1``, later while a merge fill holds the write port (the W
-       channel stalls meanwhile)
+     - ``k + 1``, later while a merge fill of any slot holds the write port
+       (the W channel stalls meanwhile)
    * - slot not eligible for WR because of that beat
      - ``k`` (combinationally from the compare) until its RAM write
-   * - AR handshake, ordering of every line of the burst
+   * - AR handshake
      - ``k``
-   * - splitter, one line per cycle, forward compare at tag allocation
+   * - splitter, one line per cycle, forward compare and ordering of the line
+       at tag allocation, none for a line whose W beat waits on a forward count
      - from ``k + 1``
    * - descriptor in the scheduler queue
      - one cycle after the request
@@ -694,10 +698,10 @@ reports no error and has proved the liveness property for every state.
    * - property
      - meaning
    * - read data
-     - a read returns the data of the last write to its line ordered in an
-       earlier cycle (in the pipeline model, old or new data for a write in
-       the same cycle), or is poisoned, and poison only if the DRAM line was
-       uncorrectable at some time while the read was outstanding
+     - a read returns the data of the last write to its line ordered before
+       its tag (in the pipeline model, old or new data for a write in the
+       cycle of the tag), or is poisoned, and poison only if the DRAM line was
+       uncorrectable at some time between its AR handshake and its return
    * - acknowledged write kept
      - once everything has drained, every byte whose last write got OKAY
        holds that write in DRAM
@@ -713,10 +717,16 @@ reports no error and has proved the liveness property for every state.
        burst empty can be reached, so nothing hangs
 
 Sizes and run times are given below, as measured by ``make model`` on a
-shared machine under load. The times do not include generating and
-compiling the checker. Every write, scrub and fault goes to one line ``L``. A second line
-only exists as the first line of a two-line read burst, which is the
-smallest case of an untagged burst range.
+shared machine under load, with two checker threads. The times do not
+include generating and compiling the checker. Every write, scrub and fault
+goes to one line ``L``. A second line exists as the first line of a
+two-line read burst, and in the pipeline model as the owner of a slot whose
+merge fills take the write-queue write port for two cycles. That slot is
+reduced to its fills, which come at most once, in a cycle in which a W beat
+is presented or waits for its RAM write and no read returns in either of
+the two cycles. The pipeline
+model runs in two configurations, with the scrub request or with the other
+line's fills, because with both it ran past five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -728,6 +738,7 @@ smallest case of an untagged burst range.
      - read lines
      - scrubs
      - DRAM faults
+     - other-line fills
      - states
      - time
    * - message
@@ -737,8 +748,9 @@ smallest case of an untagged burst range.
      - 2
      - 1
      - 1
-     - 459,441
-     - 14 s
+     - none
+     - 465,139
+     - 12 s
    * - pipeline
      - 2
      - 1
@@ -746,32 +758,54 @@ smallest case of an untagged burst range.
      - 2
      - 1
      - 1
-     - 1,003,521
-     - 109 s
+     - none
+     - 1,135,527
+     - 255 s
+   * - pipeline, ``FILLS`` = 1
+     - 2
+     - 1
+     - 2
+     - 2
+     - 0
+     - 1
+     - one, two cycles
+     - 423,707
+     - 124 s
 
 The models leave out bursts longer than two lines, more than two writes or
-slots, and the splitter's round-robin order and per-requester cap (the
-splitter may serve or wait in any cycle). They do not check per-ID R order
-or B order. They have no bank mapping, page policy, timing rules, refresh or
-write-drain mode, so the scheduler may pick any queued candidate in any
-cycle. The pipeline model has one read tag, so a slot has at most one
-waiting forward (with two tags its liveness proof ran past five minutes). ECC is reduced to clean, corrected or uncorrectable per
+slots, writes to the second line, and the splitter's round-robin order and
+per-requester cap (the splitter may serve or wait in any cycle). They do not
+check per-ID R order or B order. They have no bank mapping, page policy,
+timing rules, refresh or write-drain mode, so the scheduler may pick any
+queued candidate in any cycle. The pipeline model has one read tag, so a
+slot has at most one waiting forward (with two tags its liveness proof ran
+past five minutes). ECC is reduced to clean, corrected or uncorrectable per
 read, and an uncorrectable line stays so until a WR rewrites it. Reset and
-the timing commit are not modelled.
+the timing commit are not modelled. The rule that the splitter tags no read
+of a line whose W beat waits on a forward count only bounds that wait, so
+with a bounded number of reads no property depends on it, and no weakened
+copy checks it.
+
+Moving the order point to tag time removed the W hold for untagged burst
+lines, and the models then found one more case. A read of ``L`` tagged in
+the cycle a write takes a slot for ``L`` is not in that write's
+write-after-read compare, which is correct for that pair. A later write that
+coalesces into the slot must still take the compare, or the slot's WR can
+issue before the read's RD and the read returns the later write, which was
+ordered after its tag. Every accepted W beat therefore ORs its compare into
+the slot's write-after-read bits, coalescing or not. At the ports the read
+still returns a state of ``L`` inside its window, so the testbench cannot
+tell the two apart (``war_coalesce_same_cycle``).
 
 Each rule is also checked for teeth. ``make model`` runs every weakened copy
 listed in ``model/weakened.txt`` (deliberate test bugs, applied to a copy in
 the build folder and never to the models) and passes only if the checker
-reports the expected error for each. Two copies are known not to be caught
-at these sizes, so ``make model`` fails on them: dropping the "beat in
-flight" term of ``eligible`` (``pipe_eligible_beat_in_flight``) and dropping
-its compare-cycle term (``pipe_compare_keeps_eligible``). With every write
-on one line, a merge fill never delays a beat to an eligible slot, so the
-beat always lands one cycle after its compare and before the WR data fetch,
-which comes two cycles after the sample. Both terms matter once a fill of
-another line's slot delays the beat. They stay in the table as known
-issues, and ``wr_lock_coalesce`` must also run with merge fills of a second
-line in the cycles after the compare.
+reports the expected error for each. The two terms of ``eligible`` that keep
+a WR data fetch off a beat in flight (``pipe_eligible_beat_in_flight`` and
+``pipe_compare_keeps_eligible``) matter only when a merge fill delays the
+beat, so their copies run in the configuration with the other line's fills,
+as does the forward copy's wait for a beat in flight
+(``pipe_forward_ignores_beat``).
 
 Decisions
 ~~~~~~~~~
@@ -828,8 +862,8 @@ testbench turns each into a test of the same name. ``L`` is one line,
      - AR of two lines ending at ``L``. A scrub request for ``L`` arrives
        in the cycle the splitter tags ``L``. Then a full write to ``L``,
        with its WR free to issue first
-     - the read of ``L`` returns the old data, the write gets OKAY and ``L``
-       holds the write
+     - the read of ``L`` returns the old data, or the write if ``L`` is
+       tagged after its W beat. The write gets OKAY and ``L`` holds it
    * - ``forward_during_wr_issue``
      - partial write to ``A`` whose merge completes. Its WR is chosen, a read
        of ``L`` forwards in the next cycle and its copy is held off by read
@@ -838,8 +872,10 @@ testbench turns each into a test of the same name. ``L`` is one line,
    * - ``forward_write_hold``
      - full write to ``L``, then an AR of two lines ending at ``L``, then a
        partial write to ``B`` presented before the forward copy
-     - the read returns the first write. The partial write is held until
-       the copy and then lands in ``L``
+     - the read returns the first write, or the first write with the new
+       ``B`` if ``L`` is tagged after the partial write's W beat. A partial
+       write presented after the tag is held until the copy and then lands
+       in ``L``
    * - ``merge_uncorr_forward``
      - partial write to ``B``, a read of ``L``, then ``L`` made uncorrectable
        in DRAM before the merge read
@@ -859,14 +895,33 @@ testbench turns each into a test of the same name. ``L`` is one line,
        ``L``
      - the read goes to DRAM after the WR and returns the write's data
    * - ``war_untagged_burst``
-     - AR of ``L`` (or of a burst ending at ``L``), then a full write to
-       ``L`` presented before the splitter has tagged ``L``
-     - the read returns the old data
+     - AR of bursts ending at ``L``, then full and partial writes to ``L``
+       presented before the splitter has tagged ``L``
+     - every W beat is accepted without waiting for the tag (within 200
+       cycles for 24 beats), and the read returns the old data or a write
+       accepted before its tag
    * - ``wr_lock_coalesce``
      - full write to ``L`` whose WR is chosen in the cycle a partial write to
        ``A`` is presented
      - the second write is held until the WR broadcast, then takes a new
        slot, and ``L`` ends with the second write over the first
+   * - ``war_coalesce_same_cycle``
+     - a read of ``L`` tagged in the cycle a partial write to ``A`` takes a
+       slot, then a write to ``B`` that coalesces before the read's RD
+     - the slot's WR waits for the read's RD, because the coalescing beat
+       takes the write-after-read compare too. The read returns the old data
+       or the first write. At the ports a read may return any state of ``L``
+       in its window, so the test checks only that
+   * - ``wr_fetch_delayed_beat``
+     - full write to ``L`` whose WR is sampled in the cycle of (or the cycle
+       after) the compare of a coalescing beat to ``L``, while merge fills of
+       another line hold the write port for two cycles
+     - the WR data fetch comes after the beat's RAM write, and ``L`` holds
+       the second write over the first
+   * - ``forward_fill_gap``
+     - as ``wr_fetch_delayed_beat``, with a read of ``L`` tagged right after
+       the coalescing beat, so that it forwards in the gap
+     - the read returns the coalesced line with the new bytes
 
 Bursts
 ------

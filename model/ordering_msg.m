@@ -64,7 +64,6 @@ var
   burst_valid: boolean;
   burst_next: line_t;
   burst_left: 0..LINES;
-  burst_expect: array [line_t] of data_t;
   burst_may_poison: array [line_t] of boolean;
   w_valid: boolean;
   w_line: line_t;
@@ -162,7 +161,7 @@ end;
 function w_held(): boolean;
 var s: -1..SLOTS-1;
 begin
-  if untagged(w_line) | forward_pending(w_line) then
+  if forward_pending(w_line) then
     return true;
   end;
   s := match(w_line);
@@ -234,7 +233,6 @@ ruleset first: line_t; len: burst_len_t do
     burst_left := len;
     for l: line_t do
       if l >= first & l < first + len then
-        burst_expect[l] := golden[l];
         burst_may_poison[l] := bad[l];
       end;
     end;
@@ -280,15 +278,18 @@ rule "DRAM fault"
 
 -- Host: reads
 
+-- A read line is ordered when it gets its tag. While a W beat waits on a
+-- forward count, no new read of its line is tagged.
 rule "split"
   burst_valid & free_tag() >= 0
+  & !(w_valid & w_line = burst_next & forward_pending(w_line))
 ==>
 var t: tag_t; s: -1..SLOTS-1; line: line_t;
 begin
   t := free_tag();
   line := burst_next;
   reads[t].line := line;
-  reads[t].expect := burst_expect[line];
+  reads[t].expect := golden[line];
   reads[t].may_poison := burst_may_poison[line];
   s := match(line);
   if s >= 0 then
@@ -303,7 +304,6 @@ begin
   if burst_left = 0 then
     burst_valid := false;
     undefine burst_next;
-    undefine burst_expect;
     undefine burst_may_poison;
   else
     burst_next := burst_next + 1;
@@ -355,6 +355,11 @@ begin
       end;
     end;
     slots[s].scrub := false;
+    for t: tag_t do
+      if reads[t].state = READ_QUEUED & reads[t].line = w_line then
+        slots[s].war[t] := true;
+      end;
+    end;
     write_slot[id] := s;
     assert slots[s].merge != MERGE_FAILED & slots[s].merge != MERGE_CLEAN "coalesce into a slot being cancelled";
     if full(w_strobe) | slots[s].merge = MERGE_NONE | slots[s].merge = MERGE_OK then

@@ -8,7 +8,8 @@ const
   RTAGS: TAGS+SLOTS;
   WRITES: 2;
   READ_LINES: 2;
-  SCRUBS: 1;
+  FILLS: 0;
+  SCRUBS: 1 - FILLS;
   FAULTS: 1;
   JUNK: 7;
 
@@ -61,8 +62,6 @@ type
     burst_valid: boolean;
     burst_next: line_t;
     burst_left: 0..LINES;
-    burst_old: array [line_t] of data_t;
-    burst_new: array [line_t] of data_t;
     burst_may_poison: array [line_t] of boolean;
     w_valid: boolean;
     w_strobe: strobe_t;
@@ -104,6 +103,8 @@ type
     reads_done: 0..READ_LINES;
     scrubs_done: 0..SCRUBS;
     faults_done: 0..FAULTS;
+    fills_done: 0..FILLS;
+    fill_hold: boolean;
   end;
 
 var
@@ -112,7 +113,7 @@ var
   in_ar: 0..2;
   in_w: 0..3;
   in_split: boolean;
-  in_env: 0..2;
+  in_env: 0..3;
 
 -- Helpers on the registered state
 
@@ -194,7 +195,7 @@ end;
 function w_held(): boolean;
 var s: -1..SLOTS-1;
 begin
-  if untagged(HOT) | forward_pending(HOT) then
+  if forward_pending(HOT) then
     return true;
   end;
   s := match(HOT);
@@ -219,10 +220,13 @@ begin
   return st.finalist = c | st.broadcast = c | st.reject = c;
 end;
 
--- A merge return that writes the slot RAM this cycle
+-- A merge return that writes the slot RAM this cycle. Input 3 stands for the
+-- merge fills of slots of other lines, which take the write port for this
+-- cycle and the next.
 function fill_now(): boolean;
 begin
-  return st.ret_valid & st.ret_tag >= TAGS & st.ret_status != ST_UNCORR;
+  return st.ret_valid & st.ret_tag >= TAGS & st.ret_status != ST_UNCORR
+       | choice_valid & in_env = 3 | st.fill_hold;
 end;
 
 function fwd_ready(t: tag_t): boolean;
@@ -314,15 +318,18 @@ end;
 
 -- Host side inputs of the cycle, picked before the scheduler side to keep
 -- the rule count low
-ruleset ar: 0..2; w_new: 0..3; split_go: boolean; env: 0..2 do
+ruleset ar: 0..2; w_new: 0..3; split_go: boolean; env: 0..3 do
   rule "host inputs"
     !choice_valid
     & (ar = 0 | !st.burst_valid & st.reads_done + (ar = 1 ? LINES : 1) <= READ_LINES)
     & (w_new = 0 | !st.w_valid & st.writes_done < WRITES)
-    & (!split_go | st.burst_valid & free_tag() >= 0)
+    & (!split_go | st.burst_valid & free_tag() >= 0
+       & !(st.w_valid & st.burst_next = HOT & forward_pending(HOT)))
     & (env != 1 | st.scrubs_done < SCRUBS & !untagged(HOT) & !(st.w_valid & !w_held() & !fill_now())
        & (match(HOT) >= 0 | forward_pending(HOT) | free_slot() >= 0))
     & (env != 2 | st.faults_done < FAULTS & !st.bad[HOT])
+    & (env != 3 | st.fills_done < FILLS & !st.ret_valid & !is_read(st.broadcast)
+       & (st.w_valid | st.beat_valid))
   ==>
   begin
     choice_valid := true;
@@ -353,14 +360,12 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean do
     split_go := in_split;
     scrub := in_env = 1;
     fault := in_env = 2;
-    choice_valid := false;
-    undefine in_ar;
-    undefine in_w;
-    undefine in_split;
-    undefine in_env;
-
     n := st;
     w_accept := st.w_valid & !w_held() & !fill_now();
+    n.fill_hold := in_env = 3;
+    if in_env = 3 then
+      n.fills_done := st.fills_done + 1;
+    end;
     hit := -1;
 
     -- W handshake and compare
@@ -390,6 +395,11 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean do
           end;
         end;
         n.slots[s].scrub := false;
+        for x: tag_t do
+          if st.reads[x].state = READ_QUEUED & st.reads[x].line = HOT then
+            n.slots[s].war[x] := true;
+          end;
+        end;
         if full(st.w_strobe) | st.slots[s].merge = MERGE_NONE | st.slots[s].merge = MERGE_OK then
           n.bresp[id] := B_OKAY;
         else
@@ -431,8 +441,6 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean do
       n.burst_left := ar = 1 ? LINES : 1;
       n.reads_done := st.reads_done + n.burst_left;
       for l: line_t do
-        n.burst_old[l] := st.golden[l];
-        n.burst_new[l] := n.golden[l];
         n.burst_may_poison[l] := st.bad[l];
       end;
     end;
@@ -442,8 +450,8 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean do
       t := free_tag();
       line := st.burst_next;
       n.reads[t].line := line;
-      n.reads[t].expect_old := st.burst_old[line];
-      n.reads[t].expect_new := st.burst_new[line];
+      n.reads[t].expect_old := st.golden[line];
+      n.reads[t].expect_new := n.golden[line];
       n.reads[t].may_poison := st.burst_may_poison[line];
       s := match(line);
       if s >= 0 then
@@ -458,8 +466,6 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean do
       if n.burst_left = 0 then
         n.burst_valid := false;
         undefine n.burst_next;
-        undefine n.burst_old;
-        undefine n.burst_new;
         undefine n.burst_may_poison;
       else
         n.burst_next := st.burst_next + 1;
@@ -664,6 +670,11 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean do
     end;
 
     st := n;
+    choice_valid := false;
+    undefine in_ar;
+    undefine in_w;
+    undefine in_split;
+    undefine in_env;
   end;
 end;
 
@@ -706,6 +717,8 @@ begin
   st.reads_done := 0;
   st.scrubs_done := 0;
   st.faults_done := 0;
+  st.fills_done := 0;
+  st.fill_hold := false;
 end;
 
 -- Properties

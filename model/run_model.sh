@@ -1,20 +1,33 @@
 #!/bin/sh
 # Check one Murphi model with rumur, optionally weakened by one line
 #
-# usage: run_model.sh BUILD_DIR MODEL.m
-#        run_model.sh BUILD_DIR MODEL.m NAME LINE OLD NEW EXPECT
-# The weakened form copies the model, replaces line LINE (which must read
-# exactly OLD) by NEW, and passes only if the checker reports an error that
-# matches EXPECT (an extended regular expression).
+# usage: run_model.sh BUILD_DIR MODEL.m[:CONST=VALUE]
+#        run_model.sh BUILD_DIR MODEL.m[:CONST=VALUE] NAME LINE OLD NEW EXPECT
+# A CONST=VALUE suffix checks a configuration of the model with that constant
+# changed. The weakened form copies the model, replaces line LINE (which must
+# read exactly OLD) by NEW, and passes only if the checker reports an error
+# that matches EXPECT (an extended regular expression).
 set -eu
 
 build=$1
-model=$2
+model=${2%%:*}
+config=""
+case $2 in *:*) config=${2#*:} ;; esac
 mkdir -p "$build"
+
+# Configuration copy, with the constant's line rewritten
+if [ -n "$config" ]; then
+  const=${config%%=*}
+  value=${config#*=}
+  grep -q "^  $const: .*;\$" "$model" || { echo "FAIL $(basename "$model" .m): no constant $const"; exit 1; }
+  configured="$build/$(basename "$model" .m)_$const$value.m"
+  sed "s/^  $const: .*;\$/  $const: $value;/" "$model" > "$configured"
+  model=$configured
+fi
 command -v rumur >/dev/null || { echo "FAIL $(basename "$model" .m): rumur not found"; exit 1; }
 
 # Weakened copies run on one thread, so the first error found is always the same
-threads=""
+threads="--threads 2"
 if [ $# -eq 7 ]; then
   threads="--threads 1"
   name=$3 line=$4 old=$5 new=$6 expect=$7
