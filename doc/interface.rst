@@ -795,7 +795,9 @@ issue before the read's RD and the read returns the later write, which was
 ordered after its tag. Every accepted W beat therefore ORs its compare into
 the slot's write-after-read bits, coalescing or not. At the ports the read
 still returns a state of ``L`` inside its window, so the testbench cannot
-tell the two apart (``war_coalesce_same_cycle``).
+tell the two apart (``war_coalesce_same_cycle``). Only the pipeline model
+can show this, because in the message model a tag and a W accept are never
+in one step.
 
 Each rule is also checked for teeth. ``make model`` runs every weakened copy
 listed in ``model/weakened.txt`` (deliberate test bugs, applied to a copy in
@@ -805,7 +807,10 @@ a WR data fetch off a beat in flight (``pipe_eligible_beat_in_flight`` and
 ``pipe_compare_keeps_eligible``) matter only when a merge fill delays the
 beat, so their copies run in the configuration with the other line's fills,
 as does the forward copy's wait for a beat in flight
-(``pipe_forward_ignores_beat``).
+(``pipe_forward_ignores_beat``). The scrub request no longer needs to wait
+while its line is in the untagged range of a burst, because a read is now
+ordered at its tag, and the weakened copy that dropped that wait is no
+longer caught, so it was removed from the table.
 
 Decisions
 ~~~~~~~~~
