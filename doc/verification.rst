@@ -249,3 +249,58 @@ finalist result, slot, initialization, command bus, bank state, tRCD, tRP
 unit, on absolute times. The tWTR, tRTW, tRTP, tWR, refresh busy, data bus
 and auto-precharge checks, and the scheduler tag checks, are new in the
 harnesses.
+
+Reference model and ordering
+----------------------------
+
+The top-level testbench checks every R beat and B response against the
+transaction-level model in ``dv/tb/oxl_ref_model.sv``, written from the
+ordering contract. A read line is ordered when it gets its tag, which the
+ports do not show, so the model opens a window for every read line at its AR
+handshake and closes it at its R beat. Every state the line takes in that
+window is an acceptable outcome, including poison while the line is
+uncorrectable. A write is applied at its W handshake. The scoreboard checks
+responses before requests in each cycle, because a W beat accepted in the
+cycle of an R beat cannot be seen by that read.
+
+The model has two reset views. ``reset()`` takes every written line as
+unknown, for a reset that also loses the DRAM contents. ``controller_reset()``
+is for a controller reset with the DRAM kept. Every line whose writes all got
+OKAY holds them, and each byte of a line with a write still in flight may
+hold its old value or the value of one of those writes, but nothing else.
+``controller_reset(0)`` also treats writes that got OKAY as in flight, since
+the B response of a full line is sent when the line enters the write queue.
+After a reset ``known()`` is false for a line with more than one possible
+value, and ``allowed(line, data)`` tells whether the DRAM may hold ``data``.
+
+The ordering models in ``model/`` are described with their results under
+Ordering model in the interface specification. The tests below come from
+the second design review round and check the host and the targets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - check
+   * - ``reread_buffer_writes``
+     - writes into a 4 KB buffer that one requester always keeps two or more
+       bursts of get their B response within 256 cycles
+   * - ``copy_engine_r_stall``
+     - 48 W beats to lines of untagged bursts are accepted within 5,000
+       cycles while RREADY is held low
+   * - ``streamer_probe_arready``
+     - with a streamer at 16 bursts outstanding, no probe waits more than 2
+       cycles for ARREADY
+   * - ``probe_requesters``
+     - four requesters of single-line probes reach at least 90% of the
+       throughput of eight (RESULT lines against the activation bound)
+   * - ``unloaded_read_latency``
+     - RESULT line of ARVALID to RVALID for one read at a time to a closed
+       bank, reported against the estimate of about 33 cycles
+   * - ``phy_fault_storm``
+     - every stray read-data valid ends as a record, a record dropped for a
+       full FIFO or an event counted in CNT_EVENT_DROP, with the interrupts
+   * - ``perf_target1``, ``perf_target1_refsb``, ``perf_target2``,
+       ``perf_target3``
+     - TARGET lines for targets 1 to 3, target 1 also against the 4/(4 +
+       tRANK) ceiling, target 3 at POST_LEVEL 280 and WINDOW_LOG2 6

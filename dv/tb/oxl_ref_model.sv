@@ -9,15 +9,36 @@ package oxl_ref_pkg;
     FAULT_UNCORRECTABLE
   } fault_e;
 
+  // Bytes that may hold another value after a controller reset, one entry per write that
+  // was in flight. A byte matches its line value or the value of any entry that strobes it.
+  class byte_choices;
+    data_t alt_data[$];
+    strb_t alt_strb[$];
+  endclass
+
   // One acceptable outcome of a read beat
   typedef struct {
-    bit    any_data;
-    data_t data;
-    bit    okay_ok;
-    bit    slverr_ok;
-    bit    decerr_ok;
-    bit    zero_data;
+    bit          any_data;
+    data_t       data;
+    byte_choices choices;
+    bit          okay_ok;
+    bit          slverr_ok;
+    bit          decerr_ok;
+    bit          zero_data;
   } outcome_t;
+
+  // A write applied to a line and not yet folded into its durable contents
+  class wr_record;
+    int unsigned serial;
+    data_t       data;
+    strb_t       strb;
+    bit          acked;
+  endclass
+
+  class beat_exp;
+    line_t    line;
+    outcome_t option[$];
+  endclass
 
   class line_state;
     data_t       data;
@@ -25,11 +46,16 @@ package oxl_ref_pkg;
     fault_e      fault;
     strb_t       doomed_strb;
     int unsigned doomed_bursts[$];
-  endclass
+    byte_choices choices;
 
-  class beat_exp;
-    line_t    line;
-    outcome_t option[$];
+    // Reset view: contents before the writes in history, which are kept in W order
+    data_t       durable;
+    bit          durable_unknown;
+    bit          fault_write;
+    wr_record    history[$];
+
+    // Read beats ordered in a window that is still open
+    beat_exp     open_beats[$];
   endclass
 
   class rd_burst;
@@ -57,6 +83,7 @@ package oxl_ref_pkg;
     bit                     doomed;
     bit                     rescued;
     line_t                  partial_lines[$];
+    line_t                  lines[$];
   endclass
 
   class oxl_ref_model;
@@ -65,7 +92,6 @@ package oxl_ref_pkg;
     wr_burst               aw_order                   [         $];
     wr_burst               w_pending                  [         $];
     wr_burst               wr_by_serial[int unsigned];
-    beat_exp               cycle_beats                [         $];
 
     // W beats accepted before their AW, ordered when the AW is accepted
     data_t                 early_data                 [         $];
@@ -136,16 +162,73 @@ package oxl_ref_pkg;
       state.fault = FAULT_NONE;
       state.doomed_strb = '0;
       state.doomed_bursts.delete();
+      state.choices = null;
+      state.durable = data;
+      state.durable_unknown = 0;
+      state.fault_write = 0;
+      state.history.delete();
+      widen(line);
     endfunction
 
     function void set_fault(line_t line, fault_e fault);
       line_state state = get(line);
       state.fault = fault;
+      widen(line);
     endfunction
 
     function void set_unknown(line_t line);
       line_state state = get(line);
       state.unknown = 1;
+      widen(line);
+    endfunction
+
+    function bit same_outcome(outcome_t a, outcome_t b);
+      return a.any_data == b.any_data && a.data == b.data && a.choices == b.choices &&
+          a.okay_ok == b.okay_ok && a.slverr_ok == b.slverr_ok && a.decerr_ok == b.decerr_ok &&
+          a.zero_data == b.zero_data;
+    endfunction
+
+    // A read line is ordered when it gets its tag, at some cycle between its AR handshake and
+    // its R beat, so every state of the line in that window is an acceptable outcome.
+    function void widen(line_t line);
+      line_state state = get(line);
+      outcome_t  now = read_outcome(line);
+      foreach (state.open_beats[i]) begin
+        bit seen = 0;
+        foreach (state.open_beats[i].option[k])
+        if (same_outcome(state.open_beats[i].option[k], now)) seen = 1;
+        if (!seen) state.open_beats[i].option.push_back(now);
+      end
+    endfunction
+
+    function void close_beat(beat_exp beat);
+      line_state state = get(beat.line);
+      foreach (state.open_beats[i])
+      if (state.open_beats[i] == beat) begin
+        state.open_beats.delete(i);
+        break;
+      end
+    endfunction
+
+    function bit data_matches(data_t data, outcome_t option);
+      if (data == option.data) return 1;
+      if (option.choices == null) return 0;
+      for (int k = 0; k < LINE_BYTES; k++) begin
+        bit ok = (data[8*k+:8] == option.data[8*k+:8]);
+        foreach (option.choices.alt_data[n])
+        if (option.choices.alt_strb[n][k] && option.choices.alt_data[n][8*k+:8] == data[8*k+:8])
+          ok = 1;
+        if (!ok) return 0;
+      end
+      return 1;
+    endfunction
+
+    // The DRAM may hold these contents for the line (backdoor check after a reset)
+    function bit allowed(line_t line, data_t data);
+      line_state state = get(line);
+      outcome_t  outcome = read_outcome(line);
+      if (state.unknown || state.fault != FAULT_NONE) return 1;
+      return data_matches(data, outcome);
     endfunction
 
     // The test made a line uncorrectable after partial writes to it were ordered but
@@ -174,12 +257,14 @@ package oxl_ref_pkg;
       end
       state.fault   = FAULT_UNCORRECTABLE;
       state.unknown = 0;
+      state.fault_write = 1;
     endfunction
 
+    // Lines after a reset whose bytes may hold more than one value are not known
     function bit known(line_t line, output data_t data);
       line_state state = get(line);
       data = state.data;
-      return !state.unknown && state.fault == FAULT_NONE;
+      return !state.unknown && state.fault == FAULT_NONE && state.choices == null;
     endfunction
 
     function int unsigned outstanding_reads();
@@ -208,21 +293,88 @@ package oxl_ref_pkg;
       return count;
     endfunction
 
-    // Controller reset: every response in flight is lost and lines that were written
-    // may or may not have reached the DRAM.
-    function void reset();
+    function void drop_requests();
       rd_pending.delete();
       aw_order.delete();
       w_pending.delete();
       wr_by_serial.delete();
-      cycle_beats.delete();
       early_data.delete();
       early_strb.delete();
       early_last.delete();
+    endfunction
+
+    // Reset of the controller and the DRAM: every response in flight is lost and every line
+    // that was written may hold anything.
+    function void reset();
+      drop_requests();
       foreach (mem[line]) begin
         mem[line].unknown = 1;
         mem[line].doomed_strb = '0;
         mem[line].doomed_bursts.delete();
+        mem[line].open_beats.delete();
+        mem[line].history.delete();
+      end
+    endfunction
+
+    function data_t merge_bytes(data_t base, data_t data, strb_t strb);
+      data_t bits = strb_to_bits(strb);
+      return (base & ~bits) | (data & bits);
+    endfunction
+
+    // Controller reset with the DRAM kept. Responses in flight are lost. A line whose writes
+    // all got OKAY holds them, and each byte of a line with a write still in flight holds its
+    // old value or the value of one of those writes. With keep_acked clear, a write that got
+    // OKAY before the reset is treated as in flight too, because BRESP of a full line comes
+    // when it enters the write queue and not when its WR issues.
+    function void controller_reset(bit keep_acked = 1);
+      drop_requests();
+      foreach (mem[line]) begin
+        line_state   state = mem[line];
+        byte_choices next = new();
+        data_t       base = state.durable;
+        bit          in_flight = state.fault_write;
+        state.open_beats.delete();
+        state.doomed_strb = '0;
+        state.doomed_bursts.delete();
+        foreach (state.history[i]) if (!state.history[i].acked || !keep_acked) in_flight = 1;
+
+        if (state.unknown || (state.fault == FAULT_UNCORRECTABLE && in_flight)) begin
+          state.unknown = 1;
+        end else if (state.fault == FAULT_NONE) begin
+          bit folding = keep_acked;
+          bit base_unknown = state.durable_unknown;
+
+          // Earlier choices stay unless a write that surely landed covers the byte
+          if (state.choices != null)
+            foreach (state.choices.alt_data[n]) begin
+              next.alt_data.push_back(state.choices.alt_data[n]);
+              next.alt_strb.push_back(state.choices.alt_strb[n]);
+            end
+          foreach (state.history[i]) begin
+            wr_record write = state.history[i];
+            if (folding && write.acked) begin
+              base = merge_bytes(base, write.data, write.strb);
+              if (write.strb == STRB_FULL) base_unknown = 0;
+              foreach (next.alt_strb[n]) next.alt_strb[n] &= ~write.strb;
+            end else begin
+              folding = 0;
+              next.alt_data.push_back(write.data);
+              next.alt_strb.push_back(write.strb);
+            end
+          end
+          for (int n = next.alt_strb.size() - 1; n >= 0; n--)
+          if (next.alt_strb[n] == '0) begin
+            next.alt_data.delete(n);
+            next.alt_strb.delete(n);
+          end
+          state.unknown = base_unknown;
+          state.data = base;
+          state.durable = base;
+          state.durable_unknown = base_unknown;
+          state.choices = (next.alt_data.size() == 0) ? null : next;
+        end
+        state.history.delete();
+        state.fault_write = 0;
       end
     endfunction
 
@@ -232,6 +384,7 @@ package oxl_ref_pkg;
       outcome_t  outcome;
       outcome.any_data = 0;
       outcome.data = state.data;
+      outcome.choices = state.choices;
       outcome.okay_ok = 1;
       outcome.slverr_ok = 0;
       outcome.decerr_ok = 0;
@@ -247,7 +400,7 @@ package oxl_ref_pkg;
       return outcome;
     endfunction
 
-    // AR handshake: every line of the burst is ordered now
+    // AR handshake: the window of every line of the burst opens
     function void ar_accept(longint unsigned cycle, longint unsigned start_cycle, logic [7:0] id,
                             logic [39:0] addr, logic [7:0] len, logic [2:0] size,
                             logic [1:0] burst);
@@ -269,6 +422,7 @@ package oxl_ref_pkg;
         if (error != RESP_OKAY) begin
           outcome.any_data = 0;
           outcome.data = '0;
+          outcome.choices = null;
           outcome.zero_data = 1;
           outcome.okay_ok = 0;
           outcome.slverr_ok = (error == RESP_SLVERR);
@@ -276,7 +430,7 @@ package oxl_ref_pkg;
           beat.option.push_back(outcome);
         end else begin
           beat.option.push_back(read_outcome(beat.line));
-          cycle_beats.push_back(beat);
+          get(beat.line).open_beats.push_back(beat);
         end
         request.beats.push_back(beat);
       end
@@ -330,6 +484,9 @@ package oxl_ref_pkg;
           state.unknown = 0;
           state.fault = FAULT_NONE;
           state.data = data;
+          state.choices = null;
+          state.durable_unknown = 1;
+          record_write(state, request, line, data, strb);
         end
       end else if (state.fault == FAULT_UNCORRECTABLE) begin
         if (strb == STRB_FULL) begin
@@ -338,10 +495,15 @@ package oxl_ref_pkg;
           state.doomed_strb = '0;
           state.fault = FAULT_NONE;
           state.data = data;
+          state.choices = null;
+          state.durable_unknown = 1;
+          state.fault_write = 0;
+          record_write(state, request, line, data, strb);
         end else begin
           request.doomed = 1;
           state.doomed_bursts.push_back(request.serial);
           state.doomed_strb |= strb;
+          state.fault_write = 1;
 
           // Strobes that become full by coalescing keep the write, but the bench cannot
           // tell whether they coalesced before the merge resolved, so both outcomes stand.
@@ -351,12 +513,40 @@ package oxl_ref_pkg;
           end
         end
       end else begin
-        data_t bits = strb_to_bits(strb);
-        state.data  = (state.data & ~bits) | (data & bits);
+        state.data  = merge_bytes(state.data, data, strb);
         state.fault = FAULT_NONE;
+        if (state.choices != null) begin
+          byte_choices next = new();
+          foreach (state.choices.alt_data[n])
+          if ((state.choices.alt_strb[n] & ~strb) != '0) begin
+            next.alt_data.push_back(state.choices.alt_data[n]);
+            next.alt_strb.push_back(state.choices.alt_strb[n] & ~strb);
+          end
+          state.choices = (next.alt_data.size() == 0) ? null : next;
+        end
         if (strb != STRB_FULL) request.partial_lines.push_back(line);
+        record_write(state, request, line, data, strb);
       end
+      widen(line);
       return "";
+    endfunction
+
+    // History for the reset view. A long run of acknowledged writes is folded into the durable
+    // contents, so a line rewritten many times keeps a short history.
+    function void record_write(line_state state, wr_burst request, line_t line, data_t data,
+                               strb_t strb);
+      wr_record write = new();
+      write.serial = request.serial;
+      write.data = data;
+      write.strb = strb;
+      write.acked = 0;
+      state.history.push_back(write);
+      request.lines.push_back(line);
+      while (state.history.size() > 32 && state.history[0].acked) begin
+        state.durable = merge_bytes(state.durable, state.history[0].data, state.history[0].strb);
+        if (state.history[0].strb == STRB_FULL) state.durable_unknown = 0;
+        void'(state.history.pop_front());
+      end
     endfunction
 
     // The AXI write ordering point is undefined for a W beat that is accepted before its AW,
@@ -371,18 +561,6 @@ package oxl_ref_pkg;
         void'(early_last.pop_front());
       end
       return text;
-    endfunction
-
-    // Reads ordered in the same cycle as a write to their line may see either value
-    function void end_cycle();
-      foreach (cycle_beats[i]) begin
-        outcome_t now = read_outcome(cycle_beats[i].line);
-        outcome_t earlier = cycle_beats[i].option[0];
-        if (now.any_data != earlier.any_data || now.data != earlier.data ||
-            now.okay_ok != earlier.okay_ok || now.slverr_ok != earlier.slverr_ok)
-          cycle_beats[i].option.push_back(now);
-      end
-      cycle_beats.delete();
     endfunction
 
     function string r_beat(longint unsigned cycle, logic [7:0] id, data_t data, logic [1:0] resp,
@@ -407,7 +585,7 @@ package oxl_ref_pkg;
         bit resp_ok = (resp == RESP_OKAY && option.okay_ok) ||
             (resp == RESP_SLVERR && option.slverr_ok) || (resp == RESP_DECERR && option.decerr_ok);
         bit data_ok = option.any_data || (resp != RESP_OKAY && !option.zero_data) ||
-            data == option.data;
+            data_matches(data, option);
         if (resp_ok && data_ok) matched = 1;
       end
 
@@ -426,7 +604,8 @@ package oxl_ref_pkg;
       if (!matched) begin
         outcome_t first = beat.option[0];
         string expected = first.okay_ok ? "OKAY" : (first.slverr_ok ? "SLVERR" : "DECERR");
-        string alternative = beat.option.size() > 1 ? " or the same-cycle write" : "";
+        string alternative = beat.option.size() > 1 ?
+            $sformatf(" or one of %0d later states of the line", beat.option.size() - 1) : "";
         reason = $sformatf(
             "R ID 0x%02h burst 0x%010h beat %0d line 0x%07h: resp %0d, expected %s%s",
             id,
@@ -450,6 +629,7 @@ package oxl_ref_pkg;
             request.len + 1,
             id
         );
+      close_beat(beat);
       request.next_beat++;
       if (request.next_beat > int'(request.len)) begin
         longint unsigned latency = cycle - request.start_cycle;
@@ -484,6 +664,12 @@ package oxl_ref_pkg;
         resp_ok = (resp == RESP_SLVERR) || (request.rescued && resp == RESP_OKAY);
       else resp_ok = (resp == RESP_OKAY);
       wr_by_serial.delete(request.serial);
+      if (resp == RESP_OKAY)
+        foreach (request.lines[i]) begin
+          line_state state = get(request.lines[i]);
+          foreach (state.history[k])
+          if (state.history[k].serial == request.serial) state.history[k].acked = 1;
+        end
       if (request.error != RESP_OKAY) expected = "its request error";
       else if (request.doomed) expected = "SLVERR (failed merge)";
       else expected = "OKAY";

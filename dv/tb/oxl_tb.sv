@@ -734,6 +734,10 @@ module oxl_tb;
   `include "random_timing.svh"
 
   // Ordering and host tests
+  `include "host_progress.svh"
+  `include "host_throughput.svh"
+  `include "forward_fill_gap.svh"
+  `include "phy_fault_storm.svh"
 
   // Scheduler and reset tests
 
@@ -790,6 +794,15 @@ module oxl_tb;
       "random_timing": test_random_timing();
 
       // Ordering and host tests
+      "reread_buffer_writes": test_reread_buffer_writes();
+      "copy_engine_r_stall": test_copy_engine_r_stall();
+      "streamer_probe_arready": test_streamer_probe_arready();
+      "probe_requesters": test_probe_requesters();
+      "unloaded_read_latency": test_unloaded_read_latency();
+      "forward_fill_gap": test_forward_fill_gap(1);
+      "wr_fetch_delayed_beat": test_forward_fill_gap(0);
+      "war_coalesce_same_cycle": test_war_coalesce_same_cycle();
+      "phy_fault_storm": test_phy_fault_storm();
 
       // Scheduler and reset tests
 

@@ -57,6 +57,13 @@ module oxl_tb_scoreboard
   int unsigned                               w_count;
   int unsigned                               w_before_aw_cycles;
 
+  // Longest ARVALID to ARREADY wait per requester, for directed checks
+  longint unsigned                           ar_wait_max        [REQUESTERS];
+
+  function automatic void clear_ar_waits();
+    foreach (ar_wait_max[r]) ar_wait_max[r] = 0;
+  endfunction
+
   // Channel stability
   logic                                      r_stall;
   logic                                      b_stall;
@@ -104,26 +111,6 @@ module oxl_tb_scoreboard
       if (arvalid && !ar_waiting) ar_start = cycle;
       ar_waiting <= arvalid && !arready;
 
-      // Requests, reads first so that a same-cycle write is the alternative
-      if (arvalid && arready) begin
-        model.ar_accept(cycle, ar_start, arid, araddr, arlen, arsize, arburst);
-        last_ar_cycle = cycle;
-        ar_count++;
-      end
-      if (awvalid && awready) begin
-        model.aw_accept(cycle, awid, awaddr, awlen, awsize, awburst);
-        text = model.replay_early(cycle);
-        if (text != "") report(text);
-      end
-      if (wvalid && model.w_pending.size() == 0) w_before_aw_cycles++;
-      if (wvalid && wready) begin
-        text = model.w_accept(cycle, wdata, wstrb, wlast);
-        if (text != "") report(text);
-        last_w_cycle = cycle;
-        w_count++;
-      end
-      model.end_cycle();
-
       // Responses
       if (rvalid && rready) begin
         if ($isunknown({rid, rresp, rlast})) report("X on RID, RRESP or RLAST");
@@ -141,6 +128,29 @@ module oxl_tb_scoreboard
         end
         last_b_cycle = cycle;
       end
+
+      // Requests. A read is ordered before its R beat, so a write in the cycle of that beat
+      // is not one of its outcomes and responses are checked first.
+      if (arvalid && arready) begin
+        model.ar_accept(cycle, ar_start, arid, araddr, arlen, arsize, arburst);
+        if (cycle - ar_start > ar_wait_max[model.requester(arid)])
+          ar_wait_max[model.requester(arid)] = cycle - ar_start;
+        last_ar_cycle = cycle;
+        ar_count++;
+      end
+      if (awvalid && awready) begin
+        model.aw_accept(cycle, awid, awaddr, awlen, awsize, awburst);
+        text = model.replay_early(cycle);
+        if (text != "") report(text);
+      end
+      if (wvalid && model.w_pending.size() == 0) w_before_aw_cycles++;
+      if (wvalid && wready) begin
+        text = model.w_accept(cycle, wdata, wstrb, wlast);
+        if (text != "") report(text);
+        last_w_cycle = cycle;
+        w_count++;
+      end
+
     end
   end
 

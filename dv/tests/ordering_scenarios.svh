@@ -142,3 +142,34 @@ task automatic test_scrub_race(bit untagged_burst);
   wait_host_idle();
   check_backdoor();
 endtask
+
+// A read of L tagged around the cycle a partial write to A takes a slot, then a write to B
+// that coalesces before the read's RD. The slot's WR must wait for that RD. At the ports
+// only the read window can be checked, so the test sweeps the offsets and checks data.
+task automatic test_war_coalesce_same_cycle();
+  line_t cold[$];
+  watchdog_limit = 300_000;
+  start();
+  preload_lines(cold, 32);
+  for (int unsigned i = 0; i < 60; i++) begin
+    line_t line = make_line(i % 2, 5 + i % 24, 14000 + i, 7 + i);
+    int unsigned offset = i % 5;
+
+    // Reads to other lines keep the RD of L waiting in its bank queue
+    for (int unsigned n = 0; n < 4; n++) read_line(8'(n), cold[rand_below(cold.size())]);
+    if (offset < 2) begin
+      read_line(8'h20, line);
+      wait_cycles(offset);
+      write_line(8'h10, line, random_data(), HALF_A);
+    end else begin
+      write_line(8'h10, line, random_data(), HALF_A);
+      wait_cycles(offset - 2);
+      read_line(8'h20, line);
+    end
+    wait_cycles(1 + i % 3);
+    write_line(8'h11, line, random_data(), HALF_B);
+    wait_quiet();
+  end
+  wait_host_idle();
+  check_backdoor();
+endtask

@@ -44,9 +44,9 @@ task automatic test_perf_target1(bit same_bank);
   percent = 100.0 * lines_per_cycle / activation_bound(timing_active);
   ceiling = 100.0 * 4.0 / (4.0 + real'(timing_active.rank_turn));
   $display(
-      "TARGET1 %0.1f%% of the activation bound (target 90%%, ceiling %0.1f%% = 4/(4+tRANK), refresh %s)",
-      percent, ceiling, mode);
-  if (percent < 90.0) fail($sformatf("TARGET1 %0.1f%% is below the 90%% target", percent));
+      "TARGET target1 %0.1f%% of the activation bound, target 90%%, %0.1f%% of the 4/(4+tRANK) ceiling of %0.1f%%, refresh %s",
+      percent, 100.0 * percent / ceiling, ceiling, mode);
+  if (percent < 90.0) fail($sformatf("target 1 at %0.1f%% is below the 90%% target", percent));
 endtask
 
 // One streamer (requester 0, upper rows) and random requesters (lower rows), with the
@@ -105,6 +105,7 @@ task automatic latency_mix(mix_t mix, output real mean[REQUESTERS], output real 
   wait_quiet(100_000);
 endtask
 
+// The streamer keeps the specification's limit of 16 read bursts outstanding
 task automatic test_perf_target2();
   mix_t mix = '{
       cycles: 8000,
@@ -112,7 +113,7 @@ task automatic test_perf_target2();
       streamer: 0,
       issue_pct: 4,
       outstanding: 4,
-      stream_bursts: 2
+      stream_bursts: 16
   };
   real alone[REQUESTERS];
   real mixed[REQUESTERS];
@@ -132,16 +133,23 @@ task automatic test_perf_target2();
     if (mixed[r] / alone[1] > worst) worst = mixed[r] / alone[1];
   end
   $display(
-      "TARGET2 worst random requester at %0.2fx its latency alone (%0.1f cycles alone, streamer %0.2f lines per cycle, target 2.0x)",
+      "TARGET target2 worst random requester at %0.2fx its latency alone, target 2.0x (%0.1f cycles alone, streamer %0.2f lines per cycle with 16 bursts outstanding)",
       worst, alone[1], rate);
-  if (worst > 2.0) fail($sformatf("TARGET2 %0.2fx is above the 2.0x target", worst));
+  if (worst > 2.0) fail($sformatf("target 2 at %0.2fx is above the 2.0x target", worst));
 endtask
+
+// Target 3 at the lowest post level without saturation in normal mode at a window of 64
+// refreshes: floor(64 x 74 / 17) + 1 = 280. Other hammer registers keep their reset values.
+localparam logic [11:0] POST_LEVEL_OFFSET = 12'h0C8;
+localparam int unsigned TARGET3_POST_LEVEL = 280;
+localparam int unsigned TARGET3_WINDOW_LOG2 = 6;
 
 task automatic test_perf_target3();
   real with_rfm;
   real without_rfm;
   real cost;
   logic [31:0] ctrl;
+  logic [31:0] drfm_cfg;
 
   watchdog_limit = 200_000;
   start(0);
@@ -153,13 +161,19 @@ task automatic test_perf_target3();
   init_phy();
   uniform_reads(3000, 20000, without_rfm);
 
-  start(1);
+  start(0);
+  reg_write(POST_LEVEL_OFFSET, TARGET3_POST_LEVEL);
+  reg_read(REG_DRFM_CFG, drfm_cfg);
+  drfm_cfg[3:0] = 4'(TARGET3_WINDOW_LOG2);
+  reg_write(REG_DRFM_CFG, drfm_cfg);
+  reg_expect(POST_LEVEL_OFFSET, TARGET3_POST_LEVEL, 32'h000F_FFFF, "POST_LEVEL for target 3");
+  init_phy();
   uniform_reads(3000, 20000, with_rfm);
   cost = 100.0 * (without_rfm - with_rfm) / without_rfm;
   $display(
-      "TARGET3 RFM and DRFM cost %0.2f%% of target 1 throughput (%0d RFM, %0d DRFM, target under 4%%)",
-      cost, u_dram.cnt_rfm, u_dram.cnt_drfm);
+      "TARGET target3 RFM and DRFM cost %0.2f%% of target 1 throughput, target under 4%% (POST_LEVEL %0d, WINDOW_LOG2 %0d, normal mode, %0d RFM, %0d DRFM)",
+      cost, TARGET3_POST_LEVEL, TARGET3_WINDOW_LOG2, u_dram.cnt_rfm, u_dram.cnt_drfm);
   if (u_dram.cnt_rfm + u_dram.cnt_drfm == 0)
     fail("no RFM or DRFM was issued, so their cost was not measured");
-  if (cost >= 4.0) fail($sformatf("TARGET3 cost %0.2f%% is not under the 4%% target", cost));
+  if (cost >= 4.0) fail($sformatf("target 3 cost %0.2f%% is not under the 4%% target", cost));
 endtask

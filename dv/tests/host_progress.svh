@@ -1,0 +1,112 @@
+// Writes into a buffer that is always being re-read, and a copy engine that holds R
+
+// Longest time from a write's hand-over to the BFM to its B response
+localparam int unsigned REREAD_WRITE_LIMIT = 256;
+
+task automatic test_reread_buffer_writes();
+  line_t buffer = make_line(0, 9, 12000, 0);
+  bit stop = 0;
+  int unsigned bursts = 0;
+  longint unsigned worst = 0;
+
+  watchdog_limit = 200_000;
+  start();
+  for (int unsigned col = 0; col < 64; col++) write_line(8'h01, buffer + line_t'(col), random_data());
+  wait_host_idle();
+
+  fork
+    // Requester 0 keeps two or more 4 KB reads of the buffer outstanding
+    begin
+      while (!stop) begin
+        if (model.outstanding_reads_of(0) + u_axi.ar_backlog() < 3) begin
+          u_axi.read(8'h08, line_addr(buffer), 8'd63);
+          bursts++;
+        end
+        @(posedge clk);
+      end
+    end
+
+    // Requester 1 writes single lines into it, one at a time
+    begin
+      wait_cycles(300);
+      for (int unsigned n = 0; n < 40; n++) begin
+        longint unsigned begin_cycle = cycle;
+        int unsigned b_before = model.b_count;
+        line_t line = buffer + line_t'(rand_below(64));
+        write_line(8'h01, line, random_data(), (n % 4 == 3) ? random_strb() : STRB_FULL);
+        while (model.b_count == b_before) begin
+          @(posedge clk);
+          if (cycle - begin_cycle > 4 * REREAD_WRITE_LIMIT) break;
+        end
+        if (cycle - begin_cycle > worst) worst = cycle - begin_cycle;
+        if (model.b_count == b_before) break;
+        wait_cycles(rand_below(20));
+      end
+      stop = 1;
+    end
+  join
+
+  $display("RESULT reread_buffer_writes: longest write %0d cycles (limit %0d) with %0d reads of the buffer",
+           worst, REREAD_WRITE_LIMIT, bursts);
+  if (worst > REREAD_WRITE_LIMIT)
+    fail($sformatf(
+         "a write into the re-read buffer took %0d cycles to its B response, limit %0d",
+         worst,
+         REREAD_WRITE_LIMIT
+         ));
+  wait_quiet();
+  wait_host_idle();
+  check_backdoor();
+endtask
+
+// A copy engine reads a region and writes it one page on, and takes no R beat until all of
+// its W data has been accepted. WREADY must not depend on R.
+task automatic test_copy_engine_r_stall();
+  line_t source = make_line(1, 4, 12100, 0);
+  int unsigned w_before;
+  int unsigned w_total = 0;
+  longint unsigned begin_cycle;
+
+  watchdog_limit = 200_000;
+  start();
+  for (int unsigned col = 0; col < 128; col++) write_line(8'h01, source + line_t'(col), random_data());
+  wait_host_idle();
+
+  for (int unsigned round = 0; round < 3; round++) begin
+    u_axi.r_ready_pct = 0;
+    w_before = u_sb.w_count;
+    w_total = 0;
+
+    // Eight 16-line reads fill the reorder buffer share, so the later bursts stay untagged
+    for (int unsigned b = 0; b < 8; b++)
+    u_axi.read(8'h10, line_addr(source + line_t'(16 * b)), 8'd15);
+    wait_cycles(20);
+
+    // Writes land in lines of the untagged bursts, more lines than the write queue holds
+    for (int unsigned b = 0; b < 3; b++) begin
+      data_t data_list[$];
+      strb_t strb_list[$];
+      for (int unsigned n = 0; n < 16; n++) begin
+        data_list.push_back(random_data());
+        strb_list.push_back((n % 5 == 2 && round == 1) ? random_strb() : STRB_FULL);
+      end
+      u_axi.write(8'h21, line_addr(source + line_t'(80 + 16 * b)), 8'd15, BURST_INCR, data_list,
+                  strb_list);
+      w_total += 16;
+    end
+    begin_cycle = cycle;
+    while (u_sb.w_count - w_before < w_total && cycle - begin_cycle < 5000) @(posedge clk);
+    $display("copy_engine_r_stall: round %0d, %0d of %0d W beats accepted in %0d cycles with R held",
+             round, u_sb.w_count - w_before, w_total, cycle - begin_cycle);
+    if (u_sb.w_count - w_before < w_total)
+      fail($sformatf(
+           "only %0d of %0d W beats accepted in 5000 cycles while RREADY was held low",
+           u_sb.w_count - w_before,
+           w_total
+           ));
+    u_axi.r_ready_pct = 100;
+    wait_quiet();
+  end
+  wait_host_idle();
+  check_backdoor();
+endtask
