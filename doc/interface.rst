@@ -750,7 +750,7 @@ line's fills, because with both it ran past five minutes.
      - 1
      - none
      - 465,139
-     - 12 s
+     - 21 s
    * - pipeline
      - 2
      - 1
@@ -760,7 +760,7 @@ line's fills, because with both it ran past five minutes.
      - 1
      - none
      - 1,135,527
-     - 255 s
+     - 209 s
    * - pipeline, ``FILLS`` = 1
      - 2
      - 1
@@ -770,7 +770,7 @@ line's fills, because with both it ran past five minutes.
      - 1
      - one, two cycles
      - 423,707
-     - 124 s
+     - 74 s
 
 The models leave out bursts longer than two lines, more than two writes or
 slots, writes to the second line, and the splitter's round-robin order and
