@@ -423,9 +423,10 @@ task automatic test_blacklist_drain();
                    drains, wr_min));
 endtask
 
-// A blacklisted requester against three saturating competitors. The specification says only
-// that a blacklisted requester is served when nothing else can be, and the list clears every
-// BL_INTERVAL cycles. We take the bound to be BL_INTERVAL plus the worst latency that a probe
+// A blacklisted requester against three saturating competitors, all in rank 0, so that a
+// competitor ACT is ready whenever tRRD_S and tFAW let the rank take one. The specification
+// says only that a blacklisted requester is served when nothing else can be, and the list
+// clears every BL_INTERVAL cycles. We take the bound to be BL_INTERVAL plus the worst latency that a probe
 // of a requester that is not blacklisted sees under the same load.
 task automatic test_blacklist_bound();
   localparam int unsigned BLACKLISTED = 3;
@@ -440,8 +441,8 @@ task automatic test_blacklist_bound();
   start();
   set_field(REG_BLACKLIST, BLACKLIST_BL_INTERVAL, 16, INTERVAL);
   wait_recovered();
-  random_lines(lines, 2048);
-  random_lines(probe_lines, 512);
+  random_lines(lines, 2048, 0);
+  random_lines(probe_lines, 512, 0);
 
   // Blacklist the requester, then start the competitors and the probes at once
   u_axi.read(req_id(BLACKLISTED), line_addr(make_line(1, 6, 70, 0)), 8'd15);
