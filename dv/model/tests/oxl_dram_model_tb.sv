@@ -994,6 +994,7 @@ module oxl_dram_model_tb;
 
   task automatic refresh_bound();
     timing_t t;
+    timing_t longer;
     t = TIMING_DEFAULT;
     t.refi = 16'd400;
 
@@ -1034,6 +1035,21 @@ module oxl_dram_model_tb;
     play();
     idle(60);
     expect_flags(0);
+
+    // A longer tREFI takes over from the last tick, so the tick that the old interval would put
+    // at cycle 300 moves to 700.
+    start("refresh bound, tREFI change", t);
+    dram.set_refresh(1'b1, 1'b0, 1);
+    base_violations = dram.violations;
+    idle(250);
+    longer = t;
+    longer.refi = 16'd2000;
+    dram.begin_timing_change(longer);
+    dram.end_timing_change();
+    idle(400);
+    expect_flags(0);
+    idle(100);
+    expect_flags(2, "refresh bound");
 
     start("refresh bound, disabled", t);
     dram.set_refresh(1'b0, 1'b0, 1);
