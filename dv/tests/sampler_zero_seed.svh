@@ -1,37 +1,50 @@
 // Sampler rate from the first ACTs after reset and after zero seeds, status bits and interrupt
 
 localparam int unsigned SAMPLER_TEST_PROB = 8192;
+localparam int unsigned SAMPLER_TEST_FIRST = 64;
 localparam int unsigned SAMPLER_TEST_READS = 400;
 
 // Random single-line reads, one ACT each, with the table kept from posting. Every sampled ACT
-// blocks its bank until its DRFM, so the DRFMs count the sampled ACTs. At PROB 8192 the count
-// over n ACTs has mean n / 8 and standard deviation sqrt(n x 7 / 64), and the accepted band is
-// four deviations wide on each side. A sampler whose low bits start near zero samples nearly
-// every early ACT and fails the upper bound.
+// blocks its bank until its DRFM, so the DRFMs count the sampled ACTs. The first reads go out at
+// once, so that their ACTs fall in the first cycles after the reset or seed load, and are judged
+// on their own before the rest. At PROB 8192 the count over n ACTs has mean n / 8 and standard
+// deviation sqrt(n x 7 / 64), and the accepted band is four deviations on each side. A sampler
+// whose low bits start near zero samples nearly every early ACT and fails the first band.
+task automatic sampler_band(string what, int unsigned acts, int unsigned drfm);
+  real expected = real'(acts) * SAMPLER_TEST_PROB / 65536.0;
+  real deviation = $sqrt(expected * (1.0 - SAMPLER_TEST_PROB / 65536.0));
+  $display("RESULT %s: %0d DRFM for %0d ACT %s, expected %0.1f +- %0.1f", test_name, drfm, acts,
+           what, expected, deviation);
+  if (real'(drfm) > expected + 4.0 * deviation || real'(drfm) < expected - 4.0 * deviation)
+    fail($sformatf("%0d DRFM for %0d ACT %s at PROB %0d, expected %0.1f +- %0.1f", drfm, acts,
+                   what, SAMPLER_TEST_PROB, expected, 4.0 * deviation));
+endtask
+
 task automatic sampler_rate_check(string what);
   int unsigned acts_before = u_mon.act_total;
   int unsigned drfm_before = u_dram.cnt_drfm;
+  int unsigned first_acts;
+  int unsigned first_drfm;
   int unsigned acts;
-  int unsigned drfm;
-  real expected;
-  real deviation;
 
-  for (int unsigned i = 0; i < SAMPLER_TEST_READS; i++) begin
+  for (int unsigned i = 0; i < SAMPLER_TEST_FIRST; i++)
+    read_line(8'(rand_below(64)), line_t'(rand32()));
+  wait_host_idle();
+  first_acts = u_mon.act_total - acts_before;
+  first_drfm = u_dram.cnt_drfm - drfm_before;
+  if (first_acts < SAMPLER_TEST_FIRST * 3 / 4)
+    fail($sformatf("only %0d ACT in the first reads %s", first_acts, what));
+  else sampler_band({"first ", what}, first_acts, first_drfm);
+
+  for (int unsigned i = SAMPLER_TEST_FIRST; i < SAMPLER_TEST_READS; i++) begin
     throttle(6);
     read_line(8'(rand_below(64)), line_t'(rand32()));
   end
   wait_host_idle();
   acts = u_mon.act_total - acts_before;
-  drfm = u_dram.cnt_drfm - drfm_before;
-  expected = real'(acts) * SAMPLER_TEST_PROB / 65536.0;
-  deviation = $sqrt(expected * (1.0 - SAMPLER_TEST_PROB / 65536.0));
-  $display("RESULT %s: %0d DRFM for %0d ACT %s, expected %0.1f +- %0.1f", test_name, drfm, acts,
-           what, expected, deviation);
   if (acts < SAMPLER_TEST_READS * 3 / 4)
     fail($sformatf("only %0d ACT %s, too few to judge the sampler", acts, what));
-  else if (real'(drfm) > expected + 4.0 * deviation || real'(drfm) < expected - 4.0 * deviation)
-    fail($sformatf("%0d DRFM for %0d ACT %s at PROB %0d, expected %0.1f +- %0.1f", drfm, acts,
-                   what, SAMPLER_TEST_PROB, expected, 4.0 * deviation));
+  else sampler_band(what, acts, u_dram.cnt_drfm - drfm_before);
 endtask
 
 task automatic sampler_setup();
