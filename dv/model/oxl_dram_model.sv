@@ -922,7 +922,8 @@ module oxl_dram_model
       endcase
     endfunction
 
-    // Write data
+    // Write data. The write-data pipeline holds no reset, so at power-on it may drive valids with
+    // no WR behind them until reset has flushed it. Those are not flagged while rst_n is low.
 
     function void check_write_data();
       bit due;
@@ -930,7 +931,7 @@ module oxl_dram_model
       if (wr_valid && due) begin
         store_line(wr_queue[0].key, wr_data);
         void'(wr_queue.pop_front());
-      end else if (wr_valid) begin
+      end else if (wr_valid && !in_reset) begin
         flag("write data stray", $sformatf(
              "phy_wr_valid with no WR %0d cycles earlier", WRDATA_DELAY));
       end else if (due) begin
@@ -1093,7 +1094,8 @@ module oxl_dram_model
       read_valid = 1'b0;
       read_data  = {(PHY_DATA_W / 32) {lfsr}};
 
-      if ($isunknown({reset_n, init, slot0.valid, slot1.valid, write_valid})) begin
+      if ($isunknown({reset_n, init, slot0.valid, slot1.valid})
+          || (reset_n === 1'b1 && $isunknown(write_valid))) begin
         flag("unknown control input", $sformatf(
              "rst_n %b phy_init_done %b phy_cmd0_valid %b phy_cmd1_valid %b phy_wr_valid %b",
              reset_n,

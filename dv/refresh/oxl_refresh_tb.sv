@@ -454,15 +454,16 @@ module oxl_refresh_tb;
       return mask;
     endfunction
 
-    function automatic logic [CLASS_NONE-1:0] eligible(int unsigned r);
-      bit due;
-      bit urgent;
+    function automatic logic [CLASS_NONE-1:0] eligible(int unsigned r,
+                                                       logic [BANKS_PER_RANK-1:0] banks);
+      bit due = 1'b0;
+      bit urgent = 1'b0;
       int unsigned owed = owed_status(r);
       logic [CLASS_NONE-1:0] mask = '0;
-      void'(rfm_set(r, due, urgent));
+      if (cfg.rfm_enable) void'(rfm_set(r, due, urgent));
       mask[CLASS_URGENT_REF] = cfg.ref_enable && owed >= limit_of_postpone();
       mask[CLASS_URGENT_RFM] = due && urgent;
-      mask[CLASS_DRFM] = pending_mask(r) != '0;
+      mask[CLASS_DRFM] = banks != '0;
       mask[CLASS_RFM] = due;
       mask[CLASS_REF] = cfg.ref_enable && owed != 0;
       return mask;
@@ -528,13 +529,15 @@ module oxl_refresh_tb;
           pending_history[r][h] = pending_history[r][h-1];
           rfm_history[r][h] = rfm_history[r][h-1];
         end
-        eligible_history[r][0] = eligible(r);
         pending_history[r][0] = pending_mask(r);
-        begin
+        eligible_history[r][0] = eligible(r, pending_history[r][0]);
+        if (cfg.rfm_enable) begin
           bit due;
           bit urgent;
           int unsigned s = rfm_set(r, due, urgent);
           rfm_history[r][0] = due ? s : SETS;
+        end else begin
+          rfm_history[r][0] = SETS;
         end
 
         if (now < settle_until[r]) continue;
@@ -902,7 +905,7 @@ module oxl_refresh_tb;
     pattern_t pat;
     default_config();
     cfg.ref_same_bank = same_bank;
-    tim.refi = same_bank ? 16'd192 : 16'd128;
+    tim.refi = same_bank ? 16'd144 : 16'd128;
     if (saturate) begin
       cfg.frt_window_log2 = same_bank ? 4'd14 : 4'd13;
       cfg.post_level = 20'd16;
