@@ -132,12 +132,17 @@ valid outside its due cycle is a PHY protocol error again. Recovery keeps
 every rank idle for longer than any read latency, so every return of an RD
 from before the reset arrives while no RD has issued.
 
-The bounds on refresh postponement and on victim counts (`Row-hammer
-accounting`_) are stated for operation without reset. A reset can add to
-them the refreshes that fall due during the reset and recovery, and a row
-period that contains a reset may give a victim up to
-``T x (R / F + 2) / (R / F + 1)``, at most 1.5 ``T`` (see `Hammer
-management`_).
+A reset clears the write queue, so a write that got its B response but
+whose WR had not issued is lost, and its line keeps the older data. Software
+that must keep every acknowledged write waits for STATUS.HOST_IDLE before it
+asserts ``rst_n``. AXI transactions outstanding at the reset are dropped, so
+the interconnect and the masters are reset with the controller.
+
+The refresh postponement bound is stated for operation without reset. The
+refreshes that fall due during the reset and the 4,095 nCK of recovery are
+added to it, so a reset shorter than tREFI - 4,095 nCK (5,265 nCK, about
+1,316 cycles, at the default set) adds at most one refresh. The victim bound
+holds across one reset in a row period (see `Hammer management`_).
 
 Address map
 -----------
@@ -581,15 +586,17 @@ controller keeps every row at or below ``T`` under any traffic (see
 `Row-hammer accounting`_) with a frequent-row table per bank and a DRFM
 pending register per bank. Software programs the post level
 
-  ``P = floor(T / (2 x (R / F + 1)))``
+  ``P = floor(T / (2 x (R / F + 2)))``
 
 into POST_LEVEL, where ``R`` is the row period of the refresh mode (8,192
 refreshes of a bank with ``CTRL.REF_SAME_BANK`` = 0, 16,384 with it set) and
 ``F = 2^DRFM_CFG.WINDOW_LOG2`` is the table window in refreshes of the bank.
 A WINDOW_LOG2 above log2 ``R`` is taken as log2 ``R``. For example, in normal
-mode at the reset window of 64 refreshes ``R / F + 1`` is 129, so ``T`` =
-131,072 gives ``P`` = 508, the reset value. In same-bank mode at the same
-window it is 257, and the same ``T`` gives 255. The refresh mode, the window
+mode at the reset window of 64 refreshes ``R / F + 2`` is 130, so ``T`` =
+131,072 gives ``P`` = 504, the reset value. In same-bank mode at the same
+window it is 258, and the same ``T`` gives 254. The term ``R / F + 2``
+counts one window more than a row period can hold without reset, so the
+bound also holds across a controller reset (see below). The refresh mode, the window
 and P are changed together, in the order given at the end of this section.
 
 The table holds 16 entries (row, count) and a spillover count per bank,
@@ -665,14 +672,18 @@ register. A row period that contains one such restart has at most
 ``R / F + 2`` windows, and in each of them an aggressor takes at most ``P``
 ACTs before it posts or its window ends. Across a reset that leaves the mode
 and window as they were, a victim therefore takes at most
-``2 x (R / F + 2) x P`` ACTs, which is at most
-``T x (R / F + 2) / (R / F + 1)``. In normal mode at the reset window that is
-132,080 for ``T`` = 131,072 (1.008 ``T``), and at ``F`` = ``R`` it is 1.5
-``T``. Across a mode or window change the parts of the period before and after
+``2 x (R / F + 2) x P`` ACTs, which is at most ``T``. Across a mode or
+window change the parts of the period before and after
 the change each give a victim at most ``T``, so the bound is 2 ``T``, provided
 the smaller of the old and new ``P`` is in force at every moment. Software
 therefore writes POST_LEVEL before the change when ``P`` falls and after it
 when ``P`` rises. Each further reset within one row period adds ``2 P``.
+
+Same-bank mode uses the fine-granularity row period of 16,384 refreshes, so
+it needs the fine-granularity refresh interval tREFI2, half of tREFI (4,680
+nCK at the default set), for every row to be refreshed within the retention
+time. Software commits T_REFI = tREFI2 together with setting REF_SAME_BANK,
+and the normal tREFI together with clearing it.
 
 Row-hammer accounting
 ---------------------
@@ -695,15 +706,18 @@ An ACT is not taken to refresh its own row, which is the stricter reading.
 The bound follows from the table. Between two periodic refreshes of a row
 there are at most ``R / F + 1`` windows, and in each window an aggressor that
 does not post takes fewer than ``P`` ACTs, so each of the two neighbours
-adds at most ``(R / F + 1) x P``, which is at most ``T / 2``.
+adds at most ``(R / F + 1) x P``, which is below ``T / 2``.
 
 The table is sized for uniform traffic not to saturate. With
-``A = floor((tREFI - tRFC) / tRC)`` ACTs per bank per refresh (74 at the
-default set) a window holds at most ``W = F x A`` ACTs of a bank, and the
-spillover count stays below ``W / 17 + 1``. Saturation is therefore avoided
-when ``P`` is at least that, so the lowest victim limit without saturation is
-about ``2 x (R / F + 1) x (W / 17 + 1)``, about 72,000 in normal mode at
-``F`` = 64.
+``A = floor((tREFI - tRFC) / tRC)`` ACTs per bank per refresh interval (74 at
+the default set) and postponement, a window of F refreshes spans at most
+``F + POSTPONE + 1`` intervals, so it holds at most
+``W = (F + POSTPONE + 1) x A`` ACTs of a bank, and the spillover count stays
+below ``W / 17 + 1``. Saturation is therefore avoided when ``P`` is more than
+``floor(W / 17)``, so the lowest victim limit without saturation is
+``2 x (R / F + 2) x (floor(W / 17) + 1)``, 78,260 in normal mode at ``F`` =
+64 and the reset POSTPONE of 4. The README gives this sizing per refresh
+mode.
 
 Ordering contract
 -----------------
@@ -1483,7 +1497,7 @@ Access types are RW (read and write), RO (read only, writes ignored), W1C
    * - 0x0C8
      - POST_LEVEL
      - RW
-     - 19:0 P 508 (table count that posts a DRFM; a write of 0 is ignored)
+     - 19:0 P 504 (table count that posts a DRFM; a write of 0 is ignored)
    * - 0x100 to 0x12C
      - T_* (shadow)
      - RW

@@ -67,8 +67,6 @@ module oxl_sched_fv
       raaimt: 8'd0,
       raammt: 10'd0,
       drfm_enable: 1'b0,
-      drfm_threshold: 12'd0,
-      frt_window: 16'd0,
       frt_window_log2: 4'd0,
       post_level: 20'd0,
       sampler_enable: 1'b0,

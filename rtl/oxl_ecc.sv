@@ -13,7 +13,6 @@ module oxl_ecc
 
   oxl_ecc_enc u_enc (
       .clk         (clk),
-      .rst_n       (rst_n),
       .enc_valid   (ecc.enc_valid),
       .enc_data    (ecc.enc_data),
       .phy_wr_valid(phy_wr_valid),

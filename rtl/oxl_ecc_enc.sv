@@ -5,7 +5,6 @@ module oxl_ecc_enc
   import oxl_ecc_pkg::*;
 (
     input  logic                  clk,
-    input  logic                  rst_n,
     input  logic                  enc_valid,
     input  logic [    LINE_W-1:0] enc_data,
     output logic                  phy_wr_valid,
@@ -33,12 +32,10 @@ module oxl_ecc_enc
     end
   end
 
+  // Last stage of the write-data pipeline, which holds no reset, so a WR
+  // issued just before reset still gets its data
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      phy_wr_valid <= 1'b0;
-    end else begin
-      phy_wr_valid <= enc_valid;
-    end
+    phy_wr_valid <= enc_valid;
   end
 
   always_ff @(posedge clk) begin

@@ -165,8 +165,6 @@ package oxl_pkg;
     logic [7:0]  raaimt;
     logic [9:0]  raammt;
     logic        drfm_enable;
-    logic [11:0] drfm_threshold;
-    logic [15:0] frt_window;
     logic [3:0]  frt_window_log2;
     logic [19:0] post_level;
     logic        sampler_enable;

@@ -154,7 +154,7 @@
 
 /* Table count that posts a DRFM; a write of 0 is ignored */
 #define OXL_POST_LEVEL                     0x0C8u
-#define OXL_POST_LEVEL_RESET               0x000001FCu
+#define OXL_POST_LEVEL_RESET               0x000001F8u
 #define OXL_POST_LEVEL_P_SHIFT             0
 #define OXL_POST_LEVEL_P_MASK              0x000FFFFFu
 

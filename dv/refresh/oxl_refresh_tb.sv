@@ -97,7 +97,7 @@ module oxl_refresh_tb;
     cfg.raammt = 10'd192;
     cfg.drfm_enable = 1'b1;
     cfg.frt_window_log2 = 4'd6;
-    cfg.post_level = 20'd508;
+    cfg.post_level = 20'd504;
     cfg.sampler_enable = 1'b0;
     cfg.sampler_prob = 16'd64;
     cfg.seed_a = SEED_A_RESET;
@@ -110,9 +110,6 @@ module oxl_refresh_tb;
   // post level, so they are driven with the same figures.
   always_comb begin
     cfg_bus.cfg = cfg;
-    cfg_bus.cfg.drfm_threshold = (cfg.post_level > 4095) ? 12'hFFF : 12'(cfg.post_level);
-    cfg_bus.cfg.frt_window = 16'(1) << ((cfg.frt_window_log2 > (cfg.ref_same_bank ? 14 : 13))
-                                        ? (cfg.ref_same_bank ? 14 : 13) : cfg.frt_window_log2);
     cfg_bus.tim = tim;
     cfg_bus.pulse = pulse;
     cfg_bus.commit_req = 1'b0;

@@ -247,7 +247,7 @@ package oxl_tb_pkg;
       logic [11:0] offset = REG_CNT_EVENT_DROP + 12'(4 * i);
       table_out.push_back('{offset, $sformatf("CNT_%0h", offset), ACC_RO, 32'h0000_FFFF, 32'h0, 1});
     end
-    table_out.push_back('{REG_POST_LEVEL, "POST_LEVEL", ACC_RW, 32'h000F_FFFF, 32'h0000_01FC, 1});
+    table_out.push_back('{REG_POST_LEVEL, "POST_LEVEL", ACC_RW, 32'h000F_FFFF, 32'h0000_01F8, 1});
     for (int unsigned i = 0; i < TIMING_REGS; i++) begin
       logic [11:0] index = 12'(4 * i);
       table_out.push_back('{REG_T_BASE + index, {"T_", timing_name(index)}, ACC_RW,

@@ -72,7 +72,7 @@ task automatic test_apb_regs();
   reg_expect(REG_POST_LEVEL, 32'd255, 32'hFFFF_FFFF, "POST_LEVEL readback");
   reg_write(REG_POST_LEVEL, 32'h0);
   reg_expect(REG_POST_LEVEL, 32'd255, 32'hFFFF_FFFF, "POST_LEVEL after a write of 0");
-  reg_write(REG_POST_LEVEL, 32'd508);
+  reg_write(REG_POST_LEVEL, 32'd504);
 
   // The active set is untouched by shadow writes
   for (int unsigned i = 0; i < TIMING_REGS; i++)

@@ -123,13 +123,13 @@ task automatic test_axi_errors();
   // Interrupt enable gates irq, not the status bit
   clear_interrupts();
   if (irq !== 1'b0) fail("irq stays high after INT_STATUS was cleared");
-  reg_write(REG_INT_ENABLE, 32'h7FF & ~(32'h1 << IRQ_AXI_SLVERR));
+  reg_write(REG_INT_ENABLE, 32'h1FFF & ~(32'h1 << IRQ_AXI_SLVERR));
   u_axi.read(8'h31, page, 8'd0, BURST_FIXED);
   wait_quiet();
   wait_cycles(4);
-  reg_expect(REG_INT_STATUS, 32'h1 << IRQ_AXI_SLVERR, 32'h7FF, "INT_STATUS with the source masked");
+  reg_expect(REG_INT_STATUS, 32'h1 << IRQ_AXI_SLVERR, 32'h1FFF, "INT_STATUS with the source masked");
   if (irq !== 1'b0) fail("irq high for a disabled source");
-  reg_write(REG_INT_ENABLE, 32'h7FF);
+  reg_write(REG_INT_ENABLE, 32'h1FFF);
   wait_cycles(2);
   if (irq !== 1'b1) fail("irq low after its source was enabled with the status bit set");
   clear_interrupts();

@@ -34,11 +34,19 @@ task automatic test_perf_target1(bit same_bank);
   real   percent;
   real   ceiling;
   string mode = same_bank ? "same-bank" : "all-bank";
+  timing_t fine;
 
   watchdog_limit = 200_000;
   start(0);
   if (same_bank) set_refresh(1, 1, ref_postpone);
   init_phy();
+
+  // Same-bank mode runs at the fine-granularity interval tREFI2
+  if (same_bank) begin
+    fine = timing_active;
+    fine.refi = timing_active.refi / 2;
+    commit_timing(fine);
+  end
   uniform_reads(3000, 24000, lines_per_cycle);
 
   percent = 100.0 * lines_per_cycle / activation_bound(timing_active);
@@ -139,9 +147,9 @@ task automatic test_perf_target2();
 endtask
 
 // Target 3 at the lowest post level without saturation in normal mode at a window of 64
-// refreshes: floor(64 x 74 / 17) + 1 = 280. Other hammer registers keep their reset values.
+// refreshes: floor((64 + 4 + 1) x 74 / 17) + 1 = 301. Other hammer registers keep their reset values.
 localparam logic [11:0] POST_LEVEL_OFFSET = 12'h0C8;
-localparam int unsigned TARGET3_POST_LEVEL = 280;
+localparam int unsigned TARGET3_POST_LEVEL = 301;
 localparam int unsigned TARGET3_WINDOW_LOG2 = 6;
 
 task automatic test_perf_target3();
