@@ -19,7 +19,7 @@ a frequent-row table and a checked random sampler.
                         |                                       |        ^
    +--------------------v--------------------+            +-----v--------+--+
    | oxl_host                                |            | oxl_regs         |
-   |  AR burst table 16, round-robin split   |            |  config, shadow  |
+   |  AR queues 8 x 16, round-robin split    |            |  config, shadow  |
    |  reorder buffer 64 x 512 (RAM)          |            |  timing, commit, |
    |  write queue 32 x 512 (RAM), merges,    |            |  interrupts      |
    |  forwarding, hazards, read return FIFO  |            +--------+---------+
@@ -53,19 +53,29 @@ a frequent-row table and a checked random sampler.
   beats of 64 bytes, per-ID read order with interleaving across IDs, write
   responses in AW order, SLVERR for FIXED bursts, other sizes and 4 KB
   crossings, DECERR at or above 32 GiB.
-- Host queues: a 16-entry AR burst table split round-robin across the eight
-  requesters with a per-requester reorder-buffer cap, a 64-line reorder
-  buffer, a 32-line write queue with coalescing, partial-write merge reads,
-  write-to-read forwarding and the hazard rules of the ordering contract.
+- Host queues: a read burst queue of 16 per requester (the interconnect keeps
+  at most 16 read bursts of one requester outstanding), split round-robin
+  across the eight requesters with a per-requester reorder-buffer cap, a
+  64-line reorder buffer, a 32-line write queue with coalescing, partial-write
+  merge reads, write-to-read forwarding and the hazard rules of the ordering
+  contract. Reads are ordered when they get their tag, so no W beat waits
+  for a read burst.
 - Scheduler: a 128-entry descriptor pool with per-bank read and write
-  queues, read mode and watermark write drains, closed-page policy with
-  auto-precharge, a registered arbitration tree that hands per-rank finalists
-  to the issue stage, requester blacklisting, and maintenance arbitration.
+  queues, read mode and write drains bounded by WR count and read age,
+  closed-page policy with auto-precharge and row-hit limits, a registered
+  arbitration tree that hands per-rank finalists to the issue stage,
+  requester blacklisting, maintenance arbitration, and a scheduling enable.
 - Timing: every DDR5 constraint of the specification at DRAM-clock
   resolution on two command slots per cycle, with per-bank state.
+- Reset recovery with the DRAM initialized: every bank is precharged, every
+  rank waits the longest maintenance time, owed refreshes start at the limit,
+  and the write-data pipeline finishes every WR issued before the reset.
 - Refresh: all-bank or same-bank refresh with bounded postponement, RAA
-  counters with RFM, a 16-entry frequent-row table per bank in a register-file
-  macro, a Gold sampler of two 32-bit LFSRs, and DRFM.
+  counters with RFM, and a row-hammer bound for any traffic: a 16-entry
+  overcounting frequent-row table per bank in register-file macros, windows
+  counted in refreshes, a DRFM pending register per bank that blocks the
+  bank's ACTs until its DRFM, saturation posts, and a Gold sampler of two
+  32-bit LFSRs as extra protection.
 - ECC: RS(20,16) over GF(2^8), four codewords per line, a syndrome-zero fast
   path, two-error correction or a marked device plus one error, and a line
   check that poisons anything else.
