@@ -969,11 +969,27 @@ module oxl_tb;
 
   // Hammer tests
 
+  // The tests are dispatched from four initial blocks, so Verilator turns each
+  // group into a C++ function of its own and the compiler can take them in
+  // parallel, instead of one function holding every test
+  localparam int unsigned DISPATCH_GROUPS = 4;
+  bit          dispatch_ready;
+  int unsigned dispatch_done;
+  int unsigned dispatch_missed;
+
   initial begin
     model = u_sb.model;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_rw";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     rand_seed(seed);
+    dispatch_ready = 1'b1;
+    wait (dispatch_done == DISPATCH_GROUPS);
+    if (dispatch_missed == DISPATCH_GROUPS) fail("unknown test");
+    finish_test();
+  end
+
+  initial begin
+    wait (dispatch_ready);
     case (test_name)
       "smoke_rw": test_smoke_rw();
       "random_rw": test_random_rw();
@@ -993,6 +1009,14 @@ module oxl_tb;
       "merge_uncorr_full": test_merge_uncorr(1);
       "merge_uncorr_partial": test_merge_uncorr(0);
       "wr_lock_coalesce": test_wr_lock_coalesce();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "phy_stray_valid": test_phy_stray_valid();
       "phy_lost_valid": test_phy_lost_valid();
       "war_untagged_burst": test_war_untagged_burst();
@@ -1011,6 +1035,14 @@ module oxl_tb;
       "ecc_marked_plus_one": test_ecc_marked_plus_one();
       "ecc_second_dead_device": test_ecc_second_dead_device();
       "scrub_patrol_repair": test_scrub_patrol_repair();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "scrub_uncorrectable_no_writeback": test_scrub_uncorrectable_no_writeback();
       "demand_scrub": test_demand_scrub();
       "hammer_double_sided": test_hammer_double_sided();
@@ -1018,8 +1050,6 @@ module oxl_tb;
       "sampler_zero_seed": test_sampler_zero_seed();
       "w_before_aw": test_w_before_aw();
       "random_timing": test_random_timing();
-
-      // Ordering and host tests
       "reread_buffer_writes": test_reread_buffer_writes();
       "copy_engine_r_stall": test_copy_engine_r_stall();
       "streamer_probe_arready": test_streamer_probe_arready();
@@ -1029,8 +1059,14 @@ module oxl_tb;
       "wr_fetch_delayed_beat": test_forward_fill_gap(0);
       "war_coalesce_same_cycle": test_war_coalesce_same_cycle();
       "phy_fault_storm": test_phy_fault_storm();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
 
-      // Scheduler and reset tests
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "reset_recovery": test_reset_recovery();
       "drain_read_wait": test_drain_read_wait();
       "maint_hit_limit": test_maint_hit_limit();
@@ -1038,8 +1074,6 @@ module oxl_tb;
       "act_to_act_miss": test_act_to_act_miss();
       "blacklist_drain": test_blacklist_drain();
       "blacklist_bound": test_blacklist_bound();
-
-      // Hammer tests
       "hammer_double_sided_low": test_hammer_double_sided(1);
       "hammer_many_sided_low": test_hammer_many_sided(1);
       "hammer_wide": test_hammer_wide(0);
@@ -1050,9 +1084,9 @@ module oxl_tb;
       "hammer_same_bank_low": test_hammer_double_sided(1, 1);
       "hammer_drfm_queued_hits": test_hammer_drfm_queued_hits();
       "sampler_reset_rate": test_sampler_reset_rate();
-      default: fail("unknown test");
+      default: dispatch_missed++;
     endcase
-    finish_test();
+    dispatch_done++;
   end
 
 endmodule
