@@ -171,6 +171,7 @@ module oxl_dram_model
     timing_t tim_next = TIMING_DEFAULT;
     timing_t tim = TIMING_DEFAULT;
     bit timing_changing = 1'b0;
+    longint unsigned settle_cycle = 0;
     bit reset_seen = 1'b0;
     bit init_seen = 1'b0;
     int unsigned rd_latency = 16;
@@ -315,9 +316,19 @@ module oxl_dram_model
     function void end_timing_change();
       longint prior_refi;
       prior_refi = longint'(tim_active.refi);
-      if (timing_changing) tim_active = tim_next;
+      // A command issued before the swap is still judged by the smaller set
+      // until every rule from it has run out, 4,095 nCK at most
+      if (timing_changing) begin
+        tim = timing_min(tim_active, tim_next);
+        tim.cl = tim_next.cl;
+        tim.cwl = tim_next.cwl;
+        tim.refi = tim_next.refi;
+        tim_active = tim_next;
+        settle_cycle = cycle + 1024;
+      end else begin
+        tim = tim_active;
+      end
       timing_changing = 1'b0;
-      tim = tim_active;
       retime_refresh(prior_refi, longint'(tim_active.refi));
     endfunction
 
@@ -1177,6 +1188,10 @@ module oxl_dram_model
       end
 
       cycle++;
+      if (!timing_changing && settle_cycle != 0 && cycle >= settle_cycle) begin
+        tim = tim_active;
+        settle_cycle = 0;
+      end
     endfunction
   endclass
 

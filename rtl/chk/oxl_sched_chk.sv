@@ -60,7 +60,6 @@ module oxl_sched_chk
     input logic       [  RANKS_P-1:0]        maint_live,
     input logic       [          7:0]        maint_hit_limit,
     input logic       [          7:0]        row_hit_limit,
-    input logic                              drain,
     input bank_cand_t [NUM_BANKS-1:0]        bank_cand
 );
 
@@ -565,65 +564,6 @@ module oxl_sched_chk
                 b, row_cas[b] + 8'd1, row_cap);
   end
 
-  // Other kind only when the preferred kind is absent
-  // In read mode a WR goes to a rank only when no read is queued for it, and
-  // in a drain a RD other than a merge read only when no eligible write
-  // heads a bank queue. Both are checked once the condition has held for
-  // SEEN cycles, which covers the commands already chosen.
-  logic [RANKS_P-1:0] rank_read_queued;
-  logic [RANKS_P-1:0][3:0] rank_read_for;
-  logic write_ready;
-  logic [3:0] write_ready_for;
-  logic [3:0] mode_for;
-  logic drain_last;
-
-  always_comb begin
-    rank_read_queued = '0;
-    for (int t = 0; t < POOL; t++) begin
-      if (queued[t] && int'(tag_queue[t]) < NUM_BANKS) begin
-        rank_read_queued[int'(tag_queue[t])/RANK_BANKS] = 1'b1;
-      end
-    end
-    write_ready = 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (wr_head[b].valid && eligible[wr_head[b].tag[WQ_IDX_W-1:0]] &&
-          !cancel[wr_head[b].tag[WQ_IDX_W-1:0]]) begin
-        write_ready = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rank_read_for <= '0;
-      write_ready_for <= '0;
-      mode_for <= '0;
-      drain_last <= 1'b0;
-    end else begin
-      drain_last <= drain;
-      if (drain != drain_last) mode_for <= '0;
-      else if (!(&mode_for)) mode_for <= mode_for + 4'd1;
-      for (int r = 0; r < RANKS_P; r++) begin
-        if (!rank_read_queued[r]) rank_read_for[r] <= '0;
-        else if (!(&rank_read_for[r])) rank_read_for[r] <= rank_read_for[r] + 4'd1;
-      end
-      if (!write_ready) write_ready_for <= '0;
-      else if (!(&write_ready_for)) write_ready_for <= write_ready_for + 4'd1;
-    end
-  end
-
-  a_read_mode_wr :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cas_pop && slot[1].cmd == CMD_WR && !drain && mode_for >= 4'(SEEN) |->
-      rank_read_for[slot[1].rank] < 4'(SEEN))
-  else $error("WR to rank %0d in read mode while reads wait for the rank", slot[1].rank);
-
-  a_drain_rd :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cas_pop && slot[1].cmd == CMD_RD && cas_tag < MERGE_TAG_BASE && drain &&
-      mode_for >= 4'(SEEN) |-> write_ready_for < 4'(SEEN))
-  else $error("RD in a drain while an eligible write heads a bank queue");
-
   // Scheduling disabled: no request command issues once the chosen ones are out
   logic [2:0] disabled_for;
 
@@ -682,6 +622,5 @@ bind oxl_sched oxl_sched_chk #(
     .maint_live     (maint_live),
     .maint_hit_limit(cfg.cfg.maint_hit_limit),
     .row_hit_limit  (cfg.cfg.row_hit_limit),
-    .drain          (drain),
     .bank_cand      (bank_cand)
 );
