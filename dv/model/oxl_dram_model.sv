@@ -171,7 +171,11 @@ module oxl_dram_model
     timing_t tim_next = TIMING_DEFAULT;
     timing_t tim = TIMING_DEFAULT;
     bit timing_changing = 1'b0;
-    longint unsigned settle_cycle = 0;
+
+    // A refresh issued before a swap is judged by the smaller set, because
+    // the controller let its counters run out under the set it issued with
+    timing_t tim_swapped = TIMING_DEFAULT;
+    longint change_end_t = -1;
     bit reset_seen = 1'b0;
     bit init_seen = 1'b0;
     int unsigned rd_latency = 16;
@@ -316,19 +320,13 @@ module oxl_dram_model
     function void end_timing_change();
       longint prior_refi;
       prior_refi = longint'(tim_active.refi);
-      // A command issued before the swap is still judged by the smaller set
-      // until every rule from it has run out, 4,095 nCK at most
       if (timing_changing) begin
-        tim = timing_min(tim_active, tim_next);
-        tim.cl = tim_next.cl;
-        tim.cwl = tim_next.cwl;
-        tim.refi = tim_next.refi;
+        tim_swapped = timing_min(tim_active, tim_next);
+        change_end_t = longint'(cycle + 1) * NCK_PER_CYCLE;
         tim_active = tim_next;
-        settle_cycle = cycle + 1024;
-      end else begin
-        tim = tim_active;
       end
       timing_changing = 1'b0;
+      tim = tim_active;
       retime_refresh(prior_refi, longint'(tim_active.refi));
     endfunction
 
@@ -520,6 +518,10 @@ module oxl_dram_model
       flag(rule, $sformatf("%s after %s%s", describe(now), describe(prior), detail));
     endfunction
 
+    function int swap_gap(rec_t prior, int gap, int swapped);
+      return (prior.valid && prior.t < change_end_t && swapped < gap) ? swapped : gap;
+    endfunction
+
     function void need_gap(string rule, rec_t now, rec_t prior, int gap);
       if (prior.valid && (now.t - prior.t < longint'(gap))) begin
         violation(rule, now, prior, $sformatf(", %0d nCK apart, minimum %0d", now.t - prior.t, gap
@@ -687,7 +689,7 @@ module oxl_dram_model
         else need_gap("tRRD_S", c, group_act[r][other], int'(tim.rrd_s));
       end
       need_gap("tFAW", c, faw_ring[r][faw_ptr[r]], int'(tim.faw));
-      need_gap("tRFCsb", c, last_refsb[r][s], int'(tim.rfcsb));
+      need_gap("tRFCsb", c, last_refsb[r][s], swap_gap(last_refsb[r][s], int'(tim.rfcsb), int'(tim_swapped.rfcsb)));
       need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
       need_gap("tDRFM", c, last_drfm[r][b], int'(tim.drfm));
 
@@ -830,7 +832,7 @@ module oxl_dram_model
 
       case (c.cmd)
         CMD_REFAB: begin
-          need_gap("tRFCsb", c, last_refsb_any[r], int'(tim.rfcsb));
+          need_gap("tRFCsb", c, last_refsb_any[r], swap_gap(last_refsb_any[r], int'(tim.rfcsb), int'(tim_swapped.rfcsb)));
           for (int unsigned set = 0; set < BANK_SETS; set++) begin
             need_gap("tRFM", c, last_rfm[r][set], int'(tim.rfm));
           end
@@ -840,7 +842,7 @@ module oxl_dram_model
           for (int unsigned b = 0; b < BANKS_PER_RANK; b++) hammer_periodic(r, b);
         end
         CMD_REFSB: begin
-          need_gap("tRFCsb", c, last_refsb_any[r], int'(tim.rfcsb));
+          need_gap("tRFCsb", c, last_refsb_any[r], swap_gap(last_refsb_any[r], int'(tim.rfcsb), int'(tim_swapped.rfcsb)));
           need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
           if (s != refsb_next[r] && !refsb_any_set[r]) begin
             violation("REFsb order", c, last_refsb_any[r], $sformatf(
@@ -856,12 +858,12 @@ module oxl_dram_model
           end
         end
         CMD_RFM: begin
-          need_gap("tRFCsb", c, last_refsb[r][s], int'(tim.rfcsb));
+          need_gap("tRFCsb", c, last_refsb[r][s], swap_gap(last_refsb[r][s], int'(tim.rfcsb), int'(tim_swapped.rfcsb)));
           need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
           last_rfm[r][s] = c;
         end
         default: begin
-          need_gap("tRFCsb", c, last_refsb[r][s], int'(tim.rfcsb));
+          need_gap("tRFCsb", c, last_refsb[r][s], swap_gap(last_refsb[r][s], int'(tim.rfcsb), int'(tim_swapped.rfcsb)));
           need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
           last_drfm[r][c.bank] = c;
           victim_clear(r * BANKS_PER_RANK + 32'(c.bank), longint'(c.row) - 1);
@@ -894,7 +896,7 @@ module oxl_dram_model
       // Command bus and all-bank refresh
       need_gap("command bus", c, last_bus, CMD_BUS_NCK);
       last_bus = c;
-      need_gap("tRFC", c, last_refab[c.rank], int'(tim.rfc));
+      need_gap("tRFC", c, last_refab[c.rank], swap_gap(last_refab[c.rank], int'(tim.rfc), int'(tim_swapped.rfc)));
 
       cnt_commands++;
       case (c.cmd)
@@ -1188,10 +1190,6 @@ module oxl_dram_model
       end
 
       cycle++;
-      if (!timing_changing && settle_cycle != 0 && cycle >= settle_cycle) begin
-        tim = tim_active;
-        settle_cycle = 0;
-      end
     endfunction
   endclass
 

@@ -147,24 +147,33 @@ The formal harnesses, their fixed small timing set and their limits are in
 
 ### Frequent-row table sizing
 
-A bank takes one ACT per tRC, and an all-bank refresh takes it out for tRFC
-of every tREFI. At the default set (tRC 116 nCK, tREFI 9,360 nCK, tRFC
-708 nCK) that is at most 75 ACTs per bank per tREFI, or 614,400 per bank in a
-32 ms refresh window of 8,192 intervals. The table is cleared every
-`DRFM_CFG.FRT_WINDOW` intervals, so each bank's 16 entries summarize at most
-W = 75 x FRT_WINDOW ACTs. Misra-Gries keeps every row with more than W / 17
-of them, so the lowest threshold the table can honour is
-floor(75 x FRT_WINDOW / 17) + 2, and DRFM_CFG refuses a write below it.
+The table keeps every row at or below the victim limit T for any traffic,
+and its size only decides when it saturates. A bank takes at most
+A = floor((tREFI - tRFC) / tRC) ACTs per refresh interval: 74 in normal mode
+at the default set, and 37 in same-bank mode at tREFI2 = 4,680 nCK with
+tRFCsb = 312 nCK. A window of F refreshes of the bank spans at most F + 5
+intervals at the reset POSTPONE of 4, so it holds at most W = (F + 5) x A
+ACTs, and with 16 entries the spillover count stays at or below floor(W / 17).
+The post level P = floor(T / (2 x (R / F + 2))) must therefore exceed that,
+which gives the lowest T without saturation below. A lower T still holds the
+bound, but the bank then posts a DRFM for every ACT of an untracked row, and
+the table would need about W / (P - 1) - 1 entries not to.
 
-| FRT_WINDOW (tREFI) | W (ACTs per bank) | lowest DRFM_THRESHOLD |
-| --- | --- | --- |
-| 4 | 300 | 19 |
-| 16 | 1,200 | 72 |
-| 64 (reset value) | 4,800 | 284 |
-| 8,192 (whole refresh window) | 614,400 | 36,143, beyond the 12-bit field |
+| mode (R) | F | W | lowest P | lowest T without saturation |
+| --- | --- | --- | --- | --- |
+| normal (8,192) | 16 | 1,554 | 92 | 94,576 |
+| normal (8,192) | 64 (reset) | 5,106 | 301 | 78,260 |
+| normal (8,192) | 256 | 19,314 | 1,137 | 77,316 |
+| normal (8,192) | 8,192 | 606,578 | 35,682 | 214,092 |
+| same-bank (16,384) | 64 | 2,553 | 151 | 77,916 |
+| same-bank (16,384) | 256 | 9,657 | 569 | 75,108 |
+| same-bank (16,384) | 16,384 | 606,393 | 35,671 | 214,026 |
 
-Sixteen entries therefore cannot cover a whole refresh window by
-themselves, and the sampler covers what a window clear forgets.
+For example, T = 32,768 in normal mode at F = 64 gives P = 126 and needs
+about 40 entries, and T = 16,384 gives P = 63 and needs about 82. Such limits
+are supported with saturation posts, which are counted in CNT_FRT_SAT and
+raise IRQ_FRT_SAT. The reset value of POST_LEVEL, 504, is T = 131,072 at
+F = 64 in normal mode.
 
 ## Known issues
 
