@@ -22,6 +22,7 @@ task automatic test_streamer_probe_arready();
 
   watchdog_limit = 200_000;
   start();
+  wait_recovered();
   u_sb.clear_ar_waits();
   latency_mix(mix, mixed, rate);
   for (int r = 1; r < REQUESTERS; r++) if (u_sb.ar_wait_max[r] > probe_wait) probe_wait = u_sb.ar_wait_max[r];
@@ -72,6 +73,7 @@ task automatic test_probe_requesters();
 
   watchdog_limit = 200_000;
   start();
+  wait_recovered();
   bound = activation_bound(timing_active);
   probe_load(4, ROB_CAP_RESET, 1500, 8000, four);
   probe_load(8, ROB_CAP_RESET, 1500, 8000, eight);
@@ -98,6 +100,7 @@ task automatic test_unloaded_read_latency();
 
   watchdog_limit = 200_000;
   start();
+  wait_recovered();
   u_axi.r_ready_pct = 100;
   sum_before = model.lat_sum[2];
   count_before = model.lat_count[2];

@@ -40,6 +40,7 @@ task automatic test_perf_target1(bit same_bank);
   start(0);
   if (same_bank) set_refresh(1, 1, ref_postpone);
   init_phy();
+  wait_recovered();
 
   // Same-bank mode runs at the fine-granularity interval tREFI2
   if (same_bank) begin
@@ -130,6 +131,7 @@ task automatic test_perf_target2();
 
   watchdog_limit = 200_000;
   start();
+  wait_recovered();
 
   // The random requesters share one pattern, so requester 1 alone gives the reference
   latency_mix(mix, alone, rate);
@@ -167,6 +169,7 @@ task automatic test_perf_target3();
   ctrl[CTRL_SAMPLER_ENABLE] = 1'b0;
   reg_write(REG_CTRL, ctrl);
   init_phy();
+  wait_recovered();
   uniform_reads(3000, 20000, without_rfm);
 
   start(0);
@@ -176,6 +179,7 @@ task automatic test_perf_target3();
   reg_write(REG_DRFM_CFG, drfm_cfg);
   reg_expect(POST_LEVEL_OFFSET, TARGET3_POST_LEVEL, 32'h000F_FFFF, "POST_LEVEL for target 3");
   init_phy();
+  wait_recovered();
   uniform_reads(3000, 20000, with_rfm);
   cost = 100.0 * (without_rfm - with_rfm) / without_rfm;
   $display(
