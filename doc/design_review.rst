@@ -341,8 +341,9 @@ below were shown with concrete cases at the default DDR5-4800 set.
        a probe queued behind it waits until the blacklist clears, because a
        blacklisted head issues only when nothing else can.
      - major
-     - See the scheduling section of the interface specification for the
-       rule adopted.
+     - A bank queue head keeps its priority while a request of another
+       requester waits in the same bank queue, so the blacklist demotes only
+       a queue that no other requester shares.
      - ``perf_target2``, ``blacklist_bound``
    * - R26
      - A write gets BRESP once it is in the write queue, and rst_n comes
@@ -380,7 +381,7 @@ below were shown with concrete cases at the default DDR5-4800 set.
      - The post level is computed with R / F + 2 windows, which covers the
        window cut by a reset. A mode or window change can still give up to
        2 T, which the specification states.
-     - ``make refresh-test``
+     - none yet (the reset case is not in the refresh unit testbench)
    * - R30
      - Software changes the refresh mode and then raises the post level, but
        a rank keeps its old mode until its bank sets have been refreshed, so

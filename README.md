@@ -96,7 +96,8 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It takes about 15 minutes on 8 cores and runs three targets:
+It runs three targets side by side, and the unit testbenches run while the
+top-level testbench builds:
 
 | target | what it runs |
 | --- | --- |
@@ -106,8 +107,11 @@ It takes about 15 minutes on 8 cores and runs three targets:
 
 Other targets, not run in CI: `make model` (the Murphi ordering models,
 with rumur from Debian), `make formal` (SymbiYosys proofs at one rank of two
-banks) and `make synth` (synthesis and timing on ASAP7 with the OpenROAD
-flow in `$FLOW_HOME`, see `syn/`). `make ecc-target4` and `make
+banks), `make synth` (synthesis and timing of the whole controller on ASAP7
+with the OpenROAD flow in `$FLOW_HOME`, see `syn/`) and `make synth-units`
+(every unit synthesized as its own top from the same config and SDC, at
+1,667 ps with 500 ps input and output delays on every port, reporting cells,
+flops, macros, area and the worst slow-corner paths of each). `make ecc-target4` and `make
 refresh-test` run parts of `make test` on their own.
 
 Tools used: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
@@ -115,14 +119,15 @@ the PyPI packages galois and reedsolo (installed by `.ci/run`).
 
 ## Measured results
 
-Every figure below was measured on main by the make target named with it,
-at the default DDR5-4800 timing set, on seed 1.
+Every figure below was measured by the make target named with it, at the
+default DDR5-4800 timing set, on seed 1, from the tree that this README
+describes unless the row says otherwise.
 
 | target | requirement | measured | make target (test) |
 | --- | --- | --- | --- |
-| 1. uniform random reads over both ranks | 90% of the activation bound set by tFAW and tRRD_S | 59.8% of the bound with all-bank refresh, 63.2% with same-bank refresh; the data-bus ceiling 4/(4+tRANK) is 66.7% | `make test` (perf_target1, perf_target1_refsb) |
-| 2. one streamer and seven random requesters | no random requester's mean latency above 2.0 times its latency alone | 1.29 times (46.6 cycles alone, from ARVALID) | `make test` (perf_target2) |
-| 3. RFM and DRFM cost under uniform traffic | under 4% of target 1's throughput | 0.02% (17 DRFM and no RFM in the measured window) | `make test` (perf_target3) |
+| 1. uniform random reads over both ranks | 90% of the activation bound set by tFAW and tRRD_S | 60.6% of the bound with all-bank refresh, 63.6% with same-bank refresh at tREFI2; the data-bus ceiling 4/(4+tRANK) is 66.7%, so these are 90.9% and 95.4% of it | `make test` (perf_target1, perf_target1_refsb) |
+| 2. one streamer and seven random requesters | no random requester's mean latency above 2.0 times its latency alone | 1.19 times (42.1 cycles alone, from ARVALID), with the streamer at 16 bursts of 4 KB outstanding | `make test` (perf_target2) |
+| 3. RFM and DRFM cost under uniform traffic | under 4% of target 1's throughput | 0.01% at the lowest post level without saturation (POST_LEVEL 301, window of 64 refreshes) | `make test` (perf_target3) |
 | 4. 1,000,000 lines with random three-device corruption | fewer than 10 silently miscorrected | 0 with no device marked, 0 with a marked device | `make ecc-target4` (also in `make test`) |
 
 Target 1 cannot be met at the default set by any scheduler. One rank gives
@@ -130,17 +135,29 @@ at most one burst per tCCD_S (8 nCK), so every burst must switch rank, and
 every switch costs the rank turnaround, which leaves 4/(4+tRANK) of the bound
 on the data bus. The figure is reported against both the target and that
 ceiling, so the scheduler's own loss stays visible. Most of the remaining
-loss comes from all-bank refresh, which takes both ranks out together for
-tRFC once per tREFI.
+loss comes from refresh.
 
-Other runs:
+Other figures from `make test`:
+
+| run | result | test |
+| --- | --- | --- |
+| row hammer, victim limit T at or above the lowest figure without saturation (short tREFI) | no victim above T in double-sided, 16-row many-sided, 24-row, window-straddling and same-bank runs (largest count 107 against T = 15,390) | hammer_double_sided, hammer_many_sided, hammer_wide, hammer_straddle, hammer_same_bank |
+| row hammer, low T with the table saturated | no victim above T (for example 47 against 96, 12 against 32), saturation posts counted and signalled | the same tests with `_low` |
+| unloaded read latency, one read at a time to a closed bank | mean 41.6 cycles from ARVALID (minimum 34), against about 33 in the plan | unloaded_read_latency |
+| back-to-back row misses of one requester to one bank | one ACT per 29.0 cycles, which is tRC | act_to_act_miss |
+| reads under a saturated full-line write stream | worst read latency 132 cycles against the stated bound of 361 | drain_read_wait |
+| single-line probes from four and from eight requesters | 0.608 and 0.616 lines per cycle | probe_requesters |
+| probe ARREADY wait with a streamer at 16 bursts outstanding | 0 cycles | streamer_probe_arready |
+
+Other runs, outside CI:
 
 | run | result | target |
 | --- | --- | --- |
-| ordering models | both models pass (message model 459,441 states in 14 s, pipeline model 1,003,521 states in 109 s); 12 of 14 deliberately weakened copies are caught | `make model` |
-| timing unit at one rank of two banks | 20 rule assertions proved unbounded (abc pdr), 251 s | `make formal` |
-| scheduler at one rank of two banks | blacklisted requester served within 16 cycles and no request lost or duplicated, bounded at depth 32 (one request) and 17 (three requests) | `make formal` |
-| synthesis and timing at 1,667 ps | not measured: the flat ABC mapping of about 424,000 generic gates did not finish within 80 minutes | `make synth` |
+| ordering models | both models pass (message model 465,139 states in 21 s, pipeline model 1,135,527 states in 209 s, and 423,707 states in 74 s with merge fills of another line); all 14 deliberately weakened copies are caught | `make model` |
+| timing unit at one rank of two banks | 21 rule assertions proved unbounded (abc pdr) in 199 s, run by hand with sby on this harness on the timing unit of this round before integration | `make formal` (timing harness) |
+| scheduler at one rank of two banks | bounded proof at depth 17 passes; the blacklist bound at depth 40 passed on the scheduler before its second set of changes and was stopped undecided at step 37 after them, so it is not claimed | `make formal` (scheduler) |
+| whole controller at 1,667 ps, slow corner, before placement | 431,899 cells, 54,677 flops, 24 macros, 62,200 um2, worst slack -646 ps; measured on the tree before this round's changes, in about 100 minutes | `make synth` |
+| every unit at 1,667 ps, slow corner, before placement | setup met in oxl_map (+945 ps), oxl_ecc (+646 ps) and oxl_scrub (+139 ps); worst slack -413 ps in oxl_host, -404 ps in oxl_refresh, -64 ps in oxl_sched, -36 ps in oxl_timing and -23 ps in oxl_regs, measured on those units before this round's later changes | `make synth-units` |
 
 The formal harnesses, their fixed small timing set and their limits are in
 `doc/verification.rst`.
@@ -178,51 +195,55 @@ F = 64 in normal mode.
 ## Known issues
 
 Each line is a test that fails, a target that is missed, a feature not yet
-built or a weakness found by a test, a model or by reasoning. The failing
-tests stay in the suite and are listed in `dv/tests/known_issues.txt` (and,
-for the refresh unit testbench, in `dv/refresh/refresh.mk`), so they are
-reported but do not fail `make test`.
+built or a weakness found by a test, a model, a review or by reasoning. The
+failing tests stay in the suite and are listed in `dv/tests/known_issues.txt`
+(and, for the refresh unit testbench, in `dv/refresh/refresh.mk`), so they
+are reported but do not fail `make test`.
 
 - Target 1 is missed (perf_target1, perf_target1_refsb): the 90% target lies
   above the 66.7% data-bus ceiling at the default set, as explained above.
-- Row-hammer accounting is not met (hammer_double_sided, hammer_many_sided,
-  and unit_hammer of the refresh unit testbench). A DRFM is posted when one
-  aggressor's table count reaches the threshold, so a victim between two
-  aggressors reaches about twice the threshold first (1,021 at threshold 512,
-  and 404 at 284 with sixteen rows). Window clears also forget counts. Meeting
-  the accounting needs a change of the architecture (posting at a fraction of
-  the threshold per neighbour, and a window tied to the refresh of the
-  victims), which has not been reviewed yet.
-- Synthesis and timing have not been measured (`make synth` did not finish).
-  The issue stage of oxl_timing is estimated at 1.5 to 1.9 ns against the
-  1,667 ps cycle, and only one ECC correction lane has been timed alone
-  (606 ps of slack before placement).
-- `make model` fails on purpose: two weakened copies of the pipeline model
-  (the beat-in-flight term and the compare-cycle drop of WR eligibility) are
-  not caught, because every write in the model goes to one line and no merge
-  fill delays a beat. No top-level test catches the same fault either.
-- A W beat whose line lies in an untagged read burst range is held, so a
-  steady stream of read bursts to the same lines can delay writes without a
-  bound.
-- The host's PHY and merge event queue takes up to three events a cycle and
-  sends one, so it can drop events under sustained PHY faults, and no counter
-  shows such a drop. A DRFM post that finds the per-rank queue full is
-  dropped and not counted either.
-- A second device that fails completely only ever gives poisoned lines, and
-  buckets rise only on corrected lines, so it raises SECOND_DEV only if it
-  first gives correctable errors.
-- The sampler's fixed reset seed keeps the low Gold bits at zero for a while,
-  so the first ACTs after reset or a zero seed are sampled far above the
-  programmed rate.
-- A hostile requester with back-to-back row misses to one bank reaches about
-  one ACT per 63 cycles against the tRC bound of 29, which is measured and not
-  yet explained.
-- The scheduler proofs are bounded, and the timing proof runs at a small
-  fixed timing set at one bank group, so the _S rules and the rank
-  turnaround are proved only in simulation.
+- Setup is not met before placement in oxl_host, oxl_refresh, oxl_sched,
+  oxl_timing and oxl_regs (`make synth-units`), and the whole controller has
+  -646 ps (`make synth`). The worst paths are the scrub-line compare and
+  slot allocation in the host, the serial RAA maximum over a bank set in the
+  refresh unit, the queue head update after a pop in the scheduler, and the
+  APB write decode. Both runs predate part of this round's RTL, and neither
+  has been repeated on it.
+- maint_hit_limit fails: up to 6 hot-row reads fall in one ACT gap before a
+  refresh against MAINT_HIT 4, and the longest ACT gap is 222 cycles against
+  the test's bound of 214.
+- reset_recovery and reset_under_traffic fail in the testbench (the stimulus
+  of reset_recovery does not reach the state it needs, and reset_under_traffic
+  counts one write-data beat from the power-on state of the write-data
+  pipeline), so the recovery checks after a reset in mid-traffic have not run
+  to the end.
+- hammer_many_sided_low cannot bring enough hostile ACTs once the table
+  saturates, so it does not test its limit, although no victim passed T.
+- Six tests of the refresh unit testbench fail (refresh, refresh_same_bank,
+  hammer_same_bank, hammer_saturated, merge, raa). The unit testbench and the
+  RTL disagree on the refresh request level two cycles after reset and on
+  some same-bank DRFM posts, which has not been analysed yet, and two tests
+  issue ACTs that the scheduler never would.
+- The unloaded read latency is 41.6 cycles against about 33 in the plan.
+- The scheduler's rule that the other kind of column command issues only
+  where the preferred kind is absent has no bound-checker assertion. A first
+  pair of assertions fired because they defined a queued read and an
+  eligible write differently from the scheduler, and they were removed.
+- A blacklisted request has no service bound while other requesters compete
+  (the Scheduling section of the interface specification says why). The
+  bound of 24 cycles holds only for a request that is alone.
+- A refresh-mode or table-window change can give a victim up to 2 T in the
+  row period that contains it, and each further reset within one row period
+  adds 2 P. A reset loses writes whose WR has not issued.
+- A sampler post to a bank with a DRFM pending cannot happen at the top
+  level, because such a bank takes no ACT, so CNT_DRFM_MERGE is only
+  exercised by the refresh unit testbench.
+- The host event queue never filled under the PHY fault storm, so
+  CNT_EVENT_DROP has been seen only at 0.
+- The scheduler proofs are bounded, the timing proof runs at a small fixed
+  timing set at one bank group, and neither has been rerun on the integrated
+  tree.
 - Coverage, mutation testing and place and route have not been run.
-- The unloaded read latency (about 33 cycles in the plan) has not been
-  measured on its own.
 
 ## Repository
 
