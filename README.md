@@ -97,7 +97,8 @@ make ci
 ```
 
 It runs three targets side by side, and the unit testbenches run while the
-top-level testbench builds:
+top-level testbench builds. A clean run of `.ci/run` took about 7 minutes on
+8 cores.
 
 | target | what it runs |
 | --- | --- |
