@@ -17,6 +17,7 @@ module oxl_refresh_tb;
   localparam int unsigned SETTLE = 2;
   localparam int unsigned HISTORY = 8;
   localparam int unsigned SPACING = 8;
+  localparam int unsigned ACT_HOLD = 4;
   localparam int unsigned RAA_MAX = 1023;
   localparam logic [31:0] SEED_A_RESET = 32'h6A09_E667;
   localparam logic [31:0] SEED_B_RESET = 32'hBB67_AE85;
@@ -144,13 +145,30 @@ module oxl_refresh_tb;
       return (limit == 0) ? 0 : rng % limit;
     endfunction
 
-    function automatic int unsigned period();
-      return cfg.ref_same_bank ? PERIOD_SAME_BANK : PERIOD_ALL_BANK;
+    // Refresh mode each rank has taken. A rank takes a new REF_SAME_BANK only between refreshes,
+    // so the bench holds ACTs to a rank from the change until the rank shows its first refresh
+    // in the new mode.
+    bit rank_same_bank[RANKS];
+
+    function automatic bit mode_settled(int unsigned r);
+      return rank_same_bank[r] == cfg.ref_same_bank;
     endfunction
 
-    function automatic int unsigned window();
-      int unsigned log2_period = cfg.ref_same_bank ? 14 : 13;
+    function automatic int unsigned period_of_mode(bit same_bank);
+      return same_bank ? PERIOD_SAME_BANK : PERIOD_ALL_BANK;
+    endfunction
+
+    function automatic int unsigned window_of_mode(bit same_bank);
+      int unsigned log2_period = same_bank ? 14 : 13;
       return 1 << ((cfg.frt_window_log2 > log2_period) ? log2_period : cfg.frt_window_log2);
+    endfunction
+
+    function automatic int unsigned period(int unsigned r = 0);
+      return period_of_mode(rank_same_bank[r]);
+    endfunction
+
+    function automatic int unsigned window(int unsigned r = 0);
+      return window_of_mode(rank_same_bank[r]);
     endfunction
 
     function automatic int unsigned limit_of_postpone();
@@ -162,6 +180,7 @@ module oxl_refresh_tb;
     // Refresh count of every bank since reset, for the table windows, and since the start of the
     // run, for the victim accounting. The run starts with the reset.
     int unsigned bank_refreshes[BANKS];
+    int unsigned window_refreshes[BANKS];
     int unsigned refsb_count[RANKS][SETS];
     int unsigned refab_count[RANKS];
     int unsigned refsb_next[RANKS];
@@ -225,6 +244,7 @@ module oxl_refresh_tb;
     function automatic void reference_reset();
       for (int unsigned b = 0; b < BANKS; b++) begin
         bank_refreshes[b] = 0;
+        window_refreshes[b] = 0;
         spill[b] = 0;
         pending[b] = 1'b0;
         raa[b] = 0;
@@ -237,6 +257,7 @@ module oxl_refresh_tb;
         end
       end
       for (int unsigned r = 0; r < RANKS; r++) begin
+        rank_same_bank[r] = 1'b0;
         refab_count[r] = 0;
         refsb_next[r] = 0;
         maint_issued[r] = 0;
@@ -276,22 +297,36 @@ module oxl_refresh_tb;
     endfunction
 
     function automatic void victim_refresh(int unsigned b, int unsigned k);
-      int unsigned rows = ROWS / period();
-      int unsigned base = rows * (k % period());
+      int unsigned r = b / BANKS_PER_RANK;
+      int unsigned rows = ROWS / period(r);
+      int unsigned base = rows * (k % period(r));
       for (int unsigned i = 0; i < rows; i++) victim_clear(b, longint'(base) + longint'(i));
     endfunction
 
     // Bank refresh: RAA, victim rows and the table window
+    function automatic void empty_table(int unsigned b);
+      spill[b] = 0;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        entry_valid[b][e] = 1'b0;
+        entry_count[b][e] = 0;
+      end
+    endfunction
+
     function automatic void bank_refresh(int unsigned b);
       victim_refresh(b, bank_refreshes[b]);
       bank_refreshes[b]++;
+      window_refreshes[b]++;
       raa[b] = (raa[b] > cfg.raaimt) ? raa[b] - cfg.raaimt : 0;
-      if (bank_refreshes[b] % window() == 0) begin
-        spill[b] = 0;
-        for (int unsigned e = 0; e < ENTRIES; e++) begin
-          entry_valid[b][e] = 1'b0;
-          entry_count[b][e] = 0;
-        end
+      if (window_refreshes[b] % window(b / BANKS_PER_RANK) == 0) empty_table(b);
+    endfunction
+
+    // A rank that takes a new refresh mode empties its tables and restarts its window counts
+    function automatic void take_mode(int unsigned r);
+      rank_same_bank[r] = cfg.ref_same_bank;
+      refsb_next[r] = 0;
+      for (int unsigned k = 0; k < BANKS_PER_RANK; k++) begin
+        window_refreshes[bank_index(r, k)] = 0;
+        empty_table(bank_index(r, k));
       end
     endfunction
 
@@ -475,6 +510,15 @@ module oxl_refresh_tb;
       endcase
     endfunction
 
+    function automatic string pending_text(int unsigned r);
+      string text = "";
+      for (int unsigned k = 0; k < BANKS_PER_RANK; k++)
+        if (pending[bank_index(r, k)])
+          text = {text, $sformatf(" (bank %0d row 0x%04h posted in cycle %0d)", k,
+                                  pending_row[bank_index(r, k)], pending_since[bank_index(r, k)])};
+      return text;
+    endfunction
+
     function automatic string request_text(maint_t q);
       return $sformatf("%s level %0d bank %0d row 0x%04h", q.cmd.name(), q.level, q.bank, q.row);
     endfunction
@@ -483,7 +527,7 @@ module oxl_refresh_tb;
 
     int unsigned maint_delay_max = 4;
     bit lazy_refresh = 1'b0;
-    bit rogue_acts = 1'b0;
+    bit merge_probe = 1'b0;
     bit check_choice = 1'b1;
     bit trust_dut_posts = 1'b0;
     int unsigned spacing = SPACING;
@@ -545,6 +589,12 @@ module oxl_refresh_tb;
           continue;
         end
 
+        if (!shown[r] && !mode_settled(r)
+            && ((q.cmd == CMD_REFSB && cfg.ref_same_bank) || (q.cmd == CMD_REFAB && !cfg.ref_same_bank)))
+          take_mode(r);
+        if (!shown[r] && q.cmd == CMD_REFSB && !rank_same_bank[r])
+          fail($sformatf("rank %0d asks for %s in all-bank mode", r, request_text(q)));
+
         if (!shown[r]) begin
           class_e shown_class = class_of(q);
           logic [CLASS_NONE-1:0] stable = '1;
@@ -558,13 +608,17 @@ module oxl_refresh_tb;
             stable &= eligible_history[r][h];
             stable_pending &= pending_history[r][h];
           end
+
+          // One bank must have been pending throughout, because a post reaches the request only
+          // from the sixth cycle after its ACT, and posts of other banks may come and go meanwhile
+          stable[CLASS_DRFM] = stable_pending != '0;
           if (shown_class == CLASS_NONE) begin
             fail($sformatf("rank %0d shows an unknown request %s", r, request_text(q)));
           end else if (check_choice) begin
             for (int unsigned k = 0; k < shown_class; k++)
               if (stable[k])
-                fail($sformatf("rank %0d shows %s while class %0d has been due", r, request_text(q),
-                               k));
+                fail($sformatf("rank %0d shows %s while class %0d has been due%s", r, request_text(q),
+                               k, pending_text(r)));
           end
           if (q.cmd == CMD_DRFM && !trust_dut_posts) begin
             int unsigned b = bank_index(r, q.bank);
@@ -612,8 +666,52 @@ module oxl_refresh_tb;
     int unsigned background_pct = 0;
     int unsigned pattern_rr = 0;
 
+    // Input contract of the unit: no ACT to a bank in the four cycles after its last ACT, nor to
+    // a bank that a shown or owed refresh, a shown RFM, its own DRFM or RAAMMT blocks. The bench
+    // takes the union of the unit's act_block and its own reference, so a block that the unit
+    // fails to show still holds the stimulus back and is reported by observe().
+    function automatic bit refresh_blocks(int unsigned r, int unsigned k);
+      int unsigned owed = owed_status(r);
+      int unsigned set = set_of(k);
+      int unsigned low = refsb_count[r][0];
+      if (!cfg.ref_enable || owed == 0) return 1'b0;
+      if (!rank_same_bank[r]) return 1'b1;
+      for (int unsigned s = 1; s < SETS; s++) if (refsb_count[r][s] < low) low = refsb_count[r][s];
+      return owed > refsb_count[r][set] - low;
+    endfunction
+
+    function automatic bit request_covers(maint_t q, int unsigned k);
+      if (q.level == MAINT_IDLE) return 1'b0;
+      case (q.cmd)
+        CMD_REFAB: return 1'b1;
+        CMD_REFSB, CMD_RFM: return q.bank[BA_W-1:0] == set_of(k);
+        CMD_DRFM: return q.bank == k;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    // The merge test alone may pass the block of a bank whose only reason is its own DRFM
+    function automatic bit act_allowed(int unsigned b);
+      int unsigned r = b / BANKS_PER_RANK;
+      int unsigned k = b % BANKS_PER_RANK;
+      bit own_drfm = pending[b] || (req[r].level != MAINT_IDLE && req[r].cmd == CMD_DRFM
+                                    && req[r].bank == k);
+      if (now - last_act[b] <= ACT_HOLD || !mode_settled(r)) return 1'b0;
+      if (cfg.rfm_enable && raa[b] >= cfg.raammt) return 1'b0;
+      if (refresh_blocks(r, k)) return 1'b0;
+      if (request_covers(req[r], k) && req[r].cmd != CMD_DRFM) return 1'b0;
+      if (own_drfm || act_block[b]) return merge_probe && own_drfm;
+      return 1'b1;
+    endfunction
+
+    function automatic string block_text(int unsigned b);
+      int unsigned r = b / BANKS_PER_RANK;
+      return $sformatf("bank %0d: act_block %0d, %0d refreshes owed, %s, RAA %0d, last ACT in cycle %0d",
+                       b, act_block[b], owed_status(r), request_text(req[r]), raa[b], last_act[b]);
+    endfunction
+
     function automatic bit bank_ready(int unsigned b);
-      return !act_block[b] && !pending[b] && now - last_act[b] >= spacing;
+      return act_allowed(b) && now - last_act[b] >= spacing;
     endfunction
 
     function automatic int unsigned draw_budget();
@@ -629,8 +727,8 @@ module oxl_refresh_tb;
     function automatic bit pattern_act(int unsigned i, output issue_t c);
       pattern_t pat = patterns[i];
       int unsigned b = bank_index(pat.rank, pat.bank);
-      int unsigned id = bank_refreshes[b] / window();
-      int unsigned phase = bank_refreshes[b] % window();
+      int unsigned id = window_refreshes[b] / window(pat.rank);
+      int unsigned phase = window_refreshes[b] % window(pat.rank);
       c = '0;
       if (!bank_ready(b)) return 1'b0;
       if (id != pat.window_id || pat.budget.size() == 0) begin
@@ -639,7 +737,8 @@ module oxl_refresh_tb;
         foreach (pat.rows[k])
           pat.budget.push_back((pat.tight && cfg.post_level > 1) ? cfg.post_level - 1 : draw_budget());
       end
-      if (pat.straddle && phase >= window() / 8 && phase < window() - window() / 8) begin
+      if (pat.straddle && phase >= window(pat.rank) / 8
+          && phase < window(pat.rank) - window(pat.rank) / 8) begin
         patterns[i] = pat;
         return 1'b0;
       end
@@ -787,13 +886,18 @@ module oxl_refresh_tb;
       bench.observe();
       have = bench.maint_command(c);
       if (!have && bench.directed.size() != 0) begin
-        int unsigned b = bench.bank_index(bench.directed[0].rank, bench.directed[0].bank);
-        if (bench.rogue_acts || bench.bank_ready(b)) begin
+        if (bench.directed[0].cmd != CMD_ACT
+            || bench.bank_ready(bench.bank_index(bench.directed[0].rank, bench.directed[0].bank))) begin
           c = bench.directed.pop_front();
           have = 1'b1;
         end
       end
       if (!have) have = bench.next_act(c);
+      if (have && c.cmd == CMD_ACT && !bench.act_allowed(bench.bank_index(c.rank, c.bank))) begin
+        bench.fail($sformatf("bench fault: ACT to rank %0d bank %0d held back (%s)", c.rank, c.bank,
+                             bench.block_text(bench.bank_index(c.rank, c.bank))));
+        have = 1'b0;
+      end
       issue_bus.slot[0] = have ? c : '0;
       issue_bus.slot[1] = '0;
       if (have) bench.reference_command(c, bench.assume_sampled);
@@ -818,8 +922,11 @@ module oxl_refresh_tb;
     while (bench.bank_refreshes[0] < count) step();
   endtask
 
-  // Reset with the PHY already up, as after a controller reset
+  // Reset with the PHY already up, as after a controller reset. The register file resets with
+  // the unit, so the unit leaves reset in all-bank mode and a test sets its mode afterwards.
   task automatic reset_unit();
+    if (cfg.ref_same_bank) bench.fail("bench fault: REF_SAME_BANK set during reset");
+    cfg.ref_same_bank = 1'b0;
     rst_n = 1'b0;
     issue_bus.slot[0] = '0;
     issue_bus.slot[1] = '0;
@@ -848,36 +955,47 @@ module oxl_refresh_tb;
   endtask
 
   // Refresh: owed count at the limit after reset, the request at once urgent, and the count
-  // kept against time when the bench waits for every refresh to turn urgent
+  // kept against time when the bench waits for every refresh to turn urgent. Same-bank mode is
+  // set after reset, and a rank takes it once it has paid what reset left owed.
   task automatic test_refresh(bit same_bank);
-    longint begin_cycle;
     int unsigned paid;
+    int unsigned low;
     longint due;
     int unsigned owed;
+    int unsigned guard = 0;
     default_config();
-    cfg.ref_same_bank = same_bank;
     tim.refi = 16'd400;
     reset_unit();
+    bench.maint_delay_max = 1_000_000;
     repeat (3) step();
     for (int unsigned r = 0; r < RANKS; r++) begin
       if (bench.owed_status(r) != bench.limit_of_postpone())
         bench.fail($sformatf("rank %0d owes %0d refreshes after reset, expected the limit %0d", r,
                        bench.owed_status(r), bench.limit_of_postpone()));
-      if (maint_bus.req[r].level != MAINT_URGENT
-          || maint_bus.req[r].cmd != (same_bank ? CMD_REFSB : CMD_REFAB))
-        bench.fail($sformatf("rank %0d shows %s after reset, expected an urgent refresh", r,
+      if (maint_bus.req[r].level != MAINT_URGENT || maint_bus.req[r].cmd != CMD_REFAB)
+        bench.fail($sformatf("rank %0d shows %s after reset, expected an urgent REFab", r,
                        bench.request_text(maint_bus.req[r])));
     end
 
-    bench.lazy_refresh = 1'b1;
     bench.maint_delay_max = 2;
-    begin_cycle = now;
+    bench.release_maint();
+    if (same_bank) begin
+      cfg.ref_same_bank = 1'b1;
+      while (!(bench.mode_settled(0) && bench.mode_settled(1)) && guard < 5000) begin
+        step();
+        guard++;
+      end
+      if (guard == 5000) bench.fail("the ranks never took same-bank mode");
+    end
+
+    bench.lazy_refresh = 1'b1;
     run(100 * 100);
     due = (now - reset_end) * NCK_PER_CYCLE / tim.refi;
     for (int unsigned r = 0; r < RANKS; r++) begin
-      paid = same_bank ? bench.refsb_count[r][0] : bench.refab_count[r];
-      if (same_bank) for (int unsigned s = 1; s < SETS; s++)
-        if (bench.refsb_count[r][s] < paid) paid = bench.refsb_count[r][s];
+      low = bench.refsb_count[r][0];
+      for (int unsigned s = 1; s < SETS; s++)
+        if (bench.refsb_count[r][s] < low) low = bench.refsb_count[r][s];
+      paid = bench.refab_count[r] + low;
       owed = bench.owed_status(r);
       $display("RESULT refresh rank %0d: %0d refreshes due since reset, %0d paid, %0d owed, at most %0d owed",
                r, due + bench.limit_of_postpone(), paid, owed, bench.max_owed_seen[r]);
@@ -901,7 +1019,6 @@ module oxl_refresh_tb;
     int unsigned refreshes;
     pattern_t pat;
     default_config();
-    cfg.ref_same_bank = same_bank;
     tim.refi = same_bank ? 16'd144 : 16'd128;
     if (saturate) begin
       cfg.frt_window_log2 = same_bank ? 4'd14 : 4'd13;
@@ -911,7 +1028,8 @@ module oxl_refresh_tb;
       cfg.post_level = same_bank ? 20'd28 : 20'd24;
     end
     reset_unit();
-    windows = bench.period() / bench.window() + 1;
+    cfg.ref_same_bank = same_bank;
+    windows = bench.period_of_mode(same_bank) / bench.window_of_mode(same_bank) + 1;
     bench.victim_limit = 2 * windows * cfg.post_level;
     bench.maint_delay_max = 3;
 
@@ -944,7 +1062,8 @@ module oxl_refresh_tb;
     bench.patterns.push_back(pat);
     bench.background_pct = 20;
 
-    refreshes = saturate ? bench.period() / 8 : bench.period() + bench.window();
+    refreshes = saturate ? bench.period_of_mode(same_bank) / 8
+                         : bench.period_of_mode(same_bank) + bench.window_of_mode(same_bank);
     run_refreshes(refreshes);
     drain();
     bench.check_posts();
@@ -987,16 +1106,17 @@ module oxl_refresh_tb;
       guard++;
     end
     if (bench.directed.size() != 0) begin
-      bench.fail($sformatf("%0d directed ACTs found their banks blocked for 5000 cycles",
-                     bench.directed.size()));
+      bench.fail($sformatf("%0d directed ACTs found their banks blocked for 5000 cycles (%s)",
+                     bench.directed.size(),
+                     bench.block_text(bench.bank_index(bench.directed[0].rank, bench.directed[0].bank))));
       bench.directed.delete();
     end
   endtask
 
   // Sampler posts to a bank whose DRFM is pending are merged and counted, and the pending row
-  // stays the first one. The bench breaks the block on purpose here, to reach the merge.
+  // stays the first one. No ACT within the unit's input contract reaches a pending bank, so this
+  // test alone steps outside it, with three ACTs to bank 5 while its DRFM waits.
   task automatic test_merge();
-    issue_t idle = '0;
     default_config();
     cfg.sampler_enable = 1'b1;
     cfg.sampler_prob = 16'hFFFF;
@@ -1008,13 +1128,15 @@ module oxl_refresh_tb;
 
     bench.maint_delay_max = 1_000_000;
     bench.assume_sampled = 1'b1;
-    bench.rogue_acts = 1'b1;
-    for (int unsigned i = 0; i < 4; i++) begin
-      bench.directed.push_back(act_of(0, 5, 300 + 7 * i));
-      repeat (8) bench.directed.push_back(idle);
-    end
+    bench.directed.push_back(act_of(0, 5, 300));
     play_directed();
-    bench.rogue_acts = 1'b0;
+    run(HISTORY);
+    if (!maint_bus.act_block[5]) bench.fail("bank 5 is not blocked with its DRFM pending");
+
+    bench.merge_probe = 1'b1;
+    for (int unsigned i = 1; i < 4; i++) bench.directed.push_back(act_of(0, 5, 300 + 7 * i));
+    play_directed();
+    bench.merge_probe = 1'b0;
     bench.assume_sampled = 1'b0;
     run(4);
     if (!bench.shown[0] || bench.shown_req[0].cmd != CMD_DRFM || bench.shown_req[0].row != 300)
@@ -1027,9 +1149,53 @@ module oxl_refresh_tb;
     $display("RESULT merge: %0d sampler posts, %0d merged, DRFM_MERGE count %0d, %0d DRFM",
              bench.sampler_posts, bench.merges, cfg_bus.refresh_st.drfm_merge_count, bench.drfm_issued);
     if (cfg_bus.refresh_st.drfm_merge_count != 16'(bench.merges) || bench.merges != 3)
-      bench.fail($sformatf("DRFM_MERGE count %0d, expected %0d merges of 3 rogue ACTs",
+      bench.fail($sformatf("DRFM_MERGE count %0d, expected %0d merges of 3 ACTs to the pending bank",
                      cfg_bus.refresh_st.drfm_merge_count, bench.merges));
     if (bench.drfm_issued != 1) bench.fail($sformatf("%0d DRFM issued, expected one", bench.drfm_issued));
+    bench.check_posts();
+  endtask
+
+  // A refresh that falls due while the rank shows a DRFM is pending all the same. The rank shows
+  // one request, so act_block must close every bank of the rank while the DRFM waits.
+  task automatic test_refresh_behind_drfm();
+    int unsigned guard = 0;
+    int unsigned open = 0;
+    default_config();
+    cfg.sampler_enable = 1'b1;
+    cfg.sampler_prob = 16'hFFFF;
+    cfg.post_level = 20'hF_FFFF;
+    tim.refi = 16'd2000;
+    reset_unit();
+    bench.maint_delay_max = 0;
+    run(60);
+    if (bench.owed_status(0) != 0) bench.fail("rank 0 still owes refreshes after the reset ones");
+
+    bench.maint_delay_max = 1_000_000;
+    bench.assume_sampled = 1'b1;
+    bench.directed.push_back(act_of(0, 5, 300));
+    play_directed();
+    bench.assume_sampled = 1'b0;
+    while (bench.owed_status(0) == 0 && guard < 1000) begin
+      step();
+      guard++;
+    end
+    run(4);
+    if (!bench.shown[0] || bench.shown_req[0].cmd != CMD_DRFM || bench.shown_req[0].bank != 5)
+      bench.fail($sformatf("rank 0 shows %s, expected the DRFM of bank 5",
+                     bench.request_text(maint_bus.req[0])));
+    for (int unsigned k = 0; k < BANKS_PER_RANK; k++)
+      open += !maint_bus.act_block[k] && !bench.request_covers(maint_bus.req[0], k);
+    $display("RESULT refresh_behind_drfm: rank 0 owes %0d, shows %s, %0d banks open to ACTs",
+             bench.owed_status(0), bench.request_text(maint_bus.req[0]), open);
+    if (bench.owed_status(0) == 0) bench.fail("no refresh fell due while the DRFM waited");
+    else if (open != 0)
+      bench.fail($sformatf("rank 0 owes %0d refreshes, but %0d of its banks are open to ACTs (act_block 0x%08h)",
+                     bench.owed_status(0), open, maint_bus.act_block[BANKS_PER_RANK-1:0]));
+
+    bench.release_maint();
+    bench.maint_delay_max = 0;
+    run(20);
+    drain();
     bench.check_posts();
   endtask
 
@@ -1040,9 +1206,11 @@ module oxl_refresh_tb;
                      bench.request_text(maint_bus.req[0]), set, level));
   endfunction
 
-  // RAA counters and RFM: set choice, tie rule, levels and the block at RAAMMT. The directed
-  // ACTs go to banks whose set has an RFM pending, so they pass the block on purpose.
+  // RAA counters and RFM: set choice, tie rule, levels and the block at RAAMMT. A shown RFM
+  // blocks the banks of its set, so the other sets' counters are raised while it is held.
   task automatic test_raa();
+    int unsigned guard = 0;
+    bit busy = 1'b1;
     default_config();
     cfg.rfm_enable = 1'b1;
     cfg.drfm_enable = 1'b0;
@@ -1055,15 +1223,17 @@ module oxl_refresh_tb;
 
     // Set 0 reaches RAAIMT first, then sets 1 and 2 tie above it
     bench.maint_delay_max = 1_000_000;
-    bench.rogue_acts = 1'b1;
     for (int unsigned i = 0; i < 8; i++) bench.directed.push_back(act_of(0, 0, i));
+    play_directed();
+    run(6);
+    expect_rfm(0, MAINT_PENDING, "first bank at RAAIMT");
     for (int unsigned i = 0; i < 9; i++) begin
       bench.directed.push_back(act_of(0, 6, 100 + i));
       bench.directed.push_back(act_of(0, 1, 200 + i));
     end
     play_directed();
     run(6);
-    expect_rfm(0, MAINT_PENDING, "first bank at RAAIMT");
+    expect_rfm(0, MAINT_PENDING, "held while other sets pass RAAIMT");
     bench.release_maint();
     run(8);
     expect_rfm(1, MAINT_PENDING, "tie between sets 1 and 2");
@@ -1071,16 +1241,20 @@ module oxl_refresh_tb;
     run(8);
     expect_rfm(2, MAINT_PENDING, "largest counter");
 
-    // RAAMMT in set 2 makes its RFM urgent and blocks the bank
-    for (int unsigned i = 0; i < 11; i++) bench.directed.push_back(act_of(0, 6, 300 + i));
+    // Bank 3 reaches RAAMMT while the RFM of set 2 is held, is blocked, and its RFM is urgent next
+    for (int unsigned i = 0; i < 20; i++) bench.directed.push_back(act_of(0, 3, 300 + i));
     play_directed();
     run(6);
-    expect_rfm(2, MAINT_URGENT, "bank at RAAMMT");
-    if (!maint_bus.act_block[6]) bench.fail("bank 6 at RAAMMT is not blocked");
-    bench.rogue_acts = 1'b0;
+    if (!maint_bus.act_block[3]) bench.fail("bank 3 at RAAMMT is not blocked");
+    expect_rfm(2, MAINT_PENDING, "held while bank 3 of set 3 reaches RAAMMT");
+    bench.release_maint();
+    run(8);
+    expect_rfm(3, MAINT_URGENT, "bank at RAAMMT");
     bench.release_maint();
     bench.maint_delay_max = 0;
     run(10);
+    if (maint_bus.act_block[3] && bench.owed_status(0) == 0 && !bench.request_covers(maint_bus.req[0], 3))
+      bench.fail($sformatf("bank 3 at RAA %0d stays blocked below RAAMMT", bench.raa[3]));
 
     // Random ACTs with RFM on, every request checked as it shows
     bench.background_pct = 90;
@@ -1089,6 +1263,20 @@ module oxl_refresh_tb;
     drain();
     $display("RESULT raa: %0d ACT, %0d RFM", bench.acts, cfg_bus.refresh_st.rfm_count);
     if (cfg_bus.refresh_st.rfm_count == 0) bench.fail("no RFM in the run");
+
+    // Every RFM paid before RFM_ENABLE clears, so no shown request is withdrawn
+    while (busy && guard < 5000) begin
+      busy = 1'b0;
+      for (int unsigned r = 0; r < RANKS; r++) begin
+        bit due;
+        bit urgent;
+        void'(bench.rfm_set(r, due, urgent));
+        busy |= due || (maint_bus.req[r].level != MAINT_IDLE && maint_bus.req[r].cmd == CMD_RFM);
+      end
+      step();
+      guard++;
+    end
+    if (busy) bench.fail("RFMs still due 5000 cycles after the ACTs stopped");
 
     // RFM_ENABLE clear: no RFM and no block, whatever the counters
     cfg.rfm_enable = 1'b0;
@@ -1152,6 +1340,9 @@ module oxl_refresh_tb;
     if (wrong_before != 0 || wrong_after != 0)
       bench.fail($sformatf("sampled ACTs differ from the LFSRs: %0d and %0d mismatches", wrong_before,
                      wrong_after));
+    if (cfg_bus.refresh_st.drfm_merge_count != 0)
+      bench.fail($sformatf("DRFM_MERGE count %0d, but no ACT reached a bank with its DRFM pending",
+                     cfg_bus.refresh_st.drfm_merge_count));
 
     // A non-zero seed clears the bit
     cfg.seed_a = 32'h1357_9BDF;
@@ -1176,6 +1367,7 @@ module oxl_refresh_tb;
       "hammer_same_bank": test_hammer(1, 0);
       "hammer_saturated": test_hammer(0, 1);
       "merge": test_merge();
+      "refresh_behind_drfm": test_refresh_behind_drfm();
       "raa": test_raa();
       "sampler": test_sampler();
       default: bench.fail("unknown test");

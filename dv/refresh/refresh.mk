@@ -8,18 +8,16 @@ REFRESH_RTL := $(filter rtl/oxl_pkg.sv rtl/oxl_refresh%.sv rtl/oxl_issue_if.sv r
 REFRESH_CHK := $(filter rtl/chk/oxl_refresh% rtl/chk/oxl_ram_1r1w_chk.sv,$(shell cat $(CHK_F)))
 REFRESH_SOURCES := $(REFRESH_RTL) $(REFRESH_CHK) dv/refresh/oxl_refresh_tb.sv
 REFRESH_TESTS := refresh refresh_same_bank hammer hammer_same_bank hammer_saturated merge raa \
-	sampler
+	sampler refresh_behind_drfm
 REFRESH_SEED ?= 1
 
 # Known issues: tests that fail and stay in the list without failing the run.
-# refresh, refresh_same_bank: two cycles after reset one rank shows its refresh pending
-# where the bench expects it urgent at the owed limit; bench and RTL not yet reconciled.
-# hammer_saturated: a rank shows a pending REFab while the bench expects a DRFM class to win.
-# hammer_same_bank: the unit asks for DRFMs that the bench's table reference never posted.
-# merge, raa: the bench issues ACTs to a bank whose act_block is set (a pending DRFM, or the
-# table's four-cycle hold after an ACT), which the scheduler never does, and the unit's
-# checker stops the run.
-REFRESH_KNOWN := refresh refresh_same_bank hammer_same_bank hammer_saturated merge raa
+# merge: a sampler post meets a pending DRFM only through an ACT to the blocked bank, which is
+# outside the unit's input contract, and the unit's checker (a_no_act_pending) stops the run at
+# that ACT, so the merge and CNT_DRFM_MERGE are not reached.
+# refresh_behind_drfm: a refresh falls due while the rank shows a DRFM, and act_block closes only
+# the DRFM's bank, so nothing tells the scheduler that the other 31 banks take no ACT.
+REFRESH_KNOWN := merge refresh_behind_drfm
 
 # The DRAM-and-PHY model's own test, run with the unit tests
 MODEL_TEST_BIN := $(REFRESH_BUILD)/model/Voxl_dram_model_tb
