@@ -220,11 +220,10 @@ are reported but do not fail `make test`.
   to the end.
 - hammer_many_sided_low cannot bring enough hostile ACTs once the table
   saturates, so it does not test its limit, although no victim passed T.
-- Six tests of the refresh unit testbench fail (refresh, refresh_same_bank,
-  hammer_same_bank, hammer_saturated, merge, raa). The unit testbench and the
-  RTL disagree on the refresh request level two cycles after reset and on
-  some same-bank DRFM posts, which has not been analysed yet, and two tests
-  issue ACTs that the scheduler never would.
+- refresh_behind_drfm of the refresh unit testbench fails: a refresh that
+  falls due while a rank shows a DRFM is pending, but act_block closes only
+  the DRFM's bank, so the scheduler is not told that the rank's other banks
+  take no ACT.
 - The unloaded read latency is 41.6 cycles against about 33 in the plan.
 - The scheduler's rule that the other kind of column command issues only
   where the preferred kind is absent has no bound-checker assertion. A first
@@ -237,8 +236,10 @@ are reported but do not fail `make test`.
   row period that contains it, and each further reset within one row period
   adds 2 P. A reset loses writes whose WR has not issued.
 - A sampler post to a bank with a DRFM pending cannot happen at the top
-  level, because such a bank takes no ACT, so CNT_DRFM_MERGE is only
-  exercised by the refresh unit testbench.
+  level, because such a bank takes no ACT, and it needs an ACT outside the
+  refresh unit's input contract. The merge test of the refresh unit
+  testbench makes that ACT, and the unit's own checker stops the run there,
+  so CNT_DRFM_MERGE has not been exercised.
 - The host event queue never filled under the PHY fault storm, so
   CNT_EVENT_DROP has been seen only at 0.
 - The scheduler proofs are bounded, the timing proof runs at a small fixed
