@@ -669,7 +669,7 @@ module oxl_refresh_tb;
     // Input contract of the unit: no ACT to a bank in the four cycles after its last ACT, nor to
     // a bank that a shown or owed refresh, a shown RFM, its own DRFM or RAAMMT blocks. The bench
     // takes the union of the unit's act_block and its own reference, so a block that the unit
-    // fails to show still holds the stimulus back and is reported by observe().
+    // fails to show still holds the stimulus back.
     function automatic bit refresh_blocks(int unsigned r, int unsigned k);
       int unsigned owed = owed_status(r);
       int unsigned set = set_of(k);
@@ -1291,6 +1291,41 @@ module oxl_refresh_tb;
       bench.fail("bank 9 of rank 1 blocked with RFM_ENABLE clear");
   endtask
 
+  // A held RFM is shown urgent once the rank's refresh turns urgent behind it
+  task automatic test_rfm_behind_refresh();
+    int unsigned guard = 0;
+    default_config();
+    cfg.rfm_enable = 1'b1;
+    cfg.drfm_enable = 1'b0;
+    cfg.raaimt = 8'd8;
+    cfg.raammt = 10'd20;
+    tim.refi = 16'd400;
+    reset_unit();
+    bench.maint_delay_max = 0;
+    run(40);
+
+    bench.maint_delay_max = 1_000_000;
+    for (int unsigned i = 0; i < 8; i++) bench.directed.push_back(act_of(0, 2, 700 + i));
+    play_directed();
+    run(6);
+    expect_rfm(2, MAINT_PENDING, "bank 2 at RAAIMT");
+    while (bench.owed_status(0) < bench.limit_of_postpone() && guard < 2000) begin
+      step();
+      guard++;
+    end
+    run(4);
+    $display("RESULT rfm_behind_refresh: rank 0 owes %0d of %0d and shows %s", bench.owed_status(0),
+             bench.limit_of_postpone(), bench.request_text(maint_bus.req[0]));
+    if (bench.owed_status(0) != bench.limit_of_postpone())
+      bench.fail("the refresh never turned urgent behind the held RFM");
+    expect_rfm(2, MAINT_URGENT, "held while the refresh is urgent");
+
+    bench.release_maint();
+    bench.maint_delay_max = 0;
+    run(40);
+    drain();
+  endtask
+
   // Sampler: every post must match the specification's LFSRs at one fixed offset between the
   // bench's cycle and the DUT's, before and after a zero seed. The table never posts here.
   task automatic test_sampler();
@@ -1368,6 +1403,7 @@ module oxl_refresh_tb;
       "hammer_saturated": test_hammer(0, 1);
       "merge": test_merge();
       "refresh_behind_drfm": test_refresh_behind_drfm();
+      "rfm_behind_refresh": test_rfm_behind_refresh();
       "raa": test_raa();
       "sampler": test_sampler();
       default: bench.fail("unknown test");
