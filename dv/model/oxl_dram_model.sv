@@ -935,16 +935,19 @@ module oxl_dram_model
       endcase
     endfunction
 
-    // Write data. The write-data pipeline holds no reset, so at power-on it may drive valids with
-    // no WR behind them until reset has flushed it. Those are not flagged while rst_n is low.
+    // Write data. The write-data stages hold no reset and start with unknown contents, so in the
+    // first WRDATA_DELAY + 1 cycles of the power-on reset a valid may have no WR behind it. Only
+    // those are let through. In any later reset the stages carry only WRs issued before it.
 
     function void check_write_data();
       bit due;
+      bit power_on_stages;
       due = (wr_queue.size() != 0) && (wr_queue[0].due == cycle);
+      power_on_stages = in_reset && (cycle <= longint'(WRDATA_DELAY));
       if (wr_valid && due) begin
         store_line(wr_queue[0].key, wr_data);
         void'(wr_queue.pop_front());
-      end else if (wr_valid && !in_reset) begin
+      end else if (wr_valid && !power_on_stages) begin
         flag("write data stray", $sformatf(
              "phy_wr_valid with no WR %0d cycles earlier", WRDATA_DELAY));
       end else if (due) begin

@@ -489,8 +489,21 @@ module oxl_tb;
     end
   endtask
 
+  // Power-on write data. The write-data stages hold no reset and start with unknown contents,
+  // so in the first WRDATA_DELAY + 1 cycles of the power-on reset phy_wr_valid may be high with
+  // no WR behind it. Those beats are counted apart and every later beat must belong to a WR.
+  localparam longint unsigned POWER_ON_WR_CYCLES = WRDATA_DELAY + 1;
+
+  int unsigned power_on_wr_beats = 0;
+
   always @(posedge clk) begin
-    if (phy_wr_valid === 1'b1) wr_data_beats++;
+    if (cycle < POWER_ON_WR_CYCLES && rst_n !== 1'b0)
+      fail($sformatf("rst_n high in cycle %0d of the power-on reset, below %0d cycles", cycle,
+                     POWER_ON_WR_CYCLES));
+    if (phy_wr_valid === 1'b1) begin
+      if (cycle < POWER_ON_WR_CYCLES) power_on_wr_beats++;
+      else wr_data_beats++;
+    end
     if (!rst_n) begin
       // The first edge that samples rst_n low still sees the last commands before the reset
       if (!reset_low_seen && dut_started) recovery_slots();

@@ -51,6 +51,8 @@ task automatic test_reset_under_traffic();
   random_traffic(traffic);
   wait_host_idle();
   check_backdoor();
+  $display("RESULT reset_under_traffic: %0d WR commands, %0d write-data beats, %0d beats from the unknown power-on stages",
+           wr_commands, wr_data_beats, power_on_wr_beats);
   if (wr_data_beats != wr_commands)
     fail($sformatf("%0d WR commands and %0d write-data beats", wr_commands, wr_data_beats));
 endtask

@@ -213,11 +213,9 @@ are reported but do not fail `make test`.
 - maint_hit_limit fails: up to 6 hot-row reads fall in one ACT gap before a
   refresh against MAINT_HIT 4, and the longest ACT gap is 222 cycles against
   the test's bound of 214.
-- reset_recovery and reset_under_traffic fail in the testbench (the stimulus
-  of reset_recovery does not reach the state it needs, and reset_under_traffic
-  counts one write-data beat from the power-on state of the write-data
-  pipeline), so the recovery checks after a reset in mid-traffic have not run
-  to the end.
+- reset_recovery fails in the testbench (its stimulus does not reach the
+  state it needs), so the recovery checks after a reset in mid-traffic have
+  not run to the end.
 - hammer_many_sided_low cannot bring enough hostile ACTs once the table
   saturates, so it does not test its limit, although no victim passed T.
 - Six tests of the refresh unit testbench fail (refresh, refresh_same_bank,
