@@ -141,27 +141,41 @@ task automatic wait_ar_free();
 endtask
 
 // A hot row takes 16 queued reads in rank 0 bank 5 while a second requester reads the other
-// banks of rank 0, so ACTs in the rank stop only for refresh. Each refresh pending may block
-// them for the MAINT_HIT hits at tCCD_L,
-// the close of the hot row or of a row just opened (tRTP or tRAS), tRP and tRFC, plus a few
-// cycles for the pipeline.
+// banks of rank 0, so ACTs in the rank stop only for refresh. A refresh is pending from the
+// cycle in which it falls due, counted from the rise of phy_init_done, until its REFab. In that
+// time the hot row takes at most MAINT_HIT column commands plus the one that may already have
+// been chosen when the block reached the scheduler. Its hits share the rank's column commands
+// with the reads of the second requester, at most OTHER_DEPTH of them, which are ordered by age
+// with the hits, so the last hot hit can come MAINT_HIT + OTHER_DEPTH column commands after the
+// first, each up to tCCD_L apart. The ACTs of the rank therefore resume within that time and the
+// close of the hot row (tRTP), or the close of a row opened just before the refresh fell due
+// (tRAS), then tRP and tRFC after the due cycle, plus SLACK cycles for the scheduler and issue
+// pipeline, which the specification gives no figure for.
 task automatic test_maint_hit_limit();
   localparam int unsigned HOT_BANK = 5;
   localparam int unsigned HOT_ROW = 100;
   localparam int unsigned SLACK = 8;
+  localparam int unsigned CHOSEN = 1;
+  localparam int unsigned OTHER_DEPTH = 8;
   line_t           hot[$];
   line_t           other[$];
   timing_t         t = TIMING_DEFAULT;
   int unsigned     maint_hit = (HIT_LIMIT_RESET >> HIT_LIMIT_MAINT_HIT) & 8'hFF;
+  longint unsigned interval = longint'(t.refi) / NCK_PER_CYCLE;
+  int unsigned     close_nck;
   longint unsigned bound;
   longint unsigned worst = 0;
+  longint unsigned worst_act_gap = 0;
   longint unsigned last_act = 0;
+  longint unsigned due = 0;
+  longint unsigned refab_cycle = 0;
   int unsigned     gaps = 0;
   int unsigned     hot_cas = 0;
   int unsigned     worst_cas = 0;
-  int unsigned     hot_open_row = 0;
-  bit              hot_is_open = 0;
-  bit              in_gap = 0;
+  int unsigned     late_acts = 0;
+  bit              pending = 0;
+  bit              resumed = 1;
+  string           hot_cycles;
   longint unsigned start_cycle;
   longint unsigned stop_cycle;
 
@@ -169,9 +183,9 @@ task automatic test_maint_hit_limit();
   start();
   set_blacklist_enable(0);
   wait_recovered();
-  bound = cycles_of(
-      ((maint_hit * t.ccd_l + t.rtp > t.ras) ? maint_hit * t.ccd_l + t.rtp : t.ras) + t.rp + t.rfc)
-      + SLACK;
+  close_nck = (maint_hit + OTHER_DEPTH) * t.ccd_l + t.rtp;
+  if (close_nck < t.ras) close_nck = t.ras;
+  bound = cycles_of(close_nck + t.rp + t.rfc) + SLACK;
 
   for (int unsigned col = 0; col < 16; col++) hot.push_back(make_line(0, HOT_BANK, HOT_ROW, col));
   random_lines(other, 512, 0, HOT_BANK);
@@ -181,7 +195,7 @@ task automatic test_maint_hit_limit();
   start_cycle = cycle;
   fork
     feed_reads(1, 16, hot);
-    feed_reads(2, 8, other);
+    feed_reads(2, OTHER_DEPTH, other);
     begin
       wait_cycles(3 * cycles_of(t.refi) + 200);
       sched_stop = 1;
@@ -191,40 +205,54 @@ task automatic test_maint_hit_limit();
   log_enable = 0;
   wait_quiet();
 
-  // ACT gaps in rank 0, the REFabs inside them and the hot row's RDs before each REFab. A gap
-  // still open when the traffic stopped counts up to the stop.
+  // Refresh due cycles of rank 0 from the rise of phy_init_done, after the recovery refreshes
+  due = init_cycle + interval * ((start_cycle - init_cycle) / interval + 1);
   foreach (cmd_log[i]) begin
     cmd_entry_t entry = cmd_log[i];
     if (entry.rank != 0) continue;
+    if (!pending && refab_cycle == 0 && entry.cycle >= due) begin
+      pending = 1;
+      hot_cas = 0;
+      hot_cycles = "";
+    end
     case (entry.cmd)
       CMD_ACT: begin
-        if (last_act != 0 && entry.cycle - last_act > worst) worst = entry.cycle - last_act;
-        if (in_gap && hot_cas > worst_cas) worst_cas = hot_cas;
-        in_gap = 0;
-        hot_cas = 0;
+        if (last_act != 0 && entry.cycle - last_act > worst_act_gap)
+          worst_act_gap = entry.cycle - last_act;
         last_act = entry.cycle;
-        if (entry.bank == HOT_BANK) begin
-          hot_is_open = 1;
-          hot_open_row = entry.row;
+        if (pending) late_acts++;
+        if (refab_cycle != 0) begin
+          if (entry.cycle - due > worst) worst = entry.cycle - due;
+          $display("maint_hit_limit: refresh due in %0d, %0d hot-row column commands before its REFab (cycles%s), REFab in %0d, first ACT in %0d",
+                   due, hot_cas, hot_cycles, refab_cycle, entry.cycle);
+          refab_cycle = 0;
+          due += interval;
         end
       end
-      CMD_RD: if (entry.bank == HOT_BANK && hot_is_open && hot_open_row == HOT_ROW && !in_gap) hot_cas++;
-      CMD_REFAB: begin
+      CMD_RD, CMD_WR: if (pending && entry.bank == HOT_BANK) begin
+        hot_cas++;
+        hot_cycles = $sformatf("%s %0d%s", hot_cycles, entry.cycle, entry.ap ? " ap" : "");
+      end
+      CMD_REFAB: if (pending) begin
+        pending = 0;
         gaps++;
-        in_gap = 1;
+        refab_cycle = entry.cycle;
+        if (hot_cas > worst_cas) worst_cas = hot_cas;
       end
       default: ;
     endcase
-    if ((entry.cmd == CMD_RD || entry.cmd == CMD_WR) && entry.bank == HOT_BANK && entry.ap)
-      hot_is_open = 0;
-    if (entry.cmd == CMD_PRE && entry.bank == HOT_BANK) hot_is_open = 0;
   end
-  if (last_act != 0 && stop_cycle - last_act > worst) worst = stop_cycle - last_act;
-  $display("RESULT maint_hit_limit: %0d REFab of rank 0 in %0d cycles, longest ACT gap in rank 0 %0d cycles (bound %0d), at most %0d hot-row RDs in an ACT gap before its REFab (MAINT_HIT %0d)",
-           gaps, stop_cycle - start_cycle, worst, bound, worst_cas, maint_hit);
-  if (worst > bound)
-    fail($sformatf("ACTs to rank 0 were blocked for %0d cycles, bound %0d", worst, bound));
-  else if (gaps == 0) fail("no REFab of rank 0 while the hot row was busy, stimulus missed");
+  if (refab_cycle != 0 && stop_cycle - due > worst) worst = stop_cycle - due;
+  $display("RESULT maint_hit_limit: %0d REFab of rank 0 in %0d cycles, ACTs of rank 0 resumed at most %0d cycles after a refresh fell due (bound %0d), longest ACT gap %0d cycles, at most %0d hot-row column commands while a refresh was pending (MAINT_HIT %0d plus %0d chosen), %0d ACTs while pending",
+           gaps, stop_cycle - start_cycle, worst, bound, worst_act_gap, worst_cas, maint_hit,
+           CHOSEN, late_acts);
+  if (gaps == 0) fail("no REFab of rank 0 while the hot row was busy, stimulus missed");
+  else if (worst > bound)
+    fail($sformatf("ACTs to rank 0 resumed %0d cycles after a refresh fell due, bound %0d", worst,
+                   bound));
+  else if (worst_cas > maint_hit + CHOSEN)
+    fail($sformatf("%0d hot-row column commands while a refresh was pending, MAINT_HIT %0d plus %0d chosen",
+                   worst_cas, maint_hit, CHOSEN));
 endtask
 
 // Two requesters keep 32 hits to one row queued while a third keeps a miss queued to the same
