@@ -39,12 +39,13 @@ function automatic int unsigned hammer_log2(int unsigned value);
   return result;
 endfunction
 
-// Windows per row period plus one, R / F + 1, with WINDOW_LOG2 taken as at most log2 R
+// Windows that one row period can touch across a reset, R / F + 2, with WINDOW_LOG2 taken as at
+// most log2 R
 function automatic int unsigned hammer_windows(bit same_bank, int unsigned window_log2);
   int unsigned period = hammer_row_period(same_bank);
   int unsigned log2_period = hammer_log2(period);
   int unsigned log2_window = (window_log2 > log2_period) ? log2_period : window_log2;
-  return period / (32'd1 << log2_window) + 1;
+  return period / (32'd1 << log2_window) + 2;
 endfunction
 
 function automatic int unsigned hammer_post_level(int unsigned limit, bit same_bank,
@@ -52,7 +53,7 @@ function automatic int unsigned hammer_post_level(int unsigned limit, bit same_b
   return limit / (2 * hammer_windows(same_bank, window_log2));
 endfunction
 
-// Lowest victim limit without saturation, rounded up: 2 x (R / F + 1) x (W / 17 + 1), with W the
+// Lowest victim limit without saturation, rounded up: 2 x (R / F + 2) x (W / 17 + 1), with W the
 // ACTs a bank can take in a window. We count the window as F + POSTPONE + 1 refresh intervals,
 // because postponed refreshes stretch it in time, and the refresh time is tRFCsb in same-bank
 // mode, where a bank is out only for its own set's REFsb.
@@ -79,11 +80,15 @@ endfunction
 //
 // The low-limit runs take the window at R and a victim limit well below 512 (32 to 96), so that
 // the spray rows drive the spillover to the post level within the run, and so that the attack
-// still passes T unmitigated once saturation posts slow its bank down.
+// still passes T unmitigated once saturation posts slow its bank down. Once STATUS shows the
+// table saturated the spray stops, because from then on every ACT of the bank waits for a DRFM
+// and a spray ACT only takes that time from the aggressors.
 task automatic hammer_run(hammer_plan_t plan, line_t aggressors[$]);
   traffic_t           traffic = default_traffic();
   dram_loc_t          target = line_to_loc(aggressors[0]);
   bit                 stop = 0;
+  bit                 saturated = 0;
+  longint unsigned    saturated_cycle = 0;
   int unsigned        hostile_reads = 0;
   int unsigned        aggressor_reads = 0;
   int unsigned        window_log2;
@@ -96,6 +101,7 @@ task automatic hammer_run(hammer_plan_t plan, line_t aggressors[$]);
   logic        [31:0] status;
   logic        [31:0] int_status;
   logic               irq_seen;
+  longint unsigned    run_start;
 
   watchdog_limit = plan.cycles + 200_000;
   start();
@@ -125,6 +131,7 @@ task automatic hammer_run(hammer_plan_t plan, line_t aggressors[$]);
   $display("%s: T %0d, WINDOW_LOG2 %0d, POST_LEVEL %0d, R %0d, tREFI %0d nCK", plan.name, limit,
            window_log2, post_level, hammer_row_period(plan.same_bank), timing_active.refi);
 
+  run_start = cycle;
   traffic.hot_pct = 0;
   traffic.backlog = plan.low_limit ? 2 : 4;
   traffic.ids = plan.low_limit ? 3 : 6;
@@ -138,7 +145,7 @@ task automatic hammer_run(hammer_plan_t plan, line_t aggressors[$]);
         end
         if (gate && model.outstanding_reads_of(HOSTILE_REQUESTER) < 24 && u_axi.ar_backlog() < 12)
         begin
-          if (plan.spray_pct != 0 && rand_pct(plan.spray_pct)) begin
+          if (plan.spray_pct != 0 && !saturated && rand_pct(plan.spray_pct)) begin
             read_line(HOSTILE_ID, make_line(target.rank, target.bank, rand_below(65536),
                                             rand_below(128)));
           end else begin
@@ -159,6 +166,14 @@ task automatic hammer_run(hammer_plan_t plan, line_t aggressors[$]);
       end
     end
     begin
+      while (!stop && plan.low_limit && !saturated) begin
+        wait_cycles(256);
+        reg_read(REG_STATUS, status);
+        saturated = status[HAMMER_STATUS_FRT_SATURATED];
+        saturated_cycle = cycle;
+      end
+    end
+    begin
       wait_cycles(plan.cycles);
       stop = 1;
     end
@@ -174,11 +189,11 @@ task automatic hammer_run(hammer_plan_t plan, line_t aggressors[$]);
   irq_seen = irq;
   unmitigated = aggressor_reads * plan.victim_acts_per_round / aggressors.size();
   $display(
-      "RESULT %s: max victim count %0d against T %0d (%0d steps over it), POST_LEVEL %0d, WINDOW_LOG2 %0d, R %0d, tREFI %0d nCK, %0d DRFM, %0d RFM, %0d saturation posts, %0d ACT, %0d hostile reads, %0d to %0d aggressors (%0d per victim unmitigated)",
+      "RESULT %s: max victim count %0d against T %0d (%0d steps over it), POST_LEVEL %0d, WINDOW_LOG2 %0d, R %0d, tREFI %0d nCK, %0d DRFM, %0d RFM, %0d saturation posts, %0d ACT, %0d hostile reads, %0d to %0d aggressors (%0d per victim unmitigated), saturation seen %0d cycles into the run",
       plan.name, u_dram.max_victim_count, limit, u_dram.victims_over_limit, post_level,
       window_log2, hammer_row_period(plan.same_bank), timing_active.refi, u_dram.cnt_drfm,
       u_dram.cnt_rfm, reg_sat, u_dram.cnt_act, hostile_reads, aggressor_reads,
-      aggressors.size(), unmitigated);
+      aggressors.size(), unmitigated, saturated ? saturated_cycle - run_start : 0);
 
   // At the low limit an unprotected victim must pass T within the run. At the unsaturated
   // figure no top-level run of tens of seconds can get there, so there only the bound is judged.
@@ -258,11 +273,14 @@ endtask
 
 // 8 to 16 rows two apart in one bank, in turn. Every inner victim gets two ACTs per round. At the
 // unsaturated figure an aggressor may stay below the post level in every window, so no DRFM is
-// required there.
+// required there. A saturated bank takes about one ACT per DRFM (tRAS, tRP and tDRFM, some 180
+// cycles), and an inner victim sees 2 of every N aggressor ACTs, so passing T unmitigated takes
+// about 90 x T x N cycles after saturation. The low-limit run therefore takes 8 to 12 rows and
+// 200,000 cycles.
 task automatic test_hammer_many_sided(bit low_limit = 0);
   int unsigned rank = rand_below(RANKS);
   int unsigned bank = rand_below(BANKS_PER_RANK);
-  int unsigned rows = 8 + rand_below(9);
+  int unsigned rows = low_limit ? 8 + rand_below(5) : 8 + rand_below(9);
   int unsigned base = 16 + rand_below(65536 - 64);
   line_t aggressors[$];
   hammer_plan_t plan;
@@ -273,7 +291,7 @@ task automatic test_hammer_many_sided(bit low_limit = 0);
   plan.same_bank = 0;
   plan.straddle = 0;
   plan.spray_pct = low_limit ? 30 : 0;
-  plan.cycles = low_limit ? 120_000 : 100_000;
+  plan.cycles = low_limit ? 200_000 : 100_000;
   plan.victim_acts_per_round = 2;
   plan.expect_posts = low_limit;
   for (int unsigned i = 0; i < rows; i++)
