@@ -1,78 +1,118 @@
 // Controller resets with the DRAM initialized: recovery, post-reset returns and in-flight writes
 
-// Count the open banks from the command log
-function automatic int unsigned open_banks(ref bit is_open[RANKS][BANKS_PER_RANK]);
-  int unsigned count = 0;
-  foreach (is_open[r, b]) if (is_open[r][b]) count++;
-  return count;
+// Reset with rows open, a REFab in progress and RDs in flight, then recovery is checked. Both
+// ranks fall due for refresh in the same cycle, so with traffic on both the REFabs issue close
+// together and rows are rarely open in between. We therefore stop requests to one rank, the quiet
+// rank, a while before its next refresh falls due and keep reads and writes going to the other.
+// The quiet rank then takes its REFab, and when rows of the busy rank are still open and its RDs
+// are in flight, the monitor resets the controller in the cycle after that REFab.
+localparam int unsigned RESET_QUIET_LEAD = 200;
+localparam int unsigned RESET_TICK_WAIT = 300;
+localparam int unsigned RESET_TICK_TRIES = 3;
+localparam int unsigned RESET_MID_CYCLES = WRDATA_DELAY + 2;
+localparam int unsigned RESET_RD_LATENCY = 40;
+
+line_t reset_hot_lines[RANKS][$];
+
+// Cycle in which the controller's next refresh falls due after a given cycle. The timers start
+// at the rise of phy_init_done, or at the end of reset when it is already high.
+function automatic longint unsigned next_refresh_due(longint unsigned after);
+  longint unsigned origin = (init_cycle > reset_end_cycle) ? init_cycle : reset_end_cycle;
+  longint unsigned interval = longint'(timing_active.refi) / NCK_PER_CYCLE;
+  return origin + interval * ((after - origin) / interval + 1);
 endfunction
 
-// Reset with rows open, a REFab in progress and RDs in flight, then recovery is checked
 task automatic reset_mid_refresh(int unsigned round);
   bit              is_open      [RANKS][BANKS_PER_RANK];
   int unsigned     seen = 0;
   longint unsigned refab_cycle = 0;
   longint unsigned last_rd_cycle = 0;
-  int unsigned     refab_rank = 0;
-  logic     [31:0] value;
+  int unsigned     quiet_rank = round % RANKS;
+  int unsigned     busy_rank = 1 - quiet_rank;
+  int unsigned     busy_open = 0;
+  longint unsigned due = 0;
+  bit              quiet = 0;
   record_t         records      [$];
   bit              stop = 0;
-  traffic_t        traffic = default_traffic();
 
-  traffic.operations = 100_000;
-  traffic.write_pct = 30;
-  traffic.hot_pct = 80;
-  traffic.backlog = 12;
   foreach (is_open[r, b]) is_open[r][b] = 0;
   cmd_log.delete();
   log_enable = 1;
 
-  // Traffic until a REFab has just issued while rows are open and a RD was issued a cycle ago
   fork
+    // Single-line reads and writes, 70% to the hot rows of each rank. The quiet rank takes reads
+    // only, so that no write of it waits in the queue to issue in its quiet time.
     begin
-      for (int unsigned i = 0; i < traffic.operations && !stop; i++) begin
-        throttle(traffic.backlog);
-        if (!stop) random_request(traffic);
+      while (!stop) begin
+        int unsigned rank = quiet ? busy_rank : rand_below(RANKS);
+        bit write = (rank == busy_rank) && rand_pct(30);
+        line_t line;
+        throttle(12);
+        if (stop) break;
+        if (rand_pct(70)) begin
+          line = reset_hot_lines[rank][rand_below(reset_hot_lines[rank].size())];
+        end else begin
+          do line = line_t'(rand32()); while (line_to_loc(line).rank != rank);
+        end
+        if (write) write_line(8'h11 + 8'(rand_below(4)), line, random_data());
+        else read_line(8'h21 + 8'(rand_below(8)), line);
+        if (rand_pct(20)) wait_cycles(rand_below(4));
       end
     end
+
+    // The quiet time starts RESET_QUIET_LEAD cycles before a refresh falls due. The reset is
+    // taken in the cycle after a REFab of the quiet rank, with a bank of the busy rank open and
+    // a RD whose data is due after the reset has ended.
     begin
-      longint unsigned begin_cycle = cycle;
-      while (!stop) begin
-        @(posedge clk);
-        #1;
-        while (seen < cmd_log.size()) begin
-          cmd_entry_t entry = cmd_log[seen++];
-          case (entry.cmd)
-            CMD_ACT: is_open[entry.rank][entry.bank] = 1;
-            CMD_PRE: is_open[entry.rank][entry.bank] = 0;
-            CMD_RD, CMD_WR: begin
-              if (entry.ap) is_open[entry.rank][entry.bank] = 0;
-              if (entry.cmd == CMD_RD) last_rd_cycle = entry.cycle;
-            end
-            CMD_REFAB: begin
-              refab_cycle = entry.cycle;
-              refab_rank  = entry.rank;
-            end
-            default: ;
-          endcase
+      for (int unsigned attempt = 0; attempt < RESET_TICK_TRIES && !stop; attempt++) begin
+        due = next_refresh_due(cycle + RESET_QUIET_LEAD);
+        while (cycle + RESET_QUIET_LEAD < due) @(posedge clk);
+        quiet = 1;
+        while (!stop && cycle < due + RESET_TICK_WAIT) begin
+          @(posedge clk);
+          #1;
+          while (seen < cmd_log.size()) begin
+            cmd_entry_t entry = cmd_log[seen++];
+            case (entry.cmd)
+              CMD_ACT: is_open[entry.rank][entry.bank] = 1;
+              CMD_PRE: is_open[entry.rank][entry.bank] = 0;
+              CMD_RD, CMD_WR: begin
+                if (entry.ap) is_open[entry.rank][entry.bank] = 0;
+                if (entry.cmd == CMD_RD) last_rd_cycle = entry.cycle;
+              end
+              CMD_REFAB: if (entry.rank == quiet_rank && entry.cycle + 1 >= due) refab_cycle = entry.cycle;
+              default: ;
+            endcase
+          end
+          busy_open = 0;
+          for (int unsigned b = 0; b < BANKS_PER_RANK; b++) if (is_open[busy_rank][b]) busy_open++;
+          if (refab_cycle != 0 && busy_open != 0 &&
+              last_rd_cycle + rd_latency > cycle + RESET_MID_CYCLES + 4)
+            stop = 1;
+          else if (refab_cycle != 0) refab_cycle = 0;
         end
-        if (refab_cycle != 0 && cycle - refab_cycle < 100 && open_banks(is_open) != 0 &&
-            cycle - last_rd_cycle <= 1)
-          stop = 1;
-        if (cycle - begin_cycle > 20_000) begin
-          fail("no cycle with a REFab in progress, rows open and a RD in flight");
-          stop = 1;
-        end
+        quiet = 0;
+        $display("[%0d] reset %0d: refresh due in cycle %0d, %s", cycle, round, due,
+                 stop ? "stimulus reached" : "stimulus missed, next refresh");
+      end
+      if (!stop) begin
+        fail($sformatf(
+             "no REFab of rank %0d with rows of rank %0d open and a RD in flight at %0d refreshes",
+             quiet_rank,
+             busy_rank,
+             RESET_TICK_TRIES
+             ));
+        stop = 1;
       end
     end
   join
   log_enable = 0;
-  $display("[%0d] reset %0d: REFab of rank %0d in cycle %0d, %0d banks open, last RD in %0d",
-           cycle, round, refab_rank, refab_cycle, open_banks(is_open), last_rd_cycle);
+  $display("[%0d] reset %0d: REFab of rank %0d in cycle %0d, %0d banks of rank %0d open, last RD in %0d",
+           cycle, round, quiet_rank, refab_cycle, busy_open, busy_rank, last_rd_cycle);
 
   // Reads issued just before the reset return after it, because the trained latency is longer
   // than the reset
-  reset_dut(WRDATA_DELAY + 2);
+  reset_dut(RESET_MID_CYCLES);
 
   // Requests wait in the queues until software has restored the registers
   for (int unsigned i = 0; i < 16; i++) begin
@@ -153,9 +193,18 @@ task automatic test_reset_recovery();
   watchdog_limit = 150_000;
   recovery_cold_check = 1;
   start(0);
-  set_rd_latency(rd_latency + 3);
+  set_rd_latency(RESET_RD_LATENCY);
   init_phy();
   wait_recovered();
+  foreach (reset_hot_lines[rank]) begin
+    reset_hot_lines[rank].delete();
+    for (int unsigned r = 0; r < 3; r++) begin
+      int unsigned bank = rand_below(BANKS_PER_RANK);
+      int unsigned row = rand_below(65536);
+      for (int unsigned col = 0; col < 8; col++)
+        reset_hot_lines[rank].push_back(make_line(rank, bank, row, col * 5));
+    end
+  end
   make_hot_set(6, 8);
   u_axi.r_ready_pct = 80;
 

@@ -210,14 +210,11 @@ are reported but do not fail `make test`.
   refresh unit, the queue head update after a pop in the scheduler, and the
   APB write decode. Both runs predate part of this round's RTL, and neither
   has been repeated on it.
-- maint_hit_limit fails: up to 6 hot-row reads fall in one ACT gap before a
-  refresh against MAINT_HIT 4, and the longest ACT gap is 222 cycles against
-  the test's bound of 214.
-- reset_recovery fails in the testbench (its stimulus does not reach the
-  state it needs), so the recovery checks after a reset in mid-traffic have
-  not run to the end.
-- hammer_many_sided_low cannot bring enough hostile ACTs once the table
-  saturates, so it does not test its limit, although no victim passed T.
+- reset_recovery fails on seed 1, because its stimulus does not reach a
+  REFab of an idle rank while the other rank has rows open and RDs in
+  flight, so the recovery checks after that reset have not run. Seed 2
+  reaches it and passes. The idle rank's REFab comes 21 to 27 cycles after
+  its refresh falls due, which has not been explained.
 - Six tests of the refresh unit testbench fail (refresh, refresh_same_bank,
   hammer_same_bank, hammer_saturated, merge, raa). The unit testbench and the
   RTL disagree on the refresh request level two cycles after reset and on
