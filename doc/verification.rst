@@ -304,3 +304,113 @@ the second design review round and check the host and the targets.
        ``perf_target3``
      - TARGET lines for targets 1 to 3, target 1 also against the 4/(4 +
        tRANK) ceiling, target 3 at POST_LEVEL 280 and WINDOW_LOG2 6
+
+Mutants
+-------
+
+``make mutants`` checks that the tests notice real faults. It plants 30
+one-line faults in a copy of the RTL and runs each against the test that
+``dv/mutants/mutants.tsv`` names for it. The faults are deliberate test bugs.
+They exist only in the copy that ``dv/mutants/mutants.py`` writes under the
+build folder, never in ``rtl/``.
+
+The lines were drawn once, on the RTL of the commit that added the table,
+from every line of ``rtl/*.sv`` except the generated field tables of
+``oxl_gf_pkg.sv`` (``rtl/chk/`` is a separate folder and not part of the
+draw). The draw is a seeded shuffle:
+
+.. code-block:: sh
+
+   seed() { openssl enc -aes-256-ctr -pass pass:"$1" -nosalt -md sha256 </dev/zero 2>/dev/null; }
+   grep -n '' rtl/*.sv | grep -v '^rtl/oxl_gf_pkg.sv:' | shuf --random-source=<(seed 4800)
+
+with seed 4800 and GNU coreutils 9.7. A random source of ``yes 4800`` was
+tried first and rejected, because its periodic bytes gave a shuffle that
+stepped through a few files three lines at a time. We walked down the
+shuffled list and kept a line if it held an assignment or a condition that
+one edit on that line could change, until there were 15 control lines (state
+machines, valid and ready, counters, compares, enables, timing values) and 15
+data lines (data, addresses, ECC symbols, register fields, status). Blank
+lines, comments, declarations, port lists and instance connections, loop
+headers, ``begin`` and ``end``, and constant tables (localparam values and
+reset-value sets) were passed over, and a line of a kind that was already
+full was skipped. Each kept line got one fault of the usual kinds: an
+operator, a constant, a condition or a wrong signal. The drawn reset lines
+got their reset dropped. Every fault was written down before any test was
+run on it, and every one compiles.
+
+The copy puts every fault behind a selector, so one build serves all of
+them. The old text on the line becomes
+``((oxl_mutant_pkg::active == N) ? (new) : (old))``, and the package reads
+``+MUTANT=N`` at time zero, so ``+MUTANT=0`` runs the design unchanged. The
+old text must appear exactly once on its line, or the copy stops and names
+the lines where it does appear, so the table has to follow RTL edits. A
+build per fault was not measured. It would cost a full testbench build for
+each fault, and ccache would save little, because Verilator inlines the
+changed module into the few large generated files that take most of the
+compile time.
+
+The run first passes every listed test on the unmutated copy, so that a
+broken test cannot count as a kill. Then each fault runs against its test
+with the same plusargs as ``scripts/run_tests.py``. A fault is killed when
+the test fails: a check prints FAIL (the cycle watchdog is one of them), or
+an assertion or ``$fatal`` stops the simulation. A crash, a run that ends
+without a verdict, a build error or a wall-clock time-out of 1,200 seconds
+is not a kill, and it fails the target. The target also fails when a fault
+that the table lists as killed survives. It prints one line a fault.
+
+Of the 30 faults, 25 are killed by their listed test. Twenty-two were
+killed by the first test tried, and ``m19``, ``m21`` and ``m25`` by the
+second. The five survivors were each run against two to six further
+tests, which are named in the table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - line
+     - change
+     - outcome
+   * - ``m03``
+     - ``oxl_scrub.sv`` 278
+     - patrol stays due after a take
+     - survives. A new test is needed: with PATROL_INTERVAL at 1,000 and
+       no other traffic for 20,000 cycles, PATROL_LINE must advance by
+       20 plus or minus 1.
+   * - ``m08``
+     - ``oxl_sched.sv`` 472
+     - the queued-read count counts writes
+     - survives. A new test is needed: write-only full-line traffic above
+       the high watermark with DRAIN_WR_MAX at 4 for 2,000 cycles must raise
+       CNT_DRAIN about once per four WRs, because with no read queued the
+       read minimum does not hold back the next drain.
+   * - ``m06``
+     - ``oxl_refresh_drfm.sv`` 99
+     - reset of the DRFM request registers dropped
+     - waived. The registers are reloaded every cycle from the pending
+       flags, which keep their reset, and never from their own value, so
+       both copies agree from the second reset cycle on. The interface
+       specification (Reset and recovery) holds reset for at least five
+       cycles.
+   * - ``m15``
+     - ``oxl_host_wq.sv`` 467
+     - reset of the write-descriptor registers dropped
+     - waived. The valid flag and the slot count reload every cycle from the
+       allocation and the slot valid flags, which keep their reset, and the
+       descriptor is read only with its valid flag, so the reason of
+       ``m06`` applies.
+   * - ``m07``
+     - ``oxl_refresh.sv`` 378
+     - reset of the maintenance choice dropped
+     - survives, equivalent by reasoning and not proved. Within three reset
+       cycles the choice settles on refresh, because every rank owes an
+       urgent refresh from reset, and the unmutated copy makes the same
+       choice in its first cycle after reset. eqy compares next-state
+       logic with the registers cut, and that logic differs while
+       ``rst_n`` is low, so it cannot show this.
+
+``make mutants`` from a clean build folder took 3 minutes 28 seconds with
+JOBS=3 and a warm ccache, 51 seconds of build and about 2 minutes 40
+seconds of runs (14 unmutated runs and 30 faults). Its build with a cold
+ccache took 39 minutes of wall-clock time on a heavily loaded machine, or
+17 minutes of CPU time, and a run without a ccache pays that in full.

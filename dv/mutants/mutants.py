@@ -148,11 +148,11 @@ def run_all(rows, binary, logs, jobs, timeout, only):
             outcome, reason, elapsed = job.result()
             if outcome != "pass":
                 status = 1
-                print(f"base  {test} seed {seed}: {outcome} {reason} ({elapsed:.0f} s)")
+                print(f"base  {test} seed {seed}: {outcome} {reason} ({elapsed:.0f} s)", flush=True)
         if status:
             print("mutants: the unmutated copy fails a listed test, no mutant is judged")
             return status
-        print(f"base  unmutated copy passes all {len(tests)} listed tests")
+        print(f"base  unmutated copy passes all {len(tests)} listed tests", flush=True)
 
         jobs_by_row = [(row, pool.submit(run_one, binary, row["test"], row["seed"], row["number"],
                                          logs / f"{row['id']}.{row['test']}.{row['seed']}.log",
@@ -167,7 +167,7 @@ def run_all(rows, binary, logs, jobs, timeout, only):
             where = f"{row['file']}:{row['line']}"
             detail = reason if verdict != "survived" else f"table: {row['expect']}"
             print(f"{row['id']} {row['kind']:7} {where:28} {row['test']} {row['seed']} "
-                  f"{verdict}{' UNEXPECTED' if bad else ''} ({elapsed:.0f} s) {detail}")
+                  f"{verdict}{' UNEXPECTED' if bad else ''} ({elapsed:.0f} s) {detail}", flush=True)
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
     print(f"mutants: {summary}; {'FAIL' if status else 'pass'}")
     return status

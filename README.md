@@ -114,6 +114,8 @@ with the OpenROAD flow in `$FLOW_HOME`, see `syn/`) and `make synth-units`
 1,667 ps with 500 ps input and output delays on every port, reporting cells,
 flops, macros, area and the worst slow-corner paths of each). `make ecc-target4` and `make
 refresh-test` run parts of `make test` on their own.
+`make mutants` runs the planted faults of `dv/mutants/mutants.tsv` on a copy
+of the RTL (see the verification document, Mutants).
 
 Tools used: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
 the PyPI packages galois and reedsolo (installed by `.ci/run`).
@@ -244,7 +246,13 @@ are reported but do not fail `make test`.
 - The scheduler proofs are bounded, the timing proof runs at a small fixed
   timing set at one bank group, and neither has been rerun on the integrated
   tree.
-- Coverage, mutation testing and place and route have not been run.
+- Coverage and place and route have not been run.
+- Three of the 30 planted faults of `make mutants` survive with neither a
+  killing test nor a proof: the patrol staying due after a take (m03), the
+  queued-read count of the drain rule counting writes (m08), and the dropped
+  reset of the refresh unit's maintenance choice (m07), which is equivalent
+  by reasoning only. Two more, dropped resets of registers that reload every
+  cycle (m06, m15), are waived.
 
 ## Repository
 
