@@ -402,7 +402,7 @@ tests, which are named in the table:
    * - ``m07``
      - ``oxl_refresh.sv`` 378
      - reset of the maintenance choice dropped
-     - survives, equivalent by reasoning and not proved. Within three reset
+     - survives, equivalent by reasoning and not proved. Within four reset
        cycles the choice settles on refresh, because every rank owes an
        urgent refresh from reset, and the unmutated copy makes the same
        choice in its first cycle after reset. eqy compares next-state
