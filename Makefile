@@ -76,3 +76,4 @@ include dv/ecc/ecc.mk
 include dv/refresh/refresh.mk
 include formal/formal.mk
 include syn/synth.mk
+include dv/cov/cov.mk

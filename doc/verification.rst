@@ -304,3 +304,79 @@ the second design review round and check the host and the targets.
        ``perf_target3``
      - TARGET lines for targets 1 to 3, target 1 also against the 4/(4 +
        tRANK) ceiling, target 3 at POST_LEVEL 280 and WINDOW_LOG2 6
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench a second time, with
+Verilator line, branch and user coverage (``--coverage-line``,
+``--coverage-user``), in ``$(BUILD)/cov``, together with the ECC and refresh
+unit testbenches. It runs the whole list of ``dv/tests/tests.txt`` through
+``scripts/run_tests.py`` and every test of both unit testbenches on their
+fixed seeds, target 4 included, and merges the coverage files with
+``verilator_coverage``. Tests listed as known issues are run and counted
+like the others, because a failing test still exercises the RTL. To keep
+their counts, the coverage builds replace Verilator's ``vl_fatal`` with one
+that writes the coverage file before the run ends (``dv/cov/fatal.cpp``),
+and each run gets a coverage file of its own from
+``dv/cov/run_with_coverage.sh``.
+
+The target writes the annotated sources to ``$(BUILD)/cov/annotate`` (lines
+with a count of zero are marked ``%000000``) and verilator_coverage's summary,
+hierarchy and design-unit report to ``$(BUILD)/cov/report.txt``.
+``dv/cov/check_figures.py`` then sums the design-unit figures into the eight
+units and prints them with the total. The figures count the RTL in ``rtl/``
+only. The testbench, the DRAM model and the bound checkers in ``rtl/chk/``
+are switched off in ``dv/cov/exclusions.vlt``, while the cover properties
+and covergroups in them still count as user points.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cov/exclusions.vlt`` is a Verilator configuration file, read by the
+coverage builds, with one ``coverage_off`` line for each excluded file or
+line range. Every line must end in a comment that gives its reason, and the
+target fails on a line without one. verilator_coverage itself can only
+filter by point type, so exclusions are applied when the model is built.
+An entry names line numbers, so it must be checked whenever its file
+changes.
+
+Pass and fail
+~~~~~~~~~~~~~
+
+The target fails when a build fails, when a test fails that is not a listed
+known issue, when a run leaves no coverage file (a crash, or the 1,200 s
+wall-clock limit of the runner, even for a listed test), when an exclusion
+has no reason, or when a line of the report cannot be parsed. A figure under
+the 90% target, or a cover point of the plan that is missing or never hit,
+does not fail it. The target prints a ``SHORTFALL`` line instead, and the
+shortfall stands in the known-issues list of the README, as a missed
+performance target does. We made this choice because the figure measures
+the tests and not the design, and a coverage gap must stay visible without
+stopping other work.
+
+Cover points
+~~~~~~~~~~~~
+
+No test plan of named cover points existed before this target, and the
+design review names covering tests, not cover points. The plan in
+``dv/cov/cover_points.txt`` takes the corner cases of the requirements, one
+cover property each, to be written in the bound checkers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - case
+   * - ``c_mark_reads_in_flight``
+     - a device is marked while reads of its rank are in the decoder
+   * - ``c_refresh_urgent_in_drain``
+     - a refresh turns urgent while the scheduler is in a write drain
+   * - ``c_scrub_uncorrectable``
+     - a scrub merge read is uncorrectable and its slot is cancelled
+       without a write
+   * - ``c_drfm_queued_hits``
+     - a DRFM is pending for a bank whose read queue holds hits to the open
+       row
+   * - ``c_sampler_seed_zero``
+     - a zero seed is written to either sampler LFSR
