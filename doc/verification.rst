@@ -380,3 +380,59 @@ cover property each, to be written in the bound checkers.
        row
    * - ``c_sampler_seed_zero``
      - a zero seed is written to either sampler LFSR
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` with ``JOBS=3``, from an
+empty build folder, before the four RTL entries of the exclusion list were
+added (so only the testbench and checker scope lines applied). Every test
+passed or failed as listed, no coverage file was missing, and the five cover
+points of the plan do not exist yet. Verilator counts a line point for each
+block of procedural statements, so continuous assignments carry none, and a
+branch point for each arm of an ``if``, ``case`` or ``?:`` in those blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - line points
+     - branch points
+   * - oxl_host
+     - 100.0% (97/97)
+     - 99.6% (243/244)
+   * - oxl_map
+     - 100.0% (1/1)
+     - none
+   * - oxl_sched
+     - 100.0% (123/123)
+     - 100.0% (210/210)
+   * - oxl_timing
+     - 98.5% (134/136)
+     - 100.0% (164/164)
+   * - oxl_refresh
+     - 94.0% (173/184)
+     - 90.8% (265/292)
+   * - oxl_ecc
+     - 88.0% (139/158)
+     - 93.1% (95/102)
+   * - oxl_scrub
+     - 98.5% (66/67)
+     - 94.4% (85/90)
+   * - oxl_regs
+     - 98.1% (103/105)
+     - 100.0% (20/20)
+   * - top, RAM wrapper, interfaces
+     - 100.0% (8/8)
+     - 100.0% (16/16)
+   * - total
+     - 96.0% (844/879)
+     - 96.5% (1098/1138)
+
+Per source line, verilator_coverage found every point covered on 2,619 of
+2,736 annotated lines (95.0%). The oxl_ecc line figure is low because the
+erasure table functions of ``oxl_ecc_pkg`` run only at elaboration, which
+the exclusion list now removes. The run took 3,793 s of wall-clock time,
+about 53 minutes of it in the C++ compile of the top-level testbench, on a
+machine whose load average stayed between 35 and 50 on 8 cores, so it is an
+upper figure.

@@ -112,7 +112,9 @@ banks), `make synth` (synthesis and timing of the whole controller on ASAP7
 with the OpenROAD flow in `$FLOW_HOME`, see `syn/`) and `make synth-units`
 (every unit synthesized as its own top from the same config and SDC, at
 1,667 ps with 500 ps input and output delays on every port, reporting cells,
-flops, macros, area and the worst slow-corner paths of each). `make ecc-target4` and `make
+flops, macros, area and the worst slow-corner paths of each). `make coverage` (line,
+branch and cover-point coverage of the RTL over every test, see
+`doc/verification.rst`). `make ecc-target4` and `make
 refresh-test` run parts of `make test` on their own.
 
 Tools used: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
@@ -154,6 +156,7 @@ Other runs, outside CI:
 
 | run | result | target |
 | --- | --- | --- |
+| line and branch coverage of the RTL over the top-level suite and both unit testbenches | 96.0% of line points and 96.5% of branch points against the 90% target, measured before the RTL exclusions were added; none of the five cover points of the test plan exists yet | `make coverage` |
 | ordering models | both models pass (message model 465,139 states in 21 s, pipeline model 1,135,527 states in 209 s, and 423,707 states in 74 s with merge fills of another line); all 14 deliberately weakened copies are caught | `make model` |
 | timing unit at one rank of two banks | 21 rule assertions proved unbounded (abc pdr) in 199 s, run by hand with sby on this harness on the timing unit of this round before integration | `make formal` (timing harness) |
 | scheduler at one rank of two banks | bounded proof at depth 17 passes; the blacklist bound at depth 40 passed on the scheduler before its second set of changes and was stopped undecided at step 37 after them, so it is not claimed | `make formal` (scheduler) |
@@ -244,7 +247,10 @@ are reported but do not fail `make test`.
 - The scheduler proofs are bounded, the timing proof runs at a small fixed
   timing set at one bank group, and neither has been rerun on the integrated
   tree.
-- Coverage, mutation testing and place and route have not been run.
+- The test plan's five cover points (`dv/cov/cover_points.txt`) are not yet
+  written as cover properties in the bound checkers, so `make coverage`
+  reports all five as missing.
+- Mutation testing and place and route have not been run.
 
 ## Repository
 
