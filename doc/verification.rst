@@ -385,12 +385,17 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` with ``JOBS=3``, from an
-empty build folder, before the four RTL entries of the exclusion list were
+empty build folder, before the five RTL entries of the exclusion list were
 added (so only the testbench and checker scope lines applied). Every test
 passed or failed as listed, no coverage file was missing, and the five cover
 points of the plan do not exist yet. Verilator counts a line point for each
 block of procedural statements, so continuous assignments carry none, and a
 branch point for each arm of an ``if``, ``case`` or ``?:`` in those blocks.
+Points are kept per instance path, so a line of ``oxl_refresh`` or
+``oxl_ecc`` has one point in the top-level testbench and one in its unit
+testbench, and each counts as uncovered until its own testbench reaches it.
+The figures of those two units are therefore lower than a count per source
+line would give.
 
 .. list-table::
    :header-rows: 1
