@@ -86,8 +86,8 @@ cov-report:
 	done; [ $$missing -eq 0 ]
 	verilator_coverage --write $(COV_MERGED) $(addprefix $(COV_DATA)/,$(addsuffix .dat,$(COV_EXPECTED)))
 	rm -rf $(COV_BUILD)/annotate
-	verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-min 1 $(COV_MERGED) | tee $(COV_REPORT)
-	verilator_coverage --report summary,hier $(COV_MERGED) | tee -a $(COV_REPORT)
+	set -o pipefail; verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-min 1 $(COV_MERGED) | tee $(COV_REPORT)
+	set -o pipefail; verilator_coverage --report summary,hier $(COV_MERGED) | tee -a $(COV_REPORT)
 	@python3 dv/cov/check_figures.py $(COV_REPORT) $(COV_TARGET) dv/cov/cover_points.txt
 
 coverage: cov-exclusions
