@@ -77,3 +77,4 @@ include dv/refresh/refresh.mk
 include formal/formal.mk
 include syn/synth.mk
 include dv/mutants/mutants.mk
+include dv/cov/cov.mk

@@ -363,6 +363,63 @@ Of the 30 faults, 25 are killed by their listed test. Twenty-two were
 killed by the first test tried, and ``m19``, ``m21`` and ``m25`` by the
 second. The five survivors were each run against two to six further
 tests, which are named in the table:
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench a second time, with
+Verilator line, branch and user coverage (``--coverage-line``,
+``--coverage-user``), in ``$(BUILD)/cov``, together with the ECC and refresh
+unit testbenches. It runs the whole list of ``dv/tests/tests.txt`` through
+``scripts/run_tests.py`` and every test of both unit testbenches on their
+fixed seeds, target 4 included, and merges the coverage files with
+``verilator_coverage``. Tests listed as known issues are run and counted
+like the others, because a failing test still exercises the RTL. To keep
+their counts, the coverage builds replace Verilator's ``vl_fatal`` with one
+that writes the coverage file before the run ends (``dv/cov/fatal.cpp``),
+and each run gets a coverage file of its own from
+``dv/cov/run_with_coverage.sh``.
+
+The target writes the annotated sources to ``$(BUILD)/cov/annotate`` (lines
+with a count of zero are marked ``%000000``) and verilator_coverage's summary,
+hierarchy and design-unit report to ``$(BUILD)/cov/report.txt``.
+``dv/cov/check_figures.py`` then sums the design-unit figures into the eight
+units and prints them with the total. The figures count the RTL in ``rtl/``
+only. The testbench, the DRAM model and the bound checkers in ``rtl/chk/``
+are switched off in ``dv/cov/exclusions.vlt``, while the cover properties
+and covergroups in them still count as user points.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cov/exclusions.vlt`` is a Verilator configuration file, read by the
+coverage builds, with one ``coverage_off`` line for each excluded file or
+line range. Every line must end in a comment that gives its reason, and the
+target fails on a line without one. verilator_coverage itself can only
+filter by point type, so exclusions are applied when the model is built.
+An entry names line numbers, so it must be checked whenever its file
+changes.
+
+Pass and fail
+~~~~~~~~~~~~~
+
+The target fails when a build fails, when a test fails that is not a listed
+known issue, when a run leaves no coverage file (a crash, or the 1,200 s
+wall-clock limit of the runner, even for a listed test), when an exclusion
+has no reason, or when a line of the report cannot be parsed. A figure under
+the 90% target, or a cover point of the plan that is missing or never hit,
+does not fail it. The target prints a ``SHORTFALL`` line instead, and the
+shortfall stands in the known-issues list of the README, as a missed
+performance target does. We made this choice because the figure measures
+the tests and not the design, and a coverage gap must stay visible without
+stopping other work.
+
+Cover points
+~~~~~~~~~~~~
+
+No test plan of named cover points existed before this target, and the
+design review names covering tests, not cover points. The plan in
+``dv/cov/cover_points.txt`` takes the corner cases of the requirements, one
+cover property each, to be written in the bound checkers.
 
 .. list-table::
    :header-rows: 1
@@ -414,3 +471,78 @@ JOBS=3 and a warm ccache, 51 seconds of build and about 2 minutes 40
 seconds of runs (14 unmutated runs and 30 faults). Its build with a cold
 ccache took 39 minutes of wall-clock time on a heavily loaded machine, or
 17 minutes of CPU time, and a run without a ccache pays that in full.
+   * - cover point
+     - case
+   * - ``c_mark_reads_in_flight``
+     - a device is marked while reads of its rank are in the decoder
+   * - ``c_refresh_urgent_in_drain``
+     - a refresh turns urgent while the scheduler is in a write drain
+   * - ``c_scrub_uncorrectable``
+     - a scrub merge read is uncorrectable and its slot is cancelled
+       without a write
+   * - ``c_drfm_queued_hits``
+     - a DRFM is pending for a bank whose read queue holds hits to the open
+       row
+   * - ``c_sampler_seed_zero``
+     - a zero seed is written to either sampler LFSR
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` with ``JOBS=3``, from an
+empty build folder, before the five RTL entries of the exclusion list were
+added (so only the testbench and checker scope lines applied). Every test
+passed or failed as listed, no coverage file was missing, and the five cover
+points of the plan do not exist yet. Verilator counts a line point for each
+block of procedural statements, so continuous assignments carry none, and a
+branch point for each arm of an ``if``, ``case`` or ``?:`` in those blocks.
+Points are kept per instance path, so a line of ``oxl_refresh`` or
+``oxl_ecc`` has one point in the top-level testbench and one in its unit
+testbench, and each counts as uncovered until its own testbench reaches it.
+The figures of those two units are therefore lower than a count per source
+line would give.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - line points
+     - branch points
+   * - oxl_host
+     - 100.0% (97/97)
+     - 99.6% (243/244)
+   * - oxl_map
+     - 100.0% (1/1)
+     - none
+   * - oxl_sched
+     - 100.0% (123/123)
+     - 100.0% (210/210)
+   * - oxl_timing
+     - 98.5% (134/136)
+     - 100.0% (164/164)
+   * - oxl_refresh
+     - 94.0% (173/184)
+     - 90.8% (265/292)
+   * - oxl_ecc
+     - 88.0% (139/158)
+     - 93.1% (95/102)
+   * - oxl_scrub
+     - 98.5% (66/67)
+     - 94.4% (85/90)
+   * - oxl_regs
+     - 98.1% (103/105)
+     - 100.0% (20/20)
+   * - top, RAM wrapper, interfaces
+     - 100.0% (8/8)
+     - 100.0% (16/16)
+   * - total
+     - 96.0% (844/879)
+     - 96.5% (1098/1138)
+
+Per source line, verilator_coverage found every point covered on 2,619 of
+2,736 annotated lines (95.0%). The oxl_ecc line figure is low because the
+erasure table functions of ``oxl_ecc_pkg`` run only at elaboration, which
+the exclusion list now removes. The run took 3,793 s of wall-clock time,
+about 53 minutes of it in the C++ compile of the top-level testbench, on a
+machine whose load average stayed between 35 and 50 on 8 cores, so it is an
+upper figure.
