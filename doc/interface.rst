@@ -442,7 +442,9 @@ REFab pays one refresh in either mode. A rank owes at most
 more than ``POSTPONE`` intervals. This holds during write drains, timing
 commits and any traffic. A rank takes a new value of REF_SAME_BANK only
 while it shows no refresh request and has issued the same number of REFsb to
-every bank set, so a shown REFab never turns into a REFsb or back. A
+every bank set, so a shown REFab never turns into a REFsb or back. Reset
+puts each rank in the mode that REF_SAME_BANK holds during the reset, which
+is all-bank mode at its reset value. A
 refresh is pending while one is owed, and no ACT goes to a rank (all-bank
 mode) or bank set (same-bank mode) whose refresh is pending. It turns urgent
 when the owed count reaches the limit.

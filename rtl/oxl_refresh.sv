@@ -228,11 +228,14 @@ module oxl_refresh
 
     // Bank set and mode. The mode is taken only while no refresh is posted
     // and no REFsb sequence is half done, so a posted REFab never turns into
-    // a REFsb or back.
+    // a REFsb or back. Reset takes it from the register file, as it does the
+    // owed count, because the rank shows its urgent refresh from the first
+    // cycle after reset and would otherwise keep the old mode until it owes
+    // nothing.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         set_q       <= '0;
-        same_bank_q <= 1'b0;
+        same_bank_q <= cfg.cfg.ref_same_bank;
       end else begin
         if (same_bank_q && set_seen) begin
           set_q <= (set_q == SET_W'(SETS - 1)) ? '0 : set_q + SET_W'(1);
