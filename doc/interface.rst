@@ -578,7 +578,10 @@ Each bank has an RAA counter of 10 bits. Every ACT on the broadcast adds one
 bank of a rank is at or above RAAIMT, the rank requests an RFM of the bank
 set whose highest counter is largest (the lower set on a tie). The request
 is pending, and it turns urgent while a bank of its set is at or above
-``RAA_CFG.RAAMMT``. A bank at or above RAAMMT takes no ACT. With RFM_ENABLE
+``RAA_CFG.RAAMMT``. A bank at or above RAAMMT takes no ACT, and its
+act_block is set from the cycle after the ACT that brought it there. A
+refresh or RFM that takes it below RAAMMT clears the block one cycle after
+the command. With RFM_ENABLE
 clear no RFM is requested and no bank is blocked. The RFM path is extra
 protection, and the victim bound below does not rely on it.
 

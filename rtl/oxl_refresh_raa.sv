@@ -3,7 +3,9 @@
 // Every ACT adds one to its bank's counter, and every bank covered by a
 // REFab, REFsb or RFM loses RAAIMT, stopping at zero. When a bank reaches
 // RAAIMT we post a same-bank RFM for the bank set that holds the highest
-// count, and a bank at RAAMMT takes no ACT until its count falls again.
+// count, and a bank at RAAMMT takes no ACT from the cycle after the ACT
+// that brought it there. Each set keeps its highest count in a register
+// that moves with the counters, so no cycle compares all its banks.
 module oxl_refresh_raa
   import oxl_pkg::*;
   import oxl_refresh_pkg::*;
@@ -32,108 +34,133 @@ module oxl_refresh_raa
 );
 
   localparam int unsigned SETS = BANKS_PER_GROUP_P;
+  localparam int unsigned GROUPS = BANK_GROUPS_P;
   localparam logic [RAA_W-1:0] RAA_MAX = '1;
 
   logic [RAA_W-1:0] imt;
 
   assign imt = RAA_W'(raaimt);
 
+  function automatic logic [RAA_W-1:0] lowered(input logic [RAA_W-1:0] count,
+                                               input logic [RAA_W-1:0] step);
+    return (count > step) ? count - step : '0;
+  endfunction
+
+  // Commands of this cycle
+  logic [SETS-1:0]    set_covered;
+  logic [BANKS_P-1:0] act_hit;
+
+  for (genvar s = 0; s < SETS; s++) begin : g_covered
+    assign set_covered[s] = refresh_all ||
+        (refresh_set && (SETS == 1 || refresh_set_index == SET_W'(s)));
+  end
+
+  for (genvar b = 0; b < BANKS_P; b++) begin : g_hit
+    assign act_hit[b] = act && act_index == IDX_W'(b);
+  end
+
   // Counters
   logic [BANKS_P-1:0][RAA_W-1:0] raa_q;
-  logic [BANKS_P-1:0]            at_imt_q;
   logic [BANKS_P-1:0]            at_mmt_q;
 
   for (genvar b = 0; b < BANKS_P; b++) begin : g_bank
-    logic covered;
-    logic hit;
+    logic [RAA_W-1:0] raised;
 
-    assign covered = refresh_all || (refresh_set && refresh_set_index == SET_W'(b % SETS));
-    assign hit = act && act_index == IDX_W'(b);
+    assign raised = (raa_q[b] == RAA_MAX) ? raa_q[b] : raa_q[b] + RAA_W'(1);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         raa_q[b] <= '0;
-      end else if (covered) begin
-        raa_q[b] <= (raa_q[b] > imt) ? raa_q[b] - imt : '0;
-      end else if (hit && raa_q[b] != RAA_MAX) begin
-        raa_q[b] <= raa_q[b] + RAA_W'(1);
+      end else if (set_covered[b%SETS]) begin
+        raa_q[b] <= lowered(raa_q[b], imt);
+      end else if (act_hit[b]) begin
+        raa_q[b] <= raised;
       end
     end
 
-    // Flags lag the counter by a cycle, which is harmless because two ACTs
-    // to one bank are at least tRC apart.
+    // The flag follows the raised count in the same edge, so the ACT that
+    // reaches RAAMMT blocks the next one. A covering refresh keeps the old
+    // flag for one cycle, which only delays the release.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        at_imt_q[b] <= 1'b0;
         at_mmt_q[b] <= 1'b0;
       end else begin
-        at_imt_q[b] <= raa_q[b] >= imt;
-        at_mmt_q[b] <= raa_q[b] >= raammt;
+        at_mmt_q[b] <= raa_q[b] >= raammt || (act_hit[b] && raised >= raammt);
       end
     end
   end
 
   assign act_block = rfm_enable ? at_mmt_q : '0;
 
-  // Highest count of each bank set
+  // Highest count of each bank set. A covering refresh lowers every count
+  // of the set by the same step, so it lowers the maximum by that step, and
+  // an ACT raises the maximum only when its bank holds it.
   logic [SETS-1:0][RAA_W-1:0] set_max_q;
+  logic [SETS-1:0]            set_imt;
   logic [SETS-1:0]            set_block;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      set_max_q <= '0;
-    end else begin
-      for (int s = 0; s < SETS; s++) begin
-        logic [RAA_W-1:0] best;
-        best = '0;
-        for (int b = s; b < BANKS_P; b += SETS) begin
-          if (raa_q[b] > best) best = raa_q[b];
-        end
-        set_max_q[s] <= best;
+  for (genvar s = 0; s < SETS; s++) begin : g_set
+    logic [GROUPS-1:0] holds;
+    logic [GROUPS-1:0] blocked;
+    logic              raise;
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      assign holds[g]   = act_hit[g*SETS+s] && raa_q[g*SETS+s] == set_max_q[s];
+      assign blocked[g] = at_mmt_q[g*SETS+s];
+    end
+
+    assign raise = |holds && set_max_q[s] != RAA_MAX;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        set_max_q[s] <= '0;
+      end else if (set_covered[s]) begin
+        set_max_q[s] <= lowered(set_max_q[s], imt);
+      end else if (raise) begin
+        set_max_q[s] <= set_max_q[s] + RAA_W'(1);
       end
     end
+
+    assign set_imt[s]   = set_max_q[s] >= imt;
+    assign set_block[s] = |blocked;
   end
 
+  // Set with the highest count, the lower set on a tie. Every pair is
+  // compared once, and a set wins when it beats every other set.
+  logic [SETS-1:0][SETS-1:0] beats;
+  logic [SETS-1:0]           wins;
+  logic [SET_W-1:0]          top_set;
+
   always_comb begin
+    beats = '0;
     for (int s = 0; s < SETS; s++) begin
-      set_block[s] = 1'b0;
-      for (int b = s; b < BANKS_P; b += SETS) begin
-        set_block[s] = set_block[s] | at_mmt_q[b];
+      for (int t = s + 1; t < SETS; t++) begin
+        beats[s][t] = set_max_q[s] >= set_max_q[t];
+        beats[t][s] = !beats[s][t];
       end
     end
-  end
-
-  // Set with the highest count, the lower set on a tie
-  logic [SET_W-1:0] top_set;
-
-  always_comb begin
-    logic [RAA_W-1:0] best;
-    best    = set_max_q[0];
     top_set = '0;
-    for (int s = 1; s < SETS; s++) begin
-      if (set_max_q[s] > best) begin
-        best    = set_max_q[s];
-        top_set = SET_W'(s);
+    for (int s = 0; s < SETS; s++) begin
+      wins[s] = 1'b1;
+      for (int t = 0; t < SETS; t++) begin
+        if (t != s) wins[s] &= beats[s][t];
       end
+      top_set |= wins[s] ? SET_W'(s) : '0;
     end
   end
 
-  // RFM request. The flags and set maxima still show the old counts in the
-  // cycle after an RFM, so no new request is taken in that cycle.
+  // RFM request
   logic rfm_valid_q;
-  logic rfm_done_q;
   logic [SET_W-1:0] rfm_set_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rfm_valid_q <= 1'b0;
-      rfm_done_q  <= 1'b0;
       rfm_set_q   <= '0;
     end else begin
-      rfm_done_q <= rfm_done;
       if (!rfm_enable || (rfm_valid_q && rfm_done)) begin
         rfm_valid_q <= 1'b0;
-      end else if (!rfm_valid_q && !rfm_done_q && |at_imt_q) begin
+      end else if (!rfm_valid_q && |set_imt) begin
         rfm_valid_q <= 1'b1;
         rfm_set_q   <= top_set;
       end
