@@ -636,13 +636,15 @@ rank is emptied and its counts restart at 0.
 
 A post sets the bank's DRFM pending register to the row. While it is set,
 the bank takes no ACT, and its DRFM request is urgent within the MAINT_HIT
-limit. When the DRFM issues the register clears, and at the bank's next ACT,
-before that ACT is counted, the lowest-numbered entry holding the row returns
-to the spillover count. No post is ever dropped. A bank also takes no ACT in
+limit. The register clears when the DRFM issues. The posting ACT writes its
+entry back at the spillover count instead of its updated count, which is
+the same as returning the entry when the DRFM issues, because the bank takes
+no ACT between the post and its DRFM. No post is ever dropped. A bank also takes no ACT in
 the four cycles after each of its ACTs, while its table update is in flight,
 so every post is in its register before the bank's next ACT and a post never
 finds its bank's register set. If an ACT reached a pending bank anyway, its
-post would be merged with the register, which keeps its row, and counted in
+post would be merged with the register, which keeps its row, its entry
+would keep its updated count, and the merge would be counted in
 CNT_DRFM_MERGE. CNT_DRFM_MERGE therefore reads 0 in operation.
 
 The sampler XORs two 32-bit Fibonacci LFSRs with feedback polynomials
@@ -660,8 +662,8 @@ enough that the low bits of the XOR are uniform from the first cycle. An ACT
 is sampled when ``CTRL.SAMPLER_ENABLE`` is set and bits 15:0 of the XOR in
 its broadcast cycle are below ``SAMPLER_PROB.PROB``. A sampled ACT posts a
 DRFM of its row when DRFM_ENABLE is set, unless the table posts for the same
-ACT. A sampler post is handled like a table post, and its DRFM brings the
-row's entry back to the spillover count in the same way.
+ACT. A sampler post is handled like a table post, and the row's entry is
+written back at the spillover count in the same way.
 
 Each rank shows one maintenance request at a time. A free rank takes, in
 this order, an urgent refresh, an urgent RFM, a DRFM of its lowest-numbered

@@ -118,10 +118,6 @@ module oxl_refresh
   logic                             post_table;
   logic                             post_saturated;
   logic [NUM_BANKS-1:0]             in_flight;
-  logic [   FLAT_W-1:0]             due_flat;
-  logic                             due_take;
-  logic                             due_valid;
-  logic [    ROW_W-1:0]             due_row;
   logic [NUM_BANKS-1:0]             drfm_pending;
   logic                             drfm_merge;
   logic [  RANKS_P-1:0]             drfm_req_valid;
@@ -147,10 +143,7 @@ module oxl_refresh
       .window_log2      (cfg.cfg.frt_window_log2),
       .post_level       (cfg.cfg.post_level),
       .drfm_enable      (cfg.cfg.drfm_enable),
-      .due_flat         (due_flat),
-      .due_take         (due_take),
-      .due_valid        (due_valid),
-      .due_row          (due_row),
+      .pending          (drfm_pending),
       .post_valid       (post_valid),
       .post_flat        (post_flat),
       .post_row         (post_row),
@@ -171,10 +164,6 @@ module oxl_refresh
       .drfm_valid(|drfm_seen),
       .drfm_rank (row_cmd.rank),
       .drfm_bank (row_cmd.bank),
-      .due_flat  (due_flat),
-      .due_take  (due_take),
-      .due_valid (due_valid),
-      .due_row   (due_row),
       .pending   (drfm_pending),
       .merge     (drfm_merge),
       .req_valid (drfm_req_valid),

@@ -6,8 +6,9 @@
 // form, so an entry never holds less than the ACTs of its row in the window,
 // and an ACT whose updated count reaches the post level posts a DRFM. A word
 // reads as empty once its bank has been refreshed F times since it was
-// written, and a DRFM returns its row's entry to the spillover count at the
-// bank's next ACT.
+// written. A posting ACT writes its entry back at the spillover count, which
+// is where the DRFM would return it, because the bank takes no ACT until
+// that DRFM has issued.
 module oxl_refresh_frt
   import oxl_pkg::*;
   import oxl_refresh_pkg::*;
@@ -36,10 +37,7 @@ module oxl_refresh_frt
     input  logic [            3:0] window_log2,
     input  logic [FRT_COUNT_W-1:0] post_level,
     input  logic                   drfm_enable,
-    output logic [     FLAT_W-1:0] due_flat,
-    output logic                   due_take,
-    input  logic                   due_valid,
-    input  logic [      ROW_W-1:0] due_row,
+    input  logic [  NUM_BANKS-1:0] pending,
     output logic                   post_valid,
     output logic [     FLAT_W-1:0] post_flat,
     output logic [      ROW_W-1:0] post_row,
@@ -127,8 +125,6 @@ module oxl_refresh_frt
   logic                        s2_live_q;
   logic                        s2_forward_q;
   logic                        s2_kill_q;
-  logic                        s2_due_q;
-  logic      [      ROW_W-1:0] s2_due_row_q;
   frt_word_t                   s2_word_q;
 
   logic                        s3_valid_q;
@@ -200,12 +196,9 @@ module oxl_refresh_frt
     end
   end
 
-  // Stage 1: register the RAM word and look up the bank's DRFM return. An
-  // ACT in the cycle of a restart starts from an empty word. A clear from
-  // here on kills the update, because the ACT belongs to the window before.
-  assign due_flat = s1_flat_q;
-  assign due_take = s1_valid_q;
-
+  // Stage 1: register the RAM word. An ACT in the cycle of a restart starts
+  // from an empty word. A clear from here on kills the update, because the
+  // ACT belongs to the window before.
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
       s2_flat_q    <= s1_flat_q;
@@ -215,21 +208,16 @@ module oxl_refresh_frt
       s2_live_q    <= !s1_clear_q && (s1_forward_q ? forward_live_q : s1_fresh_q);
       s2_forward_q <= s3_valid_q && s3_flat_q == s1_flat_q;
       s2_kill_q    <= bank_clear[s1_flat_q];
-      s2_due_q     <= due_valid;
-      s2_due_row_q <= due_row;
     end
   end
 
-  // Stage 2: newest copy of the word, DRFM return and matches
+  // Stage 2: newest copy of the word and matches
   frt_word_t                                    word;
   logic      [FRT_ENTRIES-1:0]                  match;
-  logic      [FRT_ENTRIES-1:0]                  due_match;
   logic      [FRT_ENTRIES-1:0]                  at_spill;
   logic      [FRT_ENTRIES-1:0]                  hit;
-  logic      [FRT_ENTRIES-1:0]                  returned;
   logic      [FRT_ENTRIES-1:0]                  take;
   logic      [FRT_ENTRIES-1:0][FRT_COUNT_W-1:0] hit_count;
-  frt_word_t                                    word_returned;
   logic      [FRT_COUNT_W-1:0]                  count_before;
 
   // The forward match is found a stage early, because the word mux fans out
@@ -244,21 +232,12 @@ module oxl_refresh_frt
 
   for (genvar i = 0; i < FRT_ENTRIES; i++) begin : g_match
     assign match[i]     = word.entry[i].row == s2_row_q;
-    assign due_match[i] = s2_due_q && word.entry[i].row == s2_due_row_q;
     assign at_spill[i]  = word.entry[i].count == word.spill;
+    assign hit_count[i] = hit[i] ? word.entry[i].count : '0;
   end
 
-  assign hit      = lowest(match);
-  assign returned = lowest(due_match);
-  assign take     = (|match) ? '0 : lowest(at_spill | returned);
-
-  always_comb begin
-    word_returned = word;
-    for (int i = 0; i < FRT_ENTRIES; i++) begin
-      if (returned[i]) word_returned.entry[i].count = word.spill;
-      hit_count[i] = hit[i] ? word_returned.entry[i].count : '0;
-    end
-  end
+  assign hit  = lowest(match);
+  assign take = (|match) ? '0 : lowest(at_spill);
 
   // An ACT without an entry counts from the spillover, whether it takes an
   // entry or raises the spillover itself
@@ -276,10 +255,10 @@ module oxl_refresh_frt
       s3_row_q        <= s2_row_q;
       s3_sample_q     <= s2_sample_q;
       s3_kill_q       <= s2_kill_q || bank_clear[s2_flat_q];
-      s3_word_q       <= word_returned;
+      s3_word_q       <= word;
       s3_hit_q        <= hit;
       s3_take_q       <= take;
-      s3_spill_step_q <= !(|match) && !(|(at_spill | returned));
+      s3_spill_step_q <= !(|match) && !(|at_spill);
       s3_count_q      <= count_before;
     end
   end
@@ -300,21 +279,30 @@ module oxl_refresh_frt
 
   logic [  FRT_COUNT_W:0] count_sum;
   logic [FRT_COUNT_W-1:0] count_after;
+  logic [FRT_COUNT_W-1:0] count_kept;
   logic                   reach;
+  logic                   post;
+  logic                   returned;
   logic                   killed;
 
   assign count_sum   = {1'b0, s3_count_q} + (FRT_COUNT_W + 1)'(1);
   assign count_after = count_sum[FRT_COUNT_W] ? FRT_COUNT_MAX : count_sum[FRT_COUNT_W-1:0];
   assign reach       = post_any_q || s3_count_q >= post_less_q;
+  assign post        = drfm_enable && (reach || s3_sample_q);
   assign killed      = s3_kill_q || bank_clear[s3_flat_q];
   assign wr_en       = s3_valid_q && !killed;
+
+  // A post that would merge into a pending register gets no DRFM of its
+  // own, so its entry keeps the count
+  assign returned    = post && !pending[s3_flat_q];
+  assign count_kept  = returned ? s3_word_q.spill : count_after;
 
   always_comb begin
     next_word = s3_word_q;
     for (int i = 0; i < FRT_ENTRIES; i++) begin
       if (s3_hit_q[i] || s3_take_q[i]) begin
         next_word.entry[i].row   = s3_row_q;
-        next_word.entry[i].count = count_after;
+        next_word.entry[i].count = count_kept;
       end
     end
     if (s3_spill_step_q) next_word.spill = count_after;
@@ -342,7 +330,7 @@ module oxl_refresh_frt
     if (!rst_n) begin
       post_valid <= 1'b0;
     end else begin
-      post_valid <= s3_valid_q && drfm_enable && (reach || s3_sample_q);
+      post_valid <= s3_valid_q && post;
     end
   end
 

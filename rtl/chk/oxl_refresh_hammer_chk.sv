@@ -16,8 +16,6 @@ module oxl_refresh_hammer_chk
     input logic                        s2_valid,
     input logic      [     FLAT_W-1:0] s2_flat,
     input logic                        s2_kill,
-    input logic                        s2_due,
-    input logic      [      ROW_W-1:0] s2_due_row,
     input frt_word_t                   word,
     input logic                        s3_valid,
     input logic      [     FLAT_W-1:0] s3_flat,
@@ -25,6 +23,7 @@ module oxl_refresh_hammer_chk
     input logic                        killed,
     input logic      [FRT_COUNT_W-1:0] count_after,
     input logic                        reach,
+    input logic                        returned,
     input logic      [FRT_COUNT_W-1:0] post_level,
     input logic                        wr_en,
     input frt_word_t                   next_word,
@@ -91,7 +90,7 @@ module oxl_refresh_hammer_chk
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> unique_ok);
 
   // True ACT count of every row in its bank's current window since its last
-  // DRFM. The table's count for the row must never fall below it, and a row
+  // post. The table's count for the row must never fall below it, and a row
   // whose true count reaches the post level must post. The counts sit in an
   // associative array, which combinational blocks do not follow, so they are
   // kept and checked in one clocked block. Its updates are blocking, because
@@ -122,6 +121,7 @@ module oxl_refresh_hammer_chk
               true_after
           );
         true_count[s3_flat][32'(s3_row)] = true_after;
+        if (returned) true_count[s3_flat].delete(32'(s3_row));
       end
       if (s3_valid && !killed && drfm_enable && true_after >= 32'(post_level_q)) begin
         a_true_count_posts :
@@ -131,7 +131,6 @@ module oxl_refresh_hammer_chk
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (bank_clear[b]) true_count[b].delete();
       end
-      if (s2_valid && s2_due) true_count[s2_flat].delete(32'(s2_due_row));
     end
   end
   /* verilator lint_on BLKSEQ */
@@ -154,8 +153,6 @@ bind oxl_refresh_frt oxl_refresh_hammer_chk #(
     .s2_valid   (s2_valid_q),
     .s2_flat    (s2_flat_q),
     .s2_kill    (s2_kill_q),
-    .s2_due     (s2_due_q),
-    .s2_due_row (s2_due_row_q),
     .word       (word),
     .s3_valid   (s3_valid_q),
     .s3_flat    (s3_flat_q),
@@ -163,6 +160,7 @@ bind oxl_refresh_frt oxl_refresh_hammer_chk #(
     .killed     (killed),
     .count_after(count_after),
     .reach      (reach),
+    .returned   (returned),
     .post_level (post_level),
     .wr_en      (wr_en),
     .next_word  (next_word),
