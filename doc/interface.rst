@@ -123,7 +123,12 @@ from entering it, so every WR issued before the reset, including one issued
 in a cycle in which ``rst_n`` is low, still gets its data ``WRDATA_DELAY``
 cycles after the WR. ``rst_n`` must be held low for at least ``WRDATA_DELAY``
 + 1 cycles (five), so that the chain is empty when reset ends, also after
-power-up, when its stages start with unknown values.
+power-up, when its stages start with unknown values. In the first
+``WRDATA_DELAY`` + 1 cycles after power-up, ``phy_wr_valid`` and
+``phy_wr_data`` come from those unknown values and may be high with no WR
+behind them, and the PHY ignores them there. From then on, during a reset
+too, ``phy_wr_valid`` is high exactly ``WRDATA_DELAY`` cycles after each WR
+and in no other cycle.
 
 A read-data valid that arrives after reset while no RD has issued since the
 reset is a post-reset return. Its word is dropped and counted in
@@ -440,13 +445,16 @@ owed are those due minus the smallest count of REFsb over the four sets. A
 REFab pays one refresh in either mode. A rank owes at most
 ``REF_CFG.POSTPONE`` + 1 refreshes at any time, so no refresh is postponed
 more than ``POSTPONE`` intervals. This holds during write drains, timing
-commits and any traffic. A rank takes a new value of REF_SAME_BANK only
-while it shows no refresh request and has issued the same number of REFsb to
-every bank set, so a shown REFab never turns into a REFsb or back. Reset
+commits and any traffic. A rank takes a new value of REF_SAME_BANK in the
+first cycle in which it shows no refresh request and has issued the same
+number of REFsb to every bank set, so a shown REFab never turns into a REFsb
+or back. Reset
 puts each rank in the mode that REF_SAME_BANK holds during the reset, which
 is all-bank mode at its reset value. A
 refresh is pending while one is owed, and no ACT goes to a rank (all-bank
-mode) or bank set (same-bank mode) whose refresh is pending. It turns urgent
+mode) or bank set (same-bank mode) whose refresh is pending. In same-bank
+mode the refresh of set s is pending while the rank owes more refreshes than
+set s has REFsb beyond the smallest REFsb count of the four sets. It turns urgent
 when the owed count reaches the limit.
 
 Scheduling
