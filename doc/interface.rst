@@ -147,7 +147,8 @@ The refresh postponement bound is stated for operation without reset. The
 refreshes that fall due during the reset and the 4,095 nCK of recovery are
 added to it, so a reset shorter than tREFI - 4,095 nCK (5,265 nCK, about
 1,316 cycles, at the default set) adds at most one refresh. The victim bound
-holds across one reset in a row period (see `Hammer management`_).
+holds across one reset in a row period in all-bank mode, and a reset in
+same-bank mode counts as a mode change (see `Hammer management`_).
 
 Address map
 -----------
@@ -586,10 +587,13 @@ Each bank has an RAA counter of 10 bits. Every ACT on the broadcast adds one
 bank of a rank is at or above RAAIMT, the rank requests an RFM of the bank
 set whose highest counter is largest (the lower set on a tie). The request
 is pending, and it turns urgent while a bank of its set is at or above
-``RAA_CFG.RAAMMT``. A bank at or above RAAMMT takes no ACT, and its
-act_block is set from the cycle after the ACT that brought it there. A
-refresh or RFM that takes it below RAAMMT clears the block one cycle after
-the command. With RFM_ENABLE
+``RAA_CFG.RAAMMT``. A bank at or above RAAMMT takes no ACT. Its act_block
+is a level: it is set in cycle c + 1 whenever RFM_ENABLE is set and the
+bank's counter after cycle c is at or above RAAMMT, so the ACT that brings
+a bank there blocks the next one, and a refresh or RFM that takes it below
+RAAMMT clears the block one cycle after the command. RAAMMT must not be
+below RAAIMT, because a bank blocked at a level that no refresh can bring
+it under would never take an ACT again. With RFM_ENABLE
 clear no RFM is requested and no bank is blocked. The RFM path is extra
 protection, and the victim bound below does not rely on it.
 
@@ -647,7 +651,8 @@ the bank takes no ACT, and its DRFM request is urgent within the MAINT_HIT
 limit. The register clears when the DRFM issues. The posting ACT writes its
 entry back at the spillover count instead of its updated count, which is
 the same as returning the entry when the DRFM issues, because the bank takes
-no ACT between the post and its DRFM. No post is ever dropped. A bank also takes no ACT in
+no ACT between the post and its DRFM. No post is dropped, except by a
+reset, which ends its window (see below). A bank also takes no ACT in
 the four cycles after each of its ACTs, while its table update is in flight,
 so every post is in its register before the bank's next ACT and a post never
 finds its bank's register set. If an ACT reached a pending bank anyway, its
@@ -693,6 +698,9 @@ the change each give a victim at most ``T``, so the bound is 2 ``T``, provided
 the smaller of the old and new ``P`` is in force at every moment. Software
 therefore writes POST_LEVEL before the change when ``P`` falls and after it
 when ``P`` rises. Each further reset within one row period adds ``2 P``.
+REF_SAME_BANK resets to 0, so a reset in same-bank mode returns the ranks
+to all-bank mode until software sets it again. Such a reset is therefore a
+mode change, and a victim can take up to 2 ``T`` across it.
 
 Same-bank mode uses the fine-granularity row period of 16,384 refreshes, so
 it needs the fine-granularity refresh interval tREFI2, half of tREFI (4,680
@@ -723,16 +731,16 @@ there are at most ``R / F + 1`` windows, and in each window an aggressor that
 does not post takes fewer than ``P`` ACTs, so each of the two neighbours
 adds at most ``(R / F + 1) x P``, which is below ``T / 2``.
 
-The table is sized for uniform traffic not to saturate. With
-``A = floor((tREFI - tRFC) / tRC)`` ACTs per bank per refresh interval (74 at
-the default set) and postponement, a window of F refreshes spans at most
-``F + POSTPONE + 1`` intervals, so it holds at most
-``W = (F + POSTPONE + 1) x A`` ACTs of a bank, and the spillover count stays
-below ``W / 17 + 1``. Saturation is therefore avoided when ``P`` is more than
-``floor(W / 17)``, so the lowest victim limit without saturation is
-``2 x (R / F + 2) x (floor(W / 17) + 1)``, 78,260 in normal mode at ``F`` =
-64 and the reset POSTPONE of 4. The README gives this sizing per refresh
-mode.
+The table is sized for uniform traffic not to saturate. A window of F
+refreshes of a bank spans at most ``F + POSTPONE + 1`` refresh intervals,
+and only its F refreshes take the bank out for tRFC, so it holds at most
+``W = floor(((F + POSTPONE + 1) x tREFI - F x tRFC) / tRC) + 1`` ACTs of the
+bank (5,177 in normal mode at the default set, ``F`` = 64 and the reset
+POSTPONE of 4). An untracked row then reaches at most
+``floor((W - 1) / 17) + 1``, so no untracked ACT posts when ``P`` is at least
+``floor((W - 1) / 17) + 2``, and the lowest victim limit without saturation
+is ``2 x (R / F + 2)`` times that, 79,560 in that example. The README gives
+this sizing per refresh mode.
 
 Ordering contract
 -----------------

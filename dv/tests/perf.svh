@@ -149,9 +149,10 @@ task automatic test_perf_target2();
 endtask
 
 // Target 3 at the lowest post level without saturation in normal mode at a window of 64
-// refreshes: floor((64 + 4 + 1) x 74 / 17) + 1 = 301. Other hammer registers keep their reset values.
+// refreshes: W = floor((69 x 9360 - 64 x 708) / 116) + 1 = 5177 ACTs, and floor((W - 1) / 17) + 2 =
+// 306. Other hammer registers keep their reset values.
 localparam logic [11:0] POST_LEVEL_OFFSET = 12'h0C8;
-localparam int unsigned TARGET3_POST_LEVEL = 301;
+localparam int unsigned TARGET3_POST_LEVEL = 306;
 localparam int unsigned TARGET3_WINDOW_LOG2 = 6;
 
 task automatic test_perf_target3();

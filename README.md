@@ -132,7 +132,7 @@ describes unless the row says otherwise.
 | --- | --- | --- | --- |
 | 1. uniform random reads over both ranks | 90% of the activation bound set by tFAW and tRRD_S | 60.6% of the bound with all-bank refresh, 63.6% with same-bank refresh at tREFI2; the data-bus ceiling 4/(4+tRANK) is 66.7%, so these are 90.9% and 95.4% of it | `make test` (perf_target1, perf_target1_refsb) |
 | 2. one streamer and seven random requesters | no random requester's mean latency above 2.0 times its latency alone | 1.19 times (42.1 cycles alone, from ARVALID), with the streamer at 16 bursts of 4 KB outstanding | `make test` (perf_target2) |
-| 3. RFM and DRFM cost under uniform traffic | under 4% of target 1's throughput | 0.01% at the lowest post level without saturation (POST_LEVEL 301, window of 64 refreshes) | `make test` (perf_target3) |
+| 3. RFM and DRFM cost under uniform traffic | under 4% of target 1's throughput | 0.01% at the lowest post level without saturation (POST_LEVEL 301, window of 64 refreshes), measured before the sizing correction that raised that level to 306 | `make test` (perf_target3) |
 | 4. 1,000,000 lines with random three-device corruption | fewer than 10 silently miscorrected | 0 with no device marked, 0 with a marked device | `make ecc-target4` (also in `make test`) |
 
 Target 1 cannot be met at the default set by any scheduler. One rank gives
@@ -171,29 +171,32 @@ The formal harnesses, their fixed small timing set and their limits are in
 ### Frequent-row table sizing
 
 The table keeps every row at or below the victim limit T for any traffic,
-and its size only decides when it saturates. A bank takes at most
-A = floor((tREFI - tRFC) / tRC) ACTs per refresh interval: 74 in normal mode
-at the default set, and 37 in same-bank mode at tREFI2 = 4,680 nCK with
-tRFCsb = 312 nCK. A window of F refreshes of the bank spans at most F + 5
-intervals at the reset POSTPONE of 4, so it holds at most W = (F + 5) x A
-ACTs, and with 16 entries the spillover count stays at or below floor(W / 17).
-The post level P = floor(T / (2 x (R / F + 2))) must therefore exceed that,
-which gives the lowest T without saturation below. A lower T still holds the
-bound, but the bank then posts a DRFM for every ACT of an untracked row, and
-the table would need about W / (P - 1) - 1 entries not to.
+and its size only decides when it saturates. A window of F refreshes of the
+bank spans at most F + POSTPONE + 1 refresh intervals, and only its F
+refreshes take the bank out for tRFC, so it holds at most
+W = floor(((F + POSTPONE + 1) x tREFI - F x tRFC) / tRC) + 1 ACTs. At the
+default set (tREFI 9,360, tRFC 708 and tRC 116 nCK) and the reset POSTPONE
+of 4, that is 5,177 ACTs for F = 64 in normal mode. Same-bank mode uses
+tREFI2 = 4,680 nCK and tRFCsb = 312 nCK. With 16 entries, an untracked row
+can reach at most floor((W - 1) / 17) + 1 by the overcounting rule, so the
+post level P = floor(T / (2 x (R / F + 2))) must be at least
+floor((W - 1) / 17) + 2 for no untracked ACT to post. That gives the lowest
+T without saturation below. A lower T still holds the bound, but the bank
+then posts a DRFM for every ACT of an untracked row, and the table would
+need about (W - 1) / (P - 1) entries not to.
 
 | mode (R) | F | W | lowest P | lowest T without saturation |
 | --- | --- | --- | --- | --- |
-| normal (8,192) | 16 | 1,554 | 92 | 94,576 |
-| normal (8,192) | 64 (reset) | 5,106 | 301 | 78,260 |
-| normal (8,192) | 256 | 19,314 | 1,137 | 77,316 |
-| normal (8,192) | 8,192 | 606,578 | 35,682 | 214,092 |
-| same-bank (16,384) | 64 | 2,553 | 151 | 77,916 |
-| same-bank (16,384) | 256 | 9,657 | 569 | 75,108 |
-| same-bank (16,384) | 16,384 | 606,393 | 35,671 | 214,026 |
+| normal (8,192) | 16 | 1,597 | 95 | 97,660 |
+| normal (8,192) | 64 (reset) | 5,177 | 306 | 79,560 |
+| normal (8,192) | 256 | 19,498 | 1,148 | 78,064 |
+| normal (8,192) | 8,192 | 611,414 | 35,967 | 215,802 |
+| same-bank (16,384) | 64 | 2,612 | 155 | 79,980 |
+| same-bank (16,384) | 256 | 9,842 | 580 | 76,560 |
+| same-bank (16,384) | 16,384 | 617,145 | 36,304 | 217,824 |
 
 For example, T = 32,768 in normal mode at F = 64 gives P = 126 and needs
-about 40 entries, and T = 16,384 gives P = 63 and needs about 82. Such limits
+about 41 entries, and T = 16,384 gives P = 63 and needs about 83. Such limits
 are supported with saturation posts, which are counted in CNT_FRT_SAT and
 raise IRQ_FRT_SAT. The reset value of POST_LEVEL, 504, is T = 131,072 at
 F = 64 in normal mode.
