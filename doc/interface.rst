@@ -1300,11 +1300,14 @@ Registers
 ---------
 
 Registers are 32 bits wide at word offsets in a 4 KB APB window. Accesses
-take no wait state. An access to an offset not listed below, or not word
-aligned, gets PSLVERR. Fields not listed read as 0 and ignore writes.
-``pstrb`` is honoured on RW and W1C registers, so a byte whose strobe is
-low keeps its value. WO registers act on any write whatever its strobes.
-Access types are RW (read and write), RO (read only, writes ignored), W1C
+take no wait state. The address is decoded in the setup phase, so ``paddr``
+must hold its value through the access phase, as APB4 requires. A transfer
+may start in the cycle after the access phase of the one before, and a read
+of a RW register then returns the value that the write before it stored.
+An access to an offset not listed below, or not word aligned, gets
+PSLVERR. Fields not listed read as 0 and ignore writes. ``pstrb`` is
+honoured on RW and W1C registers, so a byte whose strobe is low keeps its
+value. WO registers act on any write whatever its strobes. Access types are RW (read and write), RO (read only, writes ignored), W1C
 (write one to clear) and WO (write only, reads 0).
 
 .. list-table::

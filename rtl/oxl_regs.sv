@@ -4,8 +4,10 @@
 // active timing sets, the interrupt status and enable, and reads the units'
 // status and counters. Writing COMMIT raises commit_req until the scheduler
 // reports quiet, and the shadow set is copied to the active set in that cycle.
-// Strobes toward the units are registered, so they arrive one cycle after the
-// APB access phase together with any register value written in it.
+// The address is decoded in the setup phase into a one-hot select, so the
+// access phase reads and writes from flops. Strobes toward the units are
+// registered and arrive one cycle after the access phase, together with any
+// register value written in it.
 module oxl_regs
   import oxl_pkg::*;
 (
@@ -235,35 +237,156 @@ module oxl_regs
     return next;
   endfunction
 
-  // Access decode
-  logic  access;
-  logic  aligned;
-  addr_t reg_addr;
-  logic  mapped;
-  logic  write_en;
-  word_t read_word;
-  word_t strobe_mask;
-  word_t merged_word;
+  // Register index, one select bit each
+  localparam int unsigned R_ID = 0;
+  localparam int unsigned R_CTRL = 1;
+  localparam int unsigned R_STATUS = 2;
+  localparam int unsigned R_COMMIT = 3;
+  localparam int unsigned R_INT_STATUS = 4;
+  localparam int unsigned R_INT_ENABLE = 5;
+  localparam int unsigned R_HOST_CFG = 6;
+  localparam int unsigned R_SCHED_WM = 7;
+  localparam int unsigned R_BLACKLIST = 8;
+  localparam int unsigned R_DRAIN_CFG = 9;
+  localparam int unsigned R_REF_CFG = 10;
+  localparam int unsigned R_RAA_CFG = 11;
+  localparam int unsigned R_DRFM_CFG = 12;
+  localparam int unsigned R_SAMPLER_PROB = 13;
+  localparam int unsigned R_SEED_A = 14;
+  localparam int unsigned R_SEED_B = 15;
+  localparam int unsigned R_READ_AGE = 16;
+  localparam int unsigned R_HIT_LIMIT = 17;
+  localparam int unsigned R_PATROL_INTERVAL = 18;
+  localparam int unsigned R_BUCKET_CFG = 19;
+  localparam int unsigned R_BUCKET_LEAK = 20;
+  localparam int unsigned R_MARK = 21;
+  localparam int unsigned R_REC_STATUS = 22;
+  localparam int unsigned R_REC_INFO = 23;
+  localparam int unsigned R_REC_ADDR_LO = 24;
+  localparam int unsigned R_REC_ADDR_HI = 25;
+  localparam int unsigned R_REC_POP = 26;
+  localparam int unsigned R_CNT_CORRECTED = 27;
+  localparam int unsigned R_CNT_UNCORR = 28;
+  localparam int unsigned R_CNT_AXI_ERR = 29;
+  localparam int unsigned R_CNT_PHY_ERR = 30;
+  localparam int unsigned R_CNT_DEMAND_DROP = 31;
+  localparam int unsigned R_CNT_SCRUB_WRITE = 32;
+  localparam int unsigned R_CNT_REFAB = 33;
+  localparam int unsigned R_CNT_REFSB = 34;
+  localparam int unsigned R_CNT_RFM = 35;
+  localparam int unsigned R_CNT_DRFM = 36;
+  localparam int unsigned R_CNT_DRAIN = 37;
+  localparam int unsigned R_CNT_BLACKLIST = 38;
+  localparam int unsigned R_CNT_CLEAR = 39;
+  localparam int unsigned R_PATROL_LINE = 40;
+  localparam int unsigned R_CNT_EVENT_DROP = 41;
+  localparam int unsigned R_CNT_POST_RESET = 42;
+  localparam int unsigned R_CNT_FRT_SAT = 43;
+  localparam int unsigned R_CNT_DRFM_MERGE = 44;
+  localparam int unsigned R_POST_LEVEL = 45;
+  localparam int unsigned R_SHADOW = 46;
+  localparam int unsigned R_ACTIVE = R_SHADOW + TIMING_WORDS;
+  localparam int unsigned REG_COUNT = R_ACTIVE + TIMING_WORDS;
 
-  logic  timing_shadow_hit;
-  logic  timing_active_hit;
-  logic  timing_index_ok;
+  function automatic addr_t reg_offset(input int unsigned index);
+    addr_t offset;
+    case (index)
+      R_ID:              offset = ADDR_ID;
+      R_CTRL:            offset = ADDR_CTRL;
+      R_STATUS:          offset = ADDR_STATUS;
+      R_COMMIT:          offset = ADDR_COMMIT;
+      R_INT_STATUS:      offset = ADDR_INT_STATUS;
+      R_INT_ENABLE:      offset = ADDR_INT_ENABLE;
+      R_HOST_CFG:        offset = ADDR_HOST_CFG;
+      R_SCHED_WM:        offset = ADDR_SCHED_WM;
+      R_BLACKLIST:       offset = ADDR_BLACKLIST;
+      R_DRAIN_CFG:       offset = ADDR_DRAIN_CFG;
+      R_REF_CFG:         offset = ADDR_REF_CFG;
+      R_RAA_CFG:         offset = ADDR_RAA_CFG;
+      R_DRFM_CFG:        offset = ADDR_DRFM_CFG;
+      R_SAMPLER_PROB:    offset = ADDR_SAMPLER_PROB;
+      R_SEED_A:          offset = ADDR_SEED_A;
+      R_SEED_B:          offset = ADDR_SEED_B;
+      R_READ_AGE:        offset = ADDR_READ_AGE;
+      R_HIT_LIMIT:       offset = ADDR_HIT_LIMIT;
+      R_PATROL_INTERVAL: offset = ADDR_PATROL_INTERVAL;
+      R_BUCKET_CFG:      offset = ADDR_BUCKET_CFG;
+      R_BUCKET_LEAK:     offset = ADDR_BUCKET_LEAK;
+      R_MARK:            offset = ADDR_MARK;
+      R_REC_STATUS:      offset = ADDR_REC_STATUS;
+      R_REC_INFO:        offset = ADDR_REC_INFO;
+      R_REC_ADDR_LO:     offset = ADDR_REC_ADDR_LO;
+      R_REC_ADDR_HI:     offset = ADDR_REC_ADDR_HI;
+      R_REC_POP:         offset = ADDR_REC_POP;
+      R_CNT_CORRECTED:   offset = ADDR_CNT_CORRECTED;
+      R_CNT_UNCORR:      offset = ADDR_CNT_UNCORR;
+      R_CNT_AXI_ERR:     offset = ADDR_CNT_AXI_ERR;
+      R_CNT_PHY_ERR:     offset = ADDR_CNT_PHY_ERR;
+      R_CNT_DEMAND_DROP: offset = ADDR_CNT_DEMAND_DROP;
+      R_CNT_SCRUB_WRITE: offset = ADDR_CNT_SCRUB_WRITE;
+      R_CNT_REFAB:       offset = ADDR_CNT_REFAB;
+      R_CNT_REFSB:       offset = ADDR_CNT_REFSB;
+      R_CNT_RFM:         offset = ADDR_CNT_RFM;
+      R_CNT_DRFM:        offset = ADDR_CNT_DRFM;
+      R_CNT_DRAIN:       offset = ADDR_CNT_DRAIN;
+      R_CNT_BLACKLIST:   offset = ADDR_CNT_BLACKLIST;
+      R_CNT_CLEAR:       offset = ADDR_CNT_CLEAR;
+      R_PATROL_LINE:     offset = ADDR_PATROL_LINE;
+      R_CNT_EVENT_DROP:  offset = ADDR_CNT_EVENT_DROP;
+      R_CNT_POST_RESET:  offset = ADDR_CNT_POST_RESET;
+      R_CNT_FRT_SAT:     offset = ADDR_CNT_FRT_SAT;
+      R_CNT_DRFM_MERGE:  offset = ADDR_CNT_DRFM_MERGE;
+      R_POST_LEVEL:      offset = ADDR_POST_LEVEL;
+      default: begin
+        if (index < R_ACTIVE) begin
+          offset = {TIMING_SHADOW_PAGE, 4'(index - R_SHADOW), 2'b00};
+        end else begin
+          offset = {TIMING_ACTIVE_PAGE, 4'(index - R_ACTIVE), 2'b00};
+        end
+      end
+    endcase
+    return offset;
+  endfunction
 
+  // Setup phase decode
+  //
+  // The address is decoded while PENABLE is low and the select is taken from a
+  // flop in the access phase, so the read mux and the write enables never wait
+  // on paddr. The select is cleared in every other cycle.
+  logic [REG_COUNT-1:0] select_d;
+  logic [REG_COUNT-1:0] select_q;
+  logic                 error_q;
+  logic                 setup;
+  logic                 access;
+
+  assign setup  = psel && !penable;
   assign access = psel && penable;
-  assign aligned = (paddr[1:0] == 2'b00);
-  assign reg_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
-  assign timing_index_ok = (32'(paddr[5:2]) < TIMING_WORDS);
-  assign timing_shadow_hit = (paddr[11:6] == TIMING_SHADOW_PAGE) && timing_index_ok;
-  assign timing_active_hit = (paddr[11:6] == TIMING_ACTIVE_PAGE) && timing_index_ok;
 
-  assign strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
-  assign merged_word = (read_word & ~strobe_mask) | (pwdata & strobe_mask);
+  always_comb begin
+    select_d = '0;
+    if (setup && paddr[1:0] == 2'b00) begin
+      for (int unsigned i = 0; i < REG_COUNT; i++) begin
+        select_d[i] = (paddr[APB_ADDR_W-1:2] == reg_offset(i)[APB_ADDR_W-1:2]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      select_q <= '0;
+      error_q  <= 1'b0;
+    end else begin
+      select_q <= select_d;
+      error_q  <= setup && (select_d == '0);
+    end
+  end
 
   // Register read views
   word_t ctrl_word;
   word_t status_word;
   word_t mark_word;
   word_t rec_info_word;
+  word_t view [REG_COUNT];
 
   assign ctrl_word = {
     22'd0,
@@ -310,174 +433,193 @@ module oxl_regs
   };
 
   always_comb begin
+    view[R_ID] = ID_VALUE;
+    view[R_CTRL] = ctrl_word;
+    view[R_STATUS] = status_word;
+    view[R_COMMIT] = {31'd0, commit_req_q};
+    view[R_INT_STATUS] = {{(APB_DATA_W - IRQ_W) {1'b0}}, int_status_q};
+    view[R_INT_ENABLE] = {{(APB_DATA_W - IRQ_W) {1'b0}}, int_enable_q};
+    view[R_HOST_CFG] = {10'd0, cfg_q.rd_latency, 1'b0, cfg_q.rob_cap, 5'd0, cfg_q.req_id_lsb};
+    view[R_SCHED_WM] = {4'd0, cfg_q.wr_age_limit, 2'd0, cfg_q.wq_low, 2'd0, cfg_q.wq_high};
+    view[R_BLACKLIST] = {cfg_q.bl_interval, 8'd0, cfg_q.bl_threshold};
+    view[R_DRAIN_CFG] = {8'd0, cfg_q.drain_rd_min, cfg_q.drain_wr_min, cfg_q.drain_wr_max};
+    view[R_REF_CFG] = {28'd0, cfg_q.ref_postpone};
+    view[R_RAA_CFG] = {6'd0, cfg_q.raammt, 8'd0, cfg_q.raaimt};
+    view[R_DRFM_CFG] = {28'd0, cfg_q.frt_window_log2};
+    view[R_SAMPLER_PROB] = {16'd0, cfg_q.sampler_prob};
+    view[R_SEED_A] = cfg_q.seed_a;
+    view[R_SEED_B] = cfg_q.seed_b;
+    view[R_READ_AGE] = {20'd0, cfg_q.rd_age_limit};
+    view[R_HIT_LIMIT] = {16'd0, cfg_q.maint_hit_limit, cfg_q.row_hit_limit};
+    view[R_PATROL_INTERVAL] = {8'd0, cfg_q.patrol_interval};
+    view[R_BUCKET_CFG] = {24'd0, cfg_q.bucket_threshold};
+    view[R_BUCKET_LEAK] = {8'd0, cfg_q.bucket_leak};
+    view[R_MARK] = mark_word;
+    view[R_REC_STATUS] = {
+      regs.scrub_st.rec_drop_count, 14'd0, regs.scrub_st.rec_overflow, regs.scrub_st.rec_valid
+    };
+    view[R_REC_INFO] = rec_info_word;
+    view[R_REC_ADDR_LO] = regs.scrub_st.rec.addr[31:0];
+    view[R_REC_ADDR_HI] = {24'd0, regs.scrub_st.rec.addr[AXI_ADDR_W-1:32]};
+    view[R_REC_POP] = '0;
+    view[R_CNT_CORRECTED] = {16'd0, regs.scrub_st.corrected_count};
+    view[R_CNT_UNCORR] = {16'd0, regs.scrub_st.uncorr_count};
+    view[R_CNT_AXI_ERR] = {16'd0, regs.scrub_st.axi_err_count};
+    view[R_CNT_PHY_ERR] = {16'd0, regs.scrub_st.phy_err_count};
+    view[R_CNT_DEMAND_DROP] = {16'd0, regs.scrub_st.demand_drop_count};
+    view[R_CNT_SCRUB_WRITE] = {16'd0, regs.scrub_st.scrub_write_count};
+    view[R_CNT_REFAB] = {16'd0, regs.refresh_st.refab_count};
+    view[R_CNT_REFSB] = {16'd0, regs.refresh_st.refsb_count};
+    view[R_CNT_RFM] = {16'd0, regs.refresh_st.rfm_count};
+    view[R_CNT_DRFM] = {16'd0, regs.refresh_st.drfm_count};
+    view[R_CNT_DRAIN] = {16'd0, regs.sched_st.drain_count};
+    view[R_CNT_BLACKLIST] = {16'd0, regs.sched_st.bl_count};
+    view[R_CNT_CLEAR] = '0;
+    view[R_PATROL_LINE] = {{(APB_DATA_W - LINE_ADDR_W) {1'b0}}, regs.scrub_st.patrol_line};
+    view[R_CNT_EVENT_DROP] = {16'd0, regs.host_st.evq_drop_count};
+    view[R_CNT_POST_RESET] = {16'd0, regs.host_st.post_reset_count};
+    view[R_CNT_FRT_SAT] = {16'd0, regs.refresh_st.frt_sat_count};
+    view[R_CNT_DRFM_MERGE] = {16'd0, regs.refresh_st.drfm_merge_count};
+    view[R_POST_LEVEL] = {12'd0, cfg_q.post_level};
+    for (int unsigned k = 0; k < TIMING_WORDS; k++) begin
+      view[R_SHADOW+k] = timing_word(shadow_q, 4'(k));
+      view[R_ACTIVE+k] = timing_word(active_q, 4'(k));
+    end
+  end
+
+  // Read mux, an AND-OR over the one-hot select
+  word_t read_word;
+
+  always_comb begin
     read_word = '0;
-    mapped    = 1'b1;
-    if (timing_shadow_hit) begin
-      read_word = timing_word(shadow_q, paddr[5:2]);
-    end else if (timing_active_hit) begin
-      read_word = timing_word(active_q, paddr[5:2]);
-    end else begin
-      case (reg_addr)
-        ADDR_ID: read_word = ID_VALUE;
-        ADDR_CTRL: read_word = ctrl_word;
-        ADDR_STATUS: read_word = status_word;
-        ADDR_COMMIT: read_word = {31'd0, commit_req_q};
-        ADDR_INT_STATUS: read_word = {{(APB_DATA_W - IRQ_W) {1'b0}}, int_status_q};
-        ADDR_INT_ENABLE: read_word = {{(APB_DATA_W - IRQ_W) {1'b0}}, int_enable_q};
-        ADDR_HOST_CFG:
-        read_word = {10'd0, cfg_q.rd_latency, 1'b0, cfg_q.rob_cap, 5'd0, cfg_q.req_id_lsb};
-        ADDR_SCHED_WM:
-        read_word = {4'd0, cfg_q.wr_age_limit, 2'd0, cfg_q.wq_low, 2'd0, cfg_q.wq_high};
-        ADDR_BLACKLIST: read_word = {cfg_q.bl_interval, 8'd0, cfg_q.bl_threshold};
-        ADDR_DRAIN_CFG:
-        read_word = {8'd0, cfg_q.drain_rd_min, cfg_q.drain_wr_min, cfg_q.drain_wr_max};
-        ADDR_REF_CFG: read_word = {28'd0, cfg_q.ref_postpone};
-        ADDR_RAA_CFG: read_word = {6'd0, cfg_q.raammt, 8'd0, cfg_q.raaimt};
-        ADDR_DRFM_CFG: read_word = {28'd0, cfg_q.frt_window_log2};
-        ADDR_SAMPLER_PROB: read_word = {16'd0, cfg_q.sampler_prob};
-        ADDR_SEED_A: read_word = cfg_q.seed_a;
-        ADDR_SEED_B: read_word = cfg_q.seed_b;
-        ADDR_READ_AGE: read_word = {20'd0, cfg_q.rd_age_limit};
-        ADDR_HIT_LIMIT: read_word = {16'd0, cfg_q.maint_hit_limit, cfg_q.row_hit_limit};
-        ADDR_PATROL_INTERVAL: read_word = {8'd0, cfg_q.patrol_interval};
-        ADDR_BUCKET_CFG: read_word = {24'd0, cfg_q.bucket_threshold};
-        ADDR_BUCKET_LEAK: read_word = {8'd0, cfg_q.bucket_leak};
-        ADDR_MARK: read_word = mark_word;
-        ADDR_REC_STATUS:
-        read_word = {
-          regs.scrub_st.rec_drop_count, 14'd0, regs.scrub_st.rec_overflow, regs.scrub_st.rec_valid
-        };
-        ADDR_REC_INFO: read_word = rec_info_word;
-        ADDR_REC_ADDR_LO: read_word = regs.scrub_st.rec.addr[31:0];
-        ADDR_REC_ADDR_HI: read_word = {24'd0, regs.scrub_st.rec.addr[AXI_ADDR_W-1:32]};
-        ADDR_REC_POP: read_word = '0;
-        ADDR_CNT_CORRECTED: read_word = {16'd0, regs.scrub_st.corrected_count};
-        ADDR_CNT_UNCORR: read_word = {16'd0, regs.scrub_st.uncorr_count};
-        ADDR_CNT_AXI_ERR: read_word = {16'd0, regs.scrub_st.axi_err_count};
-        ADDR_CNT_PHY_ERR: read_word = {16'd0, regs.scrub_st.phy_err_count};
-        ADDR_CNT_DEMAND_DROP: read_word = {16'd0, regs.scrub_st.demand_drop_count};
-        ADDR_CNT_SCRUB_WRITE: read_word = {16'd0, regs.scrub_st.scrub_write_count};
-        ADDR_CNT_REFAB: read_word = {16'd0, regs.refresh_st.refab_count};
-        ADDR_CNT_REFSB: read_word = {16'd0, regs.refresh_st.refsb_count};
-        ADDR_CNT_RFM: read_word = {16'd0, regs.refresh_st.rfm_count};
-        ADDR_CNT_DRFM: read_word = {16'd0, regs.refresh_st.drfm_count};
-        ADDR_CNT_DRAIN: read_word = {16'd0, regs.sched_st.drain_count};
-        ADDR_CNT_BLACKLIST: read_word = {16'd0, regs.sched_st.bl_count};
-        ADDR_CNT_CLEAR: read_word = '0;
-        ADDR_PATROL_LINE:
-        read_word = {{(APB_DATA_W - LINE_ADDR_W) {1'b0}}, regs.scrub_st.patrol_line};
-        ADDR_CNT_EVENT_DROP: read_word = {16'd0, regs.host_st.evq_drop_count};
-        ADDR_CNT_POST_RESET: read_word = {16'd0, regs.host_st.post_reset_count};
-        ADDR_CNT_FRT_SAT: read_word = {16'd0, regs.refresh_st.frt_sat_count};
-        ADDR_CNT_DRFM_MERGE: read_word = {16'd0, regs.refresh_st.drfm_merge_count};
-        ADDR_POST_LEVEL: read_word = {12'd0, cfg_q.post_level};
-        default: begin
-          read_word = '0;
-          mapped    = 1'b0;
-        end
-      endcase
+    for (int unsigned i = 0; i < REG_COUNT; i++) begin
+      read_word = read_word | (view[i] & {APB_DATA_W{select_q[i]}});
     end
   end
 
   // APB response
-  assign pready   = access;
-  assign pslverr  = access && !(aligned && mapped);
-  assign prdata   = (access && !pwrite && aligned && mapped) ? read_word : '0;
-  assign write_en = access && pwrite && aligned && mapped;
+  assign pready  = access;
+  assign pslverr = access && error_q;
+  assign prdata  = (access && !pwrite) ? read_word : '0;
+
+  // Write enables and byte merge
+  //
+  // Every register merges pwdata into its own view, so a write needs no read
+  // mux. Only the selected word is used.
+  logic  [REG_COUNT-1:0] write_sel;
+  word_t                 strobe_mask;
+  word_t                 merged      [REG_COUNT];
+
+  assign write_sel   = (access && pwrite) ? select_q : '0;
+  assign strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+
+  always_comb begin
+    for (int unsigned i = 0; i < REG_COUNT; i++) begin
+      merged[i] = (view[i] & ~strobe_mask) | (pwdata & strobe_mask);
+    end
+  end
 
   // An RAAIMT of 0 would request an RFM in every cycle and a post level of 0 would post a DRFM
   // on every ACT, so such writes are dropped whole.
   logic raa_cfg_legal;
   logic post_level_legal;
 
-  assign raa_cfg_legal = merged_word[7:0] != 8'd0;
-  assign post_level_legal = merged_word[19:0] != 20'd0;
+  assign raa_cfg_legal = merged[R_RAA_CFG][7:0] != 8'd0;
+  assign post_level_legal = merged[R_POST_LEVEL][19:0] != 20'd0;
 
   // Configuration and shadow timing writes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg_q    <= CFG_DEFAULT;
       shadow_q <= TIMING_DEFAULT;
-    end else if (write_en) begin
-      if (timing_shadow_hit) begin
-        shadow_q <= timing_update(shadow_q, paddr[5:2], merged_word[27:0]);
+    end else begin
+      for (int unsigned k = 0; k < TIMING_WORDS; k++) begin
+        if (write_sel[R_SHADOW+k]) begin
+          shadow_q <= timing_update(shadow_q, 4'(k), merged[R_SHADOW+k][27:0]);
+        end
       end
-      case (reg_addr)
-        ADDR_CTRL: begin
-          cfg_q.ref_enable       <= merged_word[CTRL_REF_ENABLE];
-          cfg_q.ref_same_bank    <= merged_word[CTRL_REF_SAME_BANK];
-          cfg_q.rfm_enable       <= merged_word[CTRL_RFM_ENABLE];
-          cfg_q.drfm_enable      <= merged_word[CTRL_DRFM_ENABLE];
-          cfg_q.sampler_enable   <= merged_word[CTRL_SAMPLER_ENABLE];
-          cfg_q.bl_enable        <= merged_word[CTRL_BL_ENABLE];
-          cfg_q.patrol_enable    <= merged_word[CTRL_PATROL_ENABLE];
-          cfg_q.demand_enable    <= merged_word[CTRL_DEMAND_ENABLE];
-          cfg_q.auto_mark_enable <= merged_word[CTRL_AUTO_MARK_ENABLE];
-          cfg_q.sched_enable     <= merged_word[CTRL_SCHED_ENABLE];
-        end
-        ADDR_HOST_CFG: begin
-          cfg_q.req_id_lsb <= merged_word[2:0];
-          cfg_q.rob_cap    <= merged_word[14:8];
-          cfg_q.rd_latency <= merged_word[21:16];
-        end
-        ADDR_SCHED_WM: begin
-          cfg_q.wq_high      <= merged_word[5:0];
-          cfg_q.wq_low       <= merged_word[13:8];
-          cfg_q.wr_age_limit <= merged_word[27:16];
-        end
-        ADDR_BLACKLIST: begin
-          cfg_q.bl_threshold <= merged_word[7:0];
-          cfg_q.bl_interval  <= merged_word[31:16];
-        end
-        ADDR_REF_CFG:         cfg_q.ref_postpone <= merged_word[3:0];
-        ADDR_RAA_CFG: begin
-          if (raa_cfg_legal) begin
-            cfg_q.raaimt <= merged_word[7:0];
-            cfg_q.raammt <= merged_word[25:16];
-          end
-        end
-        ADDR_DRAIN_CFG: begin
-          cfg_q.drain_wr_max <= merged_word[7:0];
-          cfg_q.drain_wr_min <= merged_word[15:8];
-          cfg_q.drain_rd_min <= merged_word[23:16];
-        end
-        ADDR_DRFM_CFG:        cfg_q.frt_window_log2 <= merged_word[3:0];
-        ADDR_READ_AGE:        cfg_q.rd_age_limit <= merged_word[11:0];
-        ADDR_HIT_LIMIT: begin
-          cfg_q.row_hit_limit   <= merged_word[7:0];
-          cfg_q.maint_hit_limit <= merged_word[15:8];
-        end
-        ADDR_POST_LEVEL: begin
-          if (post_level_legal) cfg_q.post_level <= merged_word[19:0];
-        end
-        ADDR_SAMPLER_PROB:    cfg_q.sampler_prob <= merged_word[15:0];
-        ADDR_SEED_A:          cfg_q.seed_a <= merged_word;
-        ADDR_SEED_B:          cfg_q.seed_b <= merged_word;
-        ADDR_PATROL_INTERVAL: cfg_q.patrol_interval <= merged_word[23:0];
-        ADDR_BUCKET_CFG:      cfg_q.bucket_threshold <= merged_word[7:0];
-        ADDR_BUCKET_LEAK:     cfg_q.bucket_leak <= merged_word[23:0];
-        default:              ;
-      endcase
+
+      if (write_sel[R_CTRL]) begin
+        cfg_q.ref_enable       <= merged[R_CTRL][CTRL_REF_ENABLE];
+        cfg_q.ref_same_bank    <= merged[R_CTRL][CTRL_REF_SAME_BANK];
+        cfg_q.rfm_enable       <= merged[R_CTRL][CTRL_RFM_ENABLE];
+        cfg_q.drfm_enable      <= merged[R_CTRL][CTRL_DRFM_ENABLE];
+        cfg_q.sampler_enable   <= merged[R_CTRL][CTRL_SAMPLER_ENABLE];
+        cfg_q.bl_enable        <= merged[R_CTRL][CTRL_BL_ENABLE];
+        cfg_q.patrol_enable    <= merged[R_CTRL][CTRL_PATROL_ENABLE];
+        cfg_q.demand_enable    <= merged[R_CTRL][CTRL_DEMAND_ENABLE];
+        cfg_q.auto_mark_enable <= merged[R_CTRL][CTRL_AUTO_MARK_ENABLE];
+        cfg_q.sched_enable     <= merged[R_CTRL][CTRL_SCHED_ENABLE];
+      end
+
+      if (write_sel[R_HOST_CFG]) begin
+        cfg_q.req_id_lsb <= merged[R_HOST_CFG][2:0];
+        cfg_q.rob_cap    <= merged[R_HOST_CFG][14:8];
+        cfg_q.rd_latency <= merged[R_HOST_CFG][21:16];
+      end
+
+      if (write_sel[R_SCHED_WM]) begin
+        cfg_q.wq_high      <= merged[R_SCHED_WM][5:0];
+        cfg_q.wq_low       <= merged[R_SCHED_WM][13:8];
+        cfg_q.wr_age_limit <= merged[R_SCHED_WM][27:16];
+      end
+
+      if (write_sel[R_BLACKLIST]) begin
+        cfg_q.bl_threshold <= merged[R_BLACKLIST][7:0];
+        cfg_q.bl_interval  <= merged[R_BLACKLIST][31:16];
+      end
+
+      if (write_sel[R_REF_CFG]) cfg_q.ref_postpone <= merged[R_REF_CFG][3:0];
+
+      if (write_sel[R_RAA_CFG] && raa_cfg_legal) begin
+        cfg_q.raaimt <= merged[R_RAA_CFG][7:0];
+        cfg_q.raammt <= merged[R_RAA_CFG][25:16];
+      end
+
+      if (write_sel[R_DRAIN_CFG]) begin
+        cfg_q.drain_wr_max <= merged[R_DRAIN_CFG][7:0];
+        cfg_q.drain_wr_min <= merged[R_DRAIN_CFG][15:8];
+        cfg_q.drain_rd_min <= merged[R_DRAIN_CFG][23:16];
+      end
+
+      if (write_sel[R_DRFM_CFG]) cfg_q.frt_window_log2 <= merged[R_DRFM_CFG][3:0];
+      if (write_sel[R_READ_AGE]) cfg_q.rd_age_limit <= merged[R_READ_AGE][11:0];
+
+      if (write_sel[R_HIT_LIMIT]) begin
+        cfg_q.row_hit_limit   <= merged[R_HIT_LIMIT][7:0];
+        cfg_q.maint_hit_limit <= merged[R_HIT_LIMIT][15:8];
+      end
+
+      if (write_sel[R_POST_LEVEL] && post_level_legal) begin
+        cfg_q.post_level <= merged[R_POST_LEVEL][19:0];
+      end
+
+      if (write_sel[R_SAMPLER_PROB]) cfg_q.sampler_prob <= merged[R_SAMPLER_PROB][15:0];
+      if (write_sel[R_SEED_A]) cfg_q.seed_a <= merged[R_SEED_A];
+      if (write_sel[R_SEED_B]) cfg_q.seed_b <= merged[R_SEED_B];
+      if (write_sel[R_PATROL_INTERVAL]) cfg_q.patrol_interval <= merged[R_PATROL_INTERVAL][23:0];
+      if (write_sel[R_BUCKET_CFG]) cfg_q.bucket_threshold <= merged[R_BUCKET_CFG][7:0];
+      if (write_sel[R_BUCKET_LEAK]) cfg_q.bucket_leak <= merged[R_BUCKET_LEAK][23:0];
     end
   end
 
   // Strobes to the units
   logic write_mark;
 
-  assign write_mark = write_en && (reg_addr == ADDR_MARK) && pstrb[0];
+  assign write_mark = write_sel[R_MARK] && pstrb[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pulse_q <= '0;
     end else begin
-      pulse_q.seed_a_load <= write_en && (reg_addr == ADDR_SEED_A);
-      pulse_q.seed_b_load <= write_en && (reg_addr == ADDR_SEED_B);
+      pulse_q.seed_a_load <= write_sel[R_SEED_A];
+      pulse_q.seed_b_load <= write_sel[R_SEED_B];
       pulse_q.mark_set    <= write_mark && pwdata[MARK_SET];
       pulse_q.mark_clear  <= write_mark && pwdata[MARK_CLEAR];
       pulse_q.mark_rank   <= pwdata[MARK_RANK+:RANK_W];
       pulse_q.mark_dev    <= pwdata[MARK_DEVICE_LSB+:DEV_W];
-      pulse_q.rec_pop     <= write_en && (reg_addr == ADDR_REC_POP);
-      pulse_q.cnt_clear   <= write_en && (reg_addr == ADDR_CNT_CLEAR);
+      pulse_q.rec_pop     <= write_sel[R_REC_POP];
+      pulse_q.cnt_clear   <= write_sel[R_CNT_CLEAR];
     end
   end
 
@@ -485,7 +627,7 @@ module oxl_regs
   logic commit_write;
   logic commit_swap;
 
-  assign commit_write = write_en && (reg_addr == ADDR_COMMIT) && pstrb[0] && pwdata[0];
+  assign commit_write = write_sel[R_COMMIT] && pstrb[0] && pwdata[0];
   assign commit_swap  = commit_req_q && regs.quiet;
 
   always_ff @(posedge clk) begin
@@ -507,8 +649,8 @@ module oxl_regs
 
   // Every zero seed raises the interrupt, even while the status bit is still set from an
   // earlier one, so it is taken from the write rather than from the status level.
-  assign seed_zero_write = write_en && (reg_addr == ADDR_SEED_A || reg_addr == ADDR_SEED_B) &&
-      (merged_word == '0);
+  assign seed_zero_write = (write_sel[R_SEED_A] && merged[R_SEED_A] == '0) ||
+      (write_sel[R_SEED_B] && merged[R_SEED_B] == '0);
 
   always_comb begin
     int_set = regs.scrub_st.irq_events;
@@ -517,8 +659,7 @@ module oxl_regs
     int_set[IRQ_EVENT_DROP] = regs.scrub_st.irq_events[IRQ_EVENT_DROP] || regs.host_st.evq_drop;
   end
 
-  assign int_clear = (write_en && (reg_addr == ADDR_INT_STATUS)) ?
-      (pwdata[IRQ_W-1:0] & strobe_mask[IRQ_W-1:0]) : '0;
+  assign int_clear = write_sel[R_INT_STATUS] ? (pwdata[IRQ_W-1:0] & strobe_mask[IRQ_W-1:0]) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -526,8 +667,8 @@ module oxl_regs
       int_enable_q <= INT_ENABLE_DEFAULT;
     end else begin
       int_status_q <= (int_status_q & ~int_clear) | int_set;
-      if (write_en && (reg_addr == ADDR_INT_ENABLE)) begin
-        int_enable_q <= merged_word[IRQ_W-1:0];
+      if (write_sel[R_INT_ENABLE]) begin
+        int_enable_q <= merged[R_INT_ENABLE][IRQ_W-1:0];
       end
     end
   end
