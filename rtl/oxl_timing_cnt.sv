@@ -40,17 +40,18 @@ module oxl_timing_cnt
   end
 
   // Sources are exclusive by construction (checked in the timing checker),
-  // so an AND-OR mux picks the raise value instead of a comparator chain.
+  // so the raise value is an AND-OR of the taken sources.
+  logic [SOURCES-1:0] take;
+
   always_comb begin
     raise = '0;
-    raise_valid = 1'b0;
     for (int s = 0; s < SOURCES; s++) begin
-      if (hit[s] && effect[s].valid) begin
-        raise_valid = 1'b1;
-        raise = raise | value[s];
-      end
+      take[s] = hit[s] && effect[s].valid;
+      raise   = raise | (value[s] & {W{take[s]}});
     end
   end
+
+  assign raise_valid = |take;
 
   assign count_dec = (count_q > W'(NCK_PER_CYCLE)) ? count_q - W'(NCK_PER_CYCLE) : '0;
   assign count_d = (raise_valid && raise > count_dec) ? raise : count_dec;
@@ -79,7 +80,7 @@ module oxl_timing_cnt
   always_comb begin
     mask = mask_q;
     for (int s = 0; s < SOURCES; s++) begin
-      if (hit[s] && effect[s].valid) mask = mask & effect[s].mask;
+      mask = mask & (effect[s].mask | {MASK_W{!take[s]}});
     end
   end
 
