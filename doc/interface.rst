@@ -1558,8 +1558,8 @@ Counters saturate at their maximum. Timing registers, in nCK:
 Reset values are the default set given under `DRAM timing rules`_. Writing
 COMMIT makes the scheduler stop new activations, finish the column commands
 already chosen, precharge every bank and wait until every timing counter has
-expired. The shadow set then becomes active in one cycle and scheduling
-resumes. Queued requests are kept, and maintenance that turns urgent during
+expired. The shadow set then becomes active in one cycle, no command issues
+in the two cycles after it, and scheduling resumes. Queued requests are kept, and maintenance that turns urgent during
 the update still issues.
 
 Interrupt sources (bit of INT_STATUS and INT_ENABLE):

@@ -33,7 +33,7 @@ module oxl_timing
   // Derived separations and their effect rows
   tconst_t tc_d;
   ttable_t tab;
-  logic    swap_q;
+  logic    [1:0] swap_q;
   logic    init_q;
 
   timing_t t;
@@ -73,18 +73,24 @@ module oxl_timing
     tc_d.drfm = tval_t'(t.drfm);
   end
 
-  // The effect rows lag the active set by one cycle. Nothing issues in the
-  // cycle after a swap, where the two differ, so no command is placed with a
-  // stale bound. The register file flags the swap a cycle ahead, which keeps
-  // a compare of the whole set off the issue path.
+  // The separations and then the effect rows are registered, so the rows lag
+  // the active set by two cycles. Nothing issues in the two cycles after a
+  // swap, where they differ, so no command is placed with a stale bound. The
+  // register file flags the swap a cycle ahead, which keeps a compare of the
+  // whole set off the issue path. Reset also holds the issue stage for those
+  // two cycles, while the rows fill from the reset set.
+  tconst_t tc_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      tc_q   <= '0;
       tab    <= '0;
-      swap_q <= 1'b0;
+      swap_q <= '1;
       init_q <= 1'b0;
     end else begin
-      tab    <= make_table(tc_d);
-      swap_q <= cfg.tim_swap;
+      tc_q   <= tc_d;
+      tab    <= make_table(tc_q);
+      swap_q <= {swap_q[0], cfg.tim_swap};
       init_q <= phy_init_done;
     end
   end
@@ -443,7 +449,7 @@ module oxl_timing
   // Issue stage
   logic issue_enable;
 
-  assign issue_enable = init_q && !swap_q;
+  assign issue_enable = init_q && !(|swap_q);
 
   oxl_timing_issue #(
       .RANKS_P          (RANKS_P),
