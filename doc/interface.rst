@@ -1679,8 +1679,10 @@ it full is dropped and counted in CNT_DEMAND_DROP, and the patrol reaches it
 later. The patrol starts at line
 0 after reset and asks for the next line, in line order and wrapping after
 line 2^29 - 1, once per PATROL_INTERVAL cycles while PATROL_ENABLE is set.
-Demand lines go ahead of the patrol. At most one patrol line is owed at a
-time, so a patrol that the host holds off for many intervals does not catch
+Demand lines go ahead of the patrol lines not yet taken. The unit takes a
+line into a staging register one request ahead of the one offered to the
+host, so a demand line that arrives after a patrol line was taken follows
+it. At most one patrol line is owed at a time, so a patrol that the host holds off for many intervals does not catch
 up with a burst of lines afterwards. A corrected scrub line that is not in
 the mark is written back and counted in CNT_SCRUB_WRITE.
 

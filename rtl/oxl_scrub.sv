@@ -285,25 +285,40 @@ module oxl_scrub
   end
 
   // Scrub request, demand ahead of patrol
+  //
+  // The host's ready is late in the cycle, so it only moves the staged line
+  // into the offer register. The stage is refilled from flops alone while it
+  // is empty. The host takes a scrub line at most every other cycle, so the
+  // extra register costs no throughput.
+  logic                   stage_valid_q;
+  logic [LINE_ADDR_W-1:0] stage_line_q;
   logic                   sreq_valid_q;
   logic [LINE_ADDR_W-1:0] sreq_line_q;
-  logic                   sreq_load;
+  logic                   offer_load;
 
-  assign sreq_load   = !sreq_valid_q || scrub.sreq_ready;
-  assign demand_pop  = sreq_load && (demand_used != '0);
-  assign patrol_take = sreq_load && (demand_used == '0) && patrol_due_q;
+  assign offer_load  = !sreq_valid_q || scrub.sreq_ready;
+  assign demand_pop  = !stage_valid_q && (demand_used != '0);
+  assign patrol_take = !stage_valid_q && (demand_used == '0) && patrol_due_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      stage_line_q  <= '0;
+    end else if (!stage_valid_q) begin
+      stage_valid_q <= demand_pop || patrol_take;
+      stage_line_q  <= demand_pop ? demand_line_q[demand_rd_q[DEMAND_INDEX_W-1:0]] : patrol_line_q;
+    end else if (offer_load) begin
+      stage_valid_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sreq_valid_q <= 1'b0;
       sreq_line_q  <= '0;
-    end else if (sreq_load) begin
-      sreq_valid_q <= demand_pop || patrol_take;
-      if (demand_pop) begin
-        sreq_line_q <= demand_line_q[demand_rd_q[DEMAND_INDEX_W-1:0]];
-      end else if (patrol_take) begin
-        sreq_line_q <= patrol_line_q;
-      end
+    end else if (offer_load) begin
+      sreq_valid_q <= stage_valid_q;
+      if (stage_valid_q) sreq_line_q <= stage_line_q;
     end
   end
 
