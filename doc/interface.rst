@@ -1323,11 +1323,14 @@ Registers
 ---------
 
 Registers are 32 bits wide at word offsets in a 4 KB APB window. Accesses
-take no wait state. An access to an offset not listed below, or not word
-aligned, gets PSLVERR. Fields not listed read as 0 and ignore writes.
-``pstrb`` is honoured on RW and W1C registers, so a byte whose strobe is
-low keeps its value. WO registers act on any write whatever its strobes.
-Access types are RW (read and write), RO (read only, writes ignored), W1C
+take no wait state. The address is decoded in the setup phase, so ``paddr``
+must hold its value through the access phase, as APB4 requires. A transfer
+may start in the cycle after the access phase of the one before, and a read
+of a RW register then returns the value that the write before it stored.
+An access to an offset not listed below, or not word aligned, gets
+PSLVERR. Fields not listed read as 0 and ignore writes. ``pstrb`` is
+honoured on RW and W1C registers, so a byte whose strobe is low keeps its
+value. WO registers act on any write whatever its strobes. Access types are RW (read and write), RO (read only, writes ignored), W1C
 (write one to clear) and WO (write only, reads 0).
 
 .. list-table::
@@ -1578,8 +1581,8 @@ Counters saturate at their maximum. Timing registers, in nCK:
 Reset values are the default set given under `DRAM timing rules`_. Writing
 COMMIT makes the scheduler stop new activations, finish the column commands
 already chosen, precharge every bank and wait until every timing counter has
-expired. The shadow set then becomes active in one cycle and scheduling
-resumes. Queued requests are kept, and maintenance that turns urgent during
+expired. The shadow set then becomes active in one cycle, no command issues
+in the two cycles after it, and scheduling resumes. Queued requests are kept, and maintenance that turns urgent during
 the update still issues.
 
 Interrupt sources (bit of INT_STATUS and INT_ENABLE):
@@ -1699,8 +1702,10 @@ it full is dropped and counted in CNT_DEMAND_DROP, and the patrol reaches it
 later. The patrol starts at line
 0 after reset and asks for the next line, in line order and wrapping after
 line 2^29 - 1, once per PATROL_INTERVAL cycles while PATROL_ENABLE is set.
-Demand lines go ahead of the patrol. At most one patrol line is owed at a
-time, so a patrol that the host holds off for many intervals does not catch
+Demand lines go ahead of the patrol lines not yet taken. The unit takes a
+line into a staging register one request ahead of the one offered to the
+host, so a demand line that arrives after a patrol line was taken follows
+it. At most one patrol line is owed at a time, so a patrol that the host holds off for many intervals does not catch
 up with a burst of lines afterwards. A corrected scrub line that is not in
 the mark is written back and counted in CNT_SCRUB_WRITE.
 
