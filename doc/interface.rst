@@ -1102,6 +1102,14 @@ of it has merged. Exclusive accesses (``AxLOCK`` = 1) are served as normal
 accesses with OKAY; there is no exclusive monitor. ``AxCACHE``, ``AxPROT``
 and ``AxQOS`` are ignored.
 
+The write queue holds 32 lines. The slot that the next new line will take is
+chosen one cycle ahead, from the slot states of the cycle before, so a slot
+freed by its WR broadcast in cycle ``c`` (or dropped after a cancel) can take
+a new line from cycle ``c + 2``. While every slot is in use, WREADY therefore
+rises one cycle after the first cycle in which a slot is free. Scrub requests
+are taken into a one-entry register of the host and meet the write queue
+from the cycle after their handshake, in every other cycle while they wait.
+
 Errors
 ------
 

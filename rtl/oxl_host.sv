@@ -91,7 +91,7 @@ module oxl_host
   logic                                               wq_hold;
   logic                                               w_fwd_wait;
   logic                                               pend_set;
-  logic        [           WQ_IDX_W-1:0]              pend_slot;
+  logic        [           WQ_DEPTH-1:0]              pend_mask;
   logic        [           WQ_DEPTH-1:0]              resolve;
   logic        [           WQ_DEPTH-1:0]              resolve_err;
   logic        [        LINE_ADDR_W-1:0]              alloc_line;
@@ -245,7 +245,7 @@ module oxl_host
       .w_line     (w_line),
       .w_id       (w_id),
       .pend_set   (pend_set),
-      .pend_slot  (pend_slot),
+      .pend_mask  (pend_mask),
       .resolve    (resolve),
       .resolve_err(resolve_err),
       .idle       (aw_idle)
@@ -263,7 +263,7 @@ module oxl_host
       .w_hold         (wq_hold),
       .w_fwd_wait     (w_fwd_wait),
       .pend_set       (pend_set),
-      .pend_slot      (pend_slot),
+      .pend_mask      (pend_mask),
       .resolve        (resolve),
       .resolve_err    (resolve_err),
       .sreq_valid     (scrub.sreq_valid),

@@ -38,7 +38,7 @@ module oxl_host_aw
     output logic [   AXI_ID_W-1:0] w_id,
 
     input logic                pend_set,
-    input logic [WQ_IDX_W-1:0] pend_slot,
+    input logic [WQ_DEPTH-1:0] pend_mask,
     input logic [WQ_DEPTH-1:0] resolve,
     input logic [WQ_DEPTH-1:0] resolve_err,
 
@@ -75,11 +75,15 @@ module oxl_host_aw
   logic      [            5:0]               aw_wrap_mask;
   logic                                      aw_fire;
 
+  aw_entry_t                                 aw_new;
   aw_entry_t                                 w_entry;
+  aw_entry_t                                 w_entry_next;
   logic      [            7:0]               w_beat;
-  logic      [LINE_ADDR_W-1:0]               w_next_line;
   logic      [            5:0]               w_low_next;
   logic                                      w_active;
+  logic                                      w_active_next;
+  logic      [   AW_PTR_W-1:0]               w_ptr_step;
+  logic      [   AW_DEPTH-1:0]               pend_any;
   logic                                      w_err;
   logic                                      w_beat_fire;
   logic                                      w_last;
@@ -108,11 +112,19 @@ module oxl_host_aw
     ev_rec.addr = awaddr;
   end
 
-  // W beat walk
-  assign w_entry = entry[w_ptr];
-  assign w_active = entry_valid[w_ptr] && !entry_wdone[w_ptr];
+  assign aw_new = '{
+          id: awid,
+          line: aw_line,
+          len: awlen,
+          wrap_mask: aw_wrap_mask,
+          resp: aw_resp
+      };
+
+  // W beat walk. The entry at w_ptr is kept in a register of its own, with
+  // the line of the current beat, so the write-queue compare starts at a flop
+  // and not behind the ring read.
   assign w_err = (w_entry.resp != RESP_OKAY);
-  assign w_line = (w_beat == 8'd0) ? w_entry.line : w_next_line;
+  assign w_line = w_entry.line;
   assign w_id = w_entry.id;
   assign w_last = (w_beat == w_entry.len);
 
@@ -124,9 +136,32 @@ module oxl_host_aw
 
   assign w_low_next = (w_line[5:0] & ~w_entry.wrap_mask) |
                       ((w_line[5:0] + 6'd1) & w_entry.wrap_mask);
+  assign w_ptr_step = w_ptr + 1'b1;
+
+  // the entry at the pointer of the next cycle, this cycle's AW included
+  always_comb begin
+    w_entry_next  = w_entry;
+    w_active_next = w_active;
+    if (w_beat_fire && w_last) begin
+      w_entry_next  = entry[w_ptr_step];
+      w_active_next = entry_valid[w_ptr_step] && !entry_wdone[w_ptr_step];
+      if (aw_fire && (aw_ptr == w_ptr_step)) begin
+        w_entry_next  = aw_new;
+        w_active_next = 1'b1;
+      end
+    end else if (w_beat_fire) begin
+      w_entry_next.line = {w_line[LINE_ADDR_W-1:6], w_low_next};
+    end else if (!w_active && aw_fire && (aw_ptr == w_ptr)) begin
+      w_entry_next  = aw_new;
+      w_active_next = 1'b1;
+    end
+  end
 
   // B response
-  assign b_done = entry_valid[b_ptr] && entry_wdone[b_ptr] && (entry_pend[b_ptr] == '0);
+  always_comb begin
+    for (int e = 0; e < AW_DEPTH; e++) pend_any[e] = |entry_pend[e];
+  end
+  assign b_done = entry_valid[b_ptr] && entry_wdone[b_ptr] && !pend_any[b_ptr];
   assign b_load = b_done && (!bvalid || bready);
 
   always_ff @(posedge clk) begin
@@ -136,7 +171,8 @@ module oxl_host_aw
       b_ptr       <= '0;
       aw_count    <= '0;
       w_beat      <= '0;
-      w_next_line <= '0;
+      w_active    <= 1'b0;
+      w_entry     <= '0;
       entry_valid <= '0;
       entry_wdone <= '0;
       entry_err   <= '0;
@@ -150,16 +186,13 @@ module oxl_host_aw
         if (|(entry_pend[e] & resolve_err)) entry_err[e] <= 1'b1;
         entry_pend[e] <= entry_pend[e] & ~resolve;
       end
-      if (pend_set) entry_pend[w_ptr][pend_slot] <= 1'b1;
+      if (pend_set) entry_pend[w_ptr] <= (entry_pend[w_ptr] & ~resolve) | pend_mask;
+
+      w_active <= w_active_next;
+      w_entry  <= w_entry_next;
 
       if (aw_fire) begin
-        entry[aw_ptr] <= '{
-            id: awid,
-            line: aw_line,
-            len: awlen,
-            wrap_mask: aw_wrap_mask,
-            resp: aw_resp
-        };
+        entry[aw_ptr] <= aw_new;
         entry_valid[aw_ptr] <= 1'b1;
         entry_wdone[aw_ptr] <= 1'b0;
         entry_err[aw_ptr] <= 1'b0;
@@ -173,8 +206,7 @@ module oxl_host_aw
           entry_wdone[w_ptr] <= 1'b1;
           w_ptr              <= w_ptr + 1'b1;
         end else begin
-          w_beat      <= w_beat + 1'b1;
-          w_next_line <= {w_line[LINE_ADDR_W-1:6], w_low_next};
+          w_beat <= w_beat + 1'b1;
         end
       end
 

@@ -81,14 +81,17 @@ module oxl_host_rob
   logic       [  ROB_DEPTH-1:0] slot_zero;
   logic       [            1:0] slot_resp        [  ROB_DEPTH];
   logic       [   WQ_IDX_W-1:0] fwd_src          [  ROB_DEPTH];
+  logic       [  ROB_DEPTH-1:0] fwd_src_ready;
   logic       [  ROB_DEPTH-1:0] pending;
   logic       [  ROB_DEPTH-1:0] linked;
   logic       [  ROB_DEPTH-1:0] head;
   logic       [  ROB_DEPTH-1:0] has_next;
-  logic       [  ROB_IDX_W-1:0] next_slot        [  ROB_DEPTH];
+  logic       [  ROB_IDX_W-1:0] prev_slot        [  ROB_DEPTH];
+  logic       [  ROB_DEPTH-1:0] promote;
 
   logic       [  ROB_DEPTH-1:0] is_free;
   logic       [  ROB_DEPTH-1:0] tail_match;
+  logic       [  ROB_DEPTH-1:0] tail_leaving;
   logic                         tail_any;
   logic       [  ROB_IDX_W-1:0] tail_idx;
 
@@ -111,6 +114,7 @@ module oxl_host_rob
   r_meta_t                      byp_meta;
 
   logic       [  ROB_DEPTH-1:0] fwd_cand;
+  logic       [  ROB_DEPTH-1:0] fwd_first;
   logic       [  ROB_IDX_W-1:0] fwd_sel;
   logic                         fwd_any;
   logic                         fwd_inflight;
@@ -133,45 +137,57 @@ module oxl_host_rob
   logic       [     LINE_W-1:0] ram_wr_data;
   logic       [     LINE_W-1:0] ram_rd_data;
 
+  // Lowest set bit and its index, as prefix OR and OR trees
+  function automatic logic [ROB_DEPTH-1:0] first_set(input logic [ROB_DEPTH-1:0] bits);
+    logic [ROB_DEPTH-1:0] below;
+    below = '0;
+    for (int t = 1; t < ROB_DEPTH; t++) below[t] = below[t-1] | bits[t-1];
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [ROB_IDX_W-1:0] encode(input logic [ROB_DEPTH-1:0] onehot);
+    logic [ROB_IDX_W-1:0] index;
+    index = '0;
+    for (int t = 0; t < ROB_DEPTH; t++) if (onehot[t]) index = index | ROB_IDX_W'(t);
+    return index;
+  endfunction
+
   // Free slot
   always_comb begin
-    free_idx = '0;
-    for (int t = ROB_DEPTH - 1; t >= 0; t--) begin
-      is_free[t] = (state[t] == RS_FREE);
-      if (is_free[t]) free_idx = ROB_IDX_W'(t);
-    end
+    for (int t = 0; t < ROB_DEPTH; t++) is_free[t] = (state[t] == RS_FREE);
   end
+  assign free_idx   = encode(first_set(is_free));
   assign free_valid = |is_free;
 
-  // Tail of the ARID chain that a new line joins
+  // Tail of the ARID chain that a new line joins. A chain has one tail, so
+  // the match is found from registers alone, and a tail that leaves in this
+  // cycle only turns the new line into a head.
   always_comb begin
-    tail_idx = '0;
-    for (int t = ROB_DEPTH - 1; t >= 0; t--) begin
-      tail_match[t] = linked[t] && !has_next[t] && (slot_id[t] == s1_id) &&
-                      !(r_take && (r_sel == ROB_IDX_W'(t))) &&
-                      !(bypass && (byp_tag == ROB_IDX_W'(t)));
-      if (tail_match[t]) tail_idx = ROB_IDX_W'(t);
+    for (int t = 0; t < ROB_DEPTH; t++) begin
+      tail_match[t] = linked[t] && !has_next[t] && (slot_id[t] == s1_id);
+      tail_leaving[t] = (r_take && (r_sel == ROB_IDX_W'(t))) || (bypass && (byp_tag == ROB_IDX_W'(t)));
     end
   end
-  assign tail_any = s1_valid && (|tail_match);
+  assign tail_idx = encode(tail_match);
+  assign tail_any = s1_valid && (|(tail_match & ~tail_leaving));
+
+  // A slot becomes the head when the slot before it in its chain leaves
+  always_comb begin
+    for (int t = 0; t < ROB_DEPTH; t++) begin
+      promote[t] = linked[t] && !head[t] &&
+                   ((r_take && (r_sel == prev_slot[t])) || (bypass && (byp_tag == prev_slot[t])));
+    end
+  end
 
   // R channel pick, round-robin over chain heads
   always_comb begin
     logic [ROB_DEPTH-1:0] upper;
-    logic                 upper_any;
-    logic [ROB_IDX_W-1:0] upper_sel;
-    logic [ROB_IDX_W-1:0] lower_sel;
-    upper_sel = '0;
-    lower_sel = '0;
-    for (int t = ROB_DEPTH - 1; t >= 0; t--) begin
+    for (int t = 0; t < ROB_DEPTH; t++) begin
       r_cand[t] = (state[t] == RS_READY) && head[t];
       upper[t]  = r_cand[t] && (ROB_IDX_W'(t) >= r_ptr);
-      if (upper[t]) upper_sel = ROB_IDX_W'(t);
-      if (r_cand[t]) lower_sel = ROB_IDX_W'(t);
     end
-    upper_any = |upper;
     r_any = |r_cand;
-    r_sel = upper_any ? upper_sel : lower_sel;
+    r_sel = (|upper) ? encode(first_set(upper)) : encode(first_set(r_cand));
   end
 
   // Two-entry R queue. The bypass goes first, and each pick counts the beats
@@ -190,16 +206,34 @@ module oxl_host_rob
       };
 
   // Forward copy pick
-  always_comb begin
-    fwd_sel = '0;
-    for (int t = ROB_DEPTH - 1; t >= 0; t--) begin
-      fwd_cand[t] = (state[t] == RS_FWD) && src_ready[fwd_src[t]];
-      if (fwd_cand[t]) fwd_sel = ROB_IDX_W'(t);
+  //
+  // The source slot's readiness is registered per reader, so a copy may
+  // start a cycle after its slot became ready. A slot with readers counted
+  // takes no W beat and keeps its merge result, so it stays ready until its
+  // last copy, and the registered bit is never early.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_src_ready <= '0;
+    end else begin
+      for (int t = 0; t < ROB_DEPTH; t++) begin
+        if (s1_valid && (s1_tag == ROB_IDX_W'(t))) fwd_src_ready[t] <= src_ready[s1_fwd_slot];
+        else fwd_src_ready[t] <= src_ready[fwd_src[t]];
+      end
     end
+  end
+
+  always_comb begin
+    for (int t = 0; t < ROB_DEPTH; t++) fwd_cand[t] = (state[t] == RS_FWD) && fwd_src_ready[t];
+  end
+  assign fwd_first = first_set(fwd_cand);
+  assign fwd_sel = encode(fwd_first);
+
+  always_comb begin
+    fwd_launch_slot = '0;
+    for (int t = 0; t < ROB_DEPTH; t++) if (fwd_first[t]) fwd_launch_slot = fwd_launch_slot | fwd_src[t];
   end
   assign fwd_any = |fwd_cand;
   assign fwd_launch = fwd_any && fwd_port_free && ((fb_count + 2'(fwd_inflight)) < 2'(QUEUE_DEPTH));
-  assign fwd_launch_slot = fwd_src[fwd_sel];
 
   // RAM write port: decoded lines first, then forward copies
   assign dec_write = dec_valid && !dec.tag[TAG_W-1];
@@ -258,10 +292,8 @@ module oxl_host_rob
         fwd_src[s1_tag]   <= s1_fwd_slot;
         linked[s1_tag]    <= 1'b1;
         head[s1_tag]      <= !tail_any;
-        if (tail_any) begin
-          has_next[tail_idx]  <= 1'b1;
-          next_slot[tail_idx] <= s1_tag;
-        end
+        prev_slot[s1_tag] <= tail_idx;
+        if (tail_any) has_next[tail_idx] <= 1'b1;
         if (s1_resp != RESP_OKAY) begin
           state[s1_tag] <= RS_READY;
         end else if (s1_fwd) begin
@@ -291,12 +323,15 @@ module oxl_host_rob
       if (fwd_launch) state[fwd_sel] <= RS_COPY;
       if (copy_done) state[copy_tag] <= RS_READY;
 
+      for (int t = 0; t < ROB_DEPTH; t++) begin
+        if (promote[t]) head[t] <= 1'b1;
+      end
+
       if (r_take) begin
         state[r_sel]    <= RS_FREE;
         linked[r_sel]   <= 1'b0;
         head[r_sel]     <= 1'b0;
         has_next[r_sel] <= 1'b0;
-        if (has_next[r_sel]) head[next_slot[r_sel]] <= 1'b1;
       end
 
       if (bypass) begin
@@ -305,7 +340,6 @@ module oxl_host_rob
         linked[byp_tag]   <= 1'b0;
         head[byp_tag]     <= 1'b0;
         has_next[byp_tag] <= 1'b0;
-        if (has_next[byp_tag]) head[next_slot[byp_tag]] <= 1'b1;
       end
     end
   end

@@ -22,7 +22,7 @@ module oxl_host_wq
     output logic                   w_hold,
     output logic                   w_fwd_wait,
     output logic                   pend_set,
-    output logic [   WQ_IDX_W-1:0] pend_slot,
+    output logic [   WQ_DEPTH-1:0] pend_mask,
     output logic [   WQ_DEPTH-1:0] resolve,
     output logic [   WQ_DEPTH-1:0] resolve_err,
 
@@ -104,25 +104,32 @@ module oxl_host_wq
   logic  [      FWD_W-1:0]                fwd_count      [ WQ_DEPTH];
   logic  [   WQ_DEPTH-1:0][ROB_DEPTH-1:0] war;
 
-  // Allocation compare
+  // Scrub request register
+  logic                                   scrub_valid;
+  logic  [LINE_ADDR_W-1:0]                scrub_line;
+  logic                                   scrub_last;
   logic                                   scrub_turn;
-  logic                                   scrub_go;
+  logic                                   scrub_done;
   logic                                   scrub_alloc;
+
+  // Allocation compare, W beat and scrub request apart
   logic  [   WQ_DEPTH-1:0]                live;
-  logic  [   WQ_DEPTH-1:0]                line_eq_w;
-  logic  [   WQ_DEPTH-1:0]                line_eq_s;
-  logic  [   WQ_DEPTH-1:0]                line_eq;
   logic  [   WQ_DEPTH-1:0]                counted;
-  logic  [   WQ_DEPTH-1:0]                hit;
+  logic  [   WQ_DEPTH-1:0]                hit_w;
+  logic  [   WQ_DEPTH-1:0]                hit_s;
   logic                                   hit_any;
-  logic  [   WQ_IDX_W-1:0]                hit_idx;
-  logic                                   fwd_busy;
-  logic                                   hit_locked;
-  logic                                   hit_merge_now;
-  logic                                   s1_conflict;
+  logic                                   hit_s_any;
+  logic                                   hold_w;
+  logic                                   hold_s;
+  logic  [   WQ_DEPTH-1:0]                free_q;
   logic                                   free_any;
   logic  [   WQ_IDX_W-1:0]                free_idx;
-  logic                                   hold_common;
+  logic  [   WQ_DEPTH-1:0]                free_first;
+  logic  [   WQ_DEPTH-1:0]                free_second;
+  logic  [   WQ_DEPTH-1:0]                w_slot_mask;
+  logic  [   WQ_IDX_W-1:0]                w_slot;
+  logic                                   hit_full;
+  logic  [   WQ_DEPTH-1:0]                merge_first;
   logic                                   w_alloc;
   logic                                   w_coal;
   logic                                   alloc;
@@ -151,6 +158,7 @@ module oxl_host_wq
   logic  [   WQ_DEPTH-1:0]                drop_now;
   logic  [   WQ_DEPTH-1:0]                free_now;
   logic  [      FWD_W-1:0]                fwd_next       [ WQ_DEPTH];
+  logic  [   WQ_DEPTH-1:0]                fwd_zero;
 
   // W data buffer
   wbuf_t                                  wbuf           [BUF_DEPTH];
@@ -180,87 +188,138 @@ module oxl_host_wq
     return bits;
   endfunction
 
-  // Scrub requests take every other cycle while they wait
-  assign scrub_go   = scrub_turn && sreq_valid;
-  assign alloc_line = scrub_turn ? sreq_line : w_line;
+  function automatic logic [WQ_DEPTH-1:0] first_set(input logic [WQ_DEPTH-1:0] bits);
+    logic [WQ_DEPTH-1:0] below;
+    below = '0;
+    for (int s = 1; s < WQ_DEPTH; s++) below[s] = below[s-1] | bits[s-1];
+    return bits & ~below;
+  endfunction
 
-  // The W line is compared on its own, so the tag block below holds in
-  // scrub turns as well.
-  always_comb begin
-    hit_idx  = '0;
-    free_idx = '0;
-    for (int s = WQ_DEPTH - 1; s >= 0; s--) begin
-      live[s]      = valid[s] && !issued[s] && !doomed[s];
-      counted[s]   = valid[s] && (fwd_count[s] != '0);
-      line_eq_w[s] = (line[s] == w_line);
-      line_eq_s[s] = (line[s] == sreq_line);
-      line_eq[s]   = scrub_turn ? line_eq_s[s] : line_eq_w[s];
-      hit[s]       = live[s] && line_eq[s];
-      if (hit[s]) hit_idx = WQ_IDX_W'(s);
-      if (!valid[s]) free_idx = WQ_IDX_W'(s);
+  function automatic logic [WQ_IDX_W-1:0] encode(input logic [WQ_DEPTH-1:0] onehot);
+    logic [WQ_IDX_W-1:0] index;
+    index = '0;
+    for (int s = 0; s < WQ_DEPTH; s++) if (onehot[s]) index = index | WQ_IDX_W'(s);
+    return index;
+  endfunction
+
+  // Line compare against every slot
+  function automatic logic [WQ_DEPTH-1:0] line_match(input logic [LINE_ADDR_W-1:0] slot_line[WQ_DEPTH],
+                                                     input logic [LINE_ADDR_W-1:0] key);
+    logic [WQ_DEPTH-1:0] match;
+    for (int s = 0; s < WQ_DEPTH; s++) match[s] = (slot_line[s] == key);
+    return match;
+  endfunction
+
+  // Scrub requests wait in a register of their own and take every other
+  // cycle while they wait, so no compare starts at the scrub port.
+  assign sreq_ready = !scrub_valid;
+  assign scrub_turn = scrub_valid && !scrub_last;
+  assign alloc_line = scrub_turn ? scrub_line : w_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_valid <= 1'b0;
+      scrub_line  <= '0;
+      scrub_last  <= 1'b0;
+    end else begin
+      scrub_last <= scrub_turn;
+      if (sreq_valid && sreq_ready) begin
+        scrub_valid <= 1'b1;
+        scrub_line  <= sreq_line;
+      end else if (scrub_done) begin
+        scrub_valid <= 1'b0;
+      end
     end
   end
 
-  assign fwd_busy = |(counted & line_eq);
+  always_comb begin
+    for (int s = 0; s < WQ_DEPTH; s++) begin
+      live[s]    = valid[s] && !issued[s] && !doomed[s];
+      counted[s] = valid[s] && (fwd_count[s] != '0);
+    end
+  end
 
-  // A beat waiting on a forward count stops new tags for its line
-  assign w_fwd_wait = w_request && (|(counted & line_eq_w));
-
-  assign hit_any = |hit;
-  assign free_any = !(&valid);
-  assign hit_locked = |(hit & locked);
+  // The W line is compared on its own, so the tag block below holds in
+  // scrub turns as well. A beat waits while the line has readers to serve, a
+  // chosen WR, a merge result landing this cycle, or a read between split
+  // and forward decision.
   assign dec_merge = dec_valid && (dec.tag[TAG_W-1:WQ_IDX_W] == MERGE_TAG_BASE[TAG_W-1:WQ_IDX_W]);
   assign dec_slot = dec.tag[WQ_IDX_W-1:0];
-  assign hit_merge_now = dec_merge && hit[dec_slot];
-  assign s1_conflict = s1_mem && (s1_line == alloc_line);
 
-  // A beat waits while the line has readers to serve, a chosen WR, a merge
-  // result landing this cycle, or a read between split and forward decision.
-  assign hold_common = fwd_busy || hit_locked || hit_merge_now || s1_conflict ||
-                       (!hit_any && !free_any);
+  always_comb begin
+    logic [WQ_DEPTH-1:0] eq_w;
+    logic [WQ_DEPTH-1:0] eq_s;
+    eq_w      = line_match(line, w_line);
+    eq_s      = line_match(line, scrub_line);
+    hit_w     = live & eq_w;
+    hit_s     = live & eq_s;
+    hit_any   = |hit_w;
+    hit_s_any = |hit_s;
+    w_fwd_wait = w_request && (|(counted & eq_w));
+    hold_w = (|(counted & eq_w)) || (|(hit_w & locked)) || (dec_merge && hit_w[dec_slot]) ||
+             (s1_mem && (s1_line == w_line)) || (!hit_any && !free_any);
+    hold_s = (|(counted & eq_s)) || (|(hit_s & locked)) || (dec_merge && hit_s[dec_slot]) ||
+             (s1_mem && (s1_line == scrub_line)) || (!hit_s_any && !free_any);
+  end
+
   assign wbuf_full = (wbuf_count == 2'(BUF_DEPTH));
-  assign w_hold = scrub_turn || hold_common || wbuf_full;
+  assign w_hold = scrub_turn || hold_w || wbuf_full;
 
   // A scrub of a line that already has a live slot is done by that slot
-  assign sreq_ready = scrub_go && (hit_any || !hold_common);
-  assign scrub_alloc = scrub_go && !hit_any && !hold_common;
+  assign scrub_done = scrub_turn && (hit_s_any || !hold_s);
+  assign scrub_alloc = scrub_turn && !hit_s_any && !hold_s;
+
+  // Free slot, chosen a cycle ahead from registered state. A slot freed in
+  // this cycle is offered from the cycle after next, which keeps the slot
+  // pick off the WR broadcast and the forward count.
+  assign free_first  = first_set(~valid);
+  assign free_second = first_set(~valid & ~free_q);
+  assign free_idx    = encode(free_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_q   <= WQ_DEPTH'(1);
+      free_any <= 1'b1;
+    end else if (alloc) begin
+      free_q   <= free_second;
+      free_any <= |(~valid & ~free_q);
+    end else begin
+      free_q   <= free_first;
+      free_any <= |(~valid);
+    end
+  end
 
   assign w_alloc = w_fire && !hit_any;
   assign w_coal = w_fire && hit_any;
   assign alloc = w_alloc || scrub_alloc;
   assign alloc_full = w_alloc && (&w_strb);
-  assign coal_strb = strb[hit_idx] | w_strb;
-  assign coal_full = &coal_strb;
   assign rd_clear = rd_issue ? (ROB_DEPTH'(1) << rd_issue_tag) : '0;
+  assign w_slot_mask = hit_any ? hit_w : free_q;
+  assign w_slot = encode(w_slot_mask);
 
+  // The live slot of a line is unique, so the coalescing slot is read
+  // through its hit bit.
   always_comb begin
-    pend_set  = 1'b0;
-    pend_slot = free_idx;
-    if (w_alloc && !alloc_full) begin
-      pend_set = 1'b1;
-    end else if (w_coal && !full[hit_idx] && !coal_full) begin
-      pend_set  = 1'b1;
-      pend_slot = hit_idx;
-    end
+    coal_strb = w_strb;
+    for (int s = 0; s < WQ_DEPTH; s++) if (hit_w[s]) coal_strb = coal_strb | strb[s];
   end
+  assign coal_full = &coal_strb;
+  assign hit_full = |(hit_w & full);
+
+  assign pend_set  = (w_alloc && !alloc_full) || (w_coal && !hit_full && !coal_full);
+  assign pend_mask = w_slot_mask;
 
   // Forward compare of the line in the split stage
+  // at most one live slot matches
   always_comb begin
-    fwd_slot = '0;
-    for (int s = WQ_DEPTH - 1; s >= 0; s--) begin
-      s1_match[s] = s1_mem && live[s] && (line[s] == s1_line);
-      if (s1_match[s]) fwd_slot = WQ_IDX_W'(s);
-    end
+    for (int s = 0; s < WQ_DEPTH; s++) s1_match[s] = s1_mem && live[s] && (line[s] == s1_line);
   end
+  assign fwd_slot = encode(s1_match);
   assign fwd_hit = |s1_match;
 
   // Merge read requests
-  always_comb begin
-    merge_slot = '0;
-    for (int s = WQ_DEPTH - 1; s >= 0; s--) begin
-      if (merge_req[s]) merge_slot = WQ_IDX_W'(s);
-    end
-  end
+  assign merge_first = first_set(merge_req);
+  assign merge_slot  = encode(merge_first);
   assign merge_valid = |merge_req;
   assign merge_line = line[merge_slot];
   assign merge_id = slot_id[merge_slot];
@@ -291,9 +350,7 @@ module oxl_host_wq
     if (merge_fail) resolve_err[dec_slot] = 1'b1;
     if (m_drop) src_poison[dec_slot] = 1'b1;
     // a beat that fills the strobes before the merge read is sent ends the wait
-    if (w_coal && coal_full && merge_req[hit_idx] && !(merge_take && (merge_slot == hit_idx))) begin
-      resolve[hit_idx] = 1'b1;
-    end
+    if (w_coal && coal_full) resolve = resolve | (hit_w & merge_req & ~(merge_take ? merge_first : '0));
   end
 
   // Slot events
@@ -307,7 +364,10 @@ module oxl_host_wq
       end else begin
         fwd_next[s] = fwd_count[s] + FWD_W'(s1_match[s]) - FWD_W'(launch_now[s]);
       end
-      free_now[s] = drop_now[s] || ((issue_now[s] || issued[s]) && (fwd_next[s] == '0));
+      // zero test of the next count without waiting for the adder
+      fwd_zero[s] = src_poison[s] || (!s1_match[s] &&
+                    ((fwd_count[s] == '0) || ((fwd_count[s] == FWD_W'(1)) && launch_now[s])));
+      free_now[s] = drop_now[s] || ((issue_now[s] || issued[s]) && fwd_zero[s]);
     end
   end
 
@@ -316,7 +376,7 @@ module oxl_host_wq
     for (int s = 0; s < WQ_DEPTH; s++) begin
       eligible[s] = valid[s] && !issued[s] && !doomed[s] && full[s] && !merge_out[s] &&
                     (fwd_count[s] == '0) && (war[s] == '0) && !w_pending[s] &&
-                    !(hit[s] && w_request && !scrub_turn);
+                    !(hit_w[s] && w_request && !scrub_turn);
       // a dropped slot may still have a beat waiting for the RAM port
       cancel[s] = valid[s] && doomed[s] && (fwd_count[s] == '0) && !w_pending[s];
       src_ready[s] = valid[s] && full[s] && !merge_out[s] && !w_pending[s];
@@ -333,13 +393,10 @@ module oxl_host_wq
       merge_out  <= '0;
       scrub      <= '0;
       war        <= '0;
-      scrub_turn <= 1'b0;
       for (int s = 0; s < WQ_DEPTH; s++) begin
         fwd_count[s] <= '0;
       end
     end else begin
-      scrub_turn <= sreq_valid && !scrub_turn;
-
       for (int s = 0; s < WQ_DEPTH; s++) begin
         war[s]       <= war[s] & ~rd_clear;
         fwd_count[s] <= fwd_next[s];
@@ -352,26 +409,28 @@ module oxl_host_wq
         end
       end
 
-      if (alloc) begin
-        valid[free_idx]     <= 1'b1;
-        issued[free_idx]    <= 1'b0;
-        doomed[free_idx]    <= 1'b0;
-        full[free_idx]      <= alloc_full;
-        merge_req[free_idx] <= !alloc_full;
-        merge_out[free_idx] <= 1'b0;
-        scrub[free_idx]     <= scrub_alloc;
-        strb[free_idx]      <= scrub_alloc ? '0 : w_strb;
-        line[free_idx]      <= alloc_line;
-        slot_id[free_idx]   <= scrub_alloc ? '0 : w_id;
-        war[free_idx]       <= war_match & ~rd_clear;
-      end
+      for (int s = 0; s < WQ_DEPTH; s++) begin
+        if (alloc && free_q[s]) begin
+          valid[s]     <= 1'b1;
+          issued[s]    <= 1'b0;
+          doomed[s]    <= 1'b0;
+          full[s]      <= alloc_full;
+          merge_req[s] <= !alloc_full;
+          merge_out[s] <= 1'b0;
+          scrub[s]     <= scrub_alloc;
+          strb[s]      <= scrub_alloc ? '0 : w_strb;
+          line[s]      <= alloc_line;
+          slot_id[s]   <= scrub_alloc ? '0 : w_id;
+          war[s]       <= war_match & ~rd_clear;
+        end
 
-      if (w_coal) begin
-        strb[hit_idx]  <= coal_strb;
-        scrub[hit_idx] <= 1'b0;
-        if (coal_full) begin
-          full[hit_idx]      <= 1'b1;
-          merge_req[hit_idx] <= 1'b0;
+        if (w_coal && hit_w[s]) begin
+          strb[s]  <= coal_strb;
+          scrub[s] <= 1'b0;
+          if (coal_full) begin
+            full[s]      <= 1'b1;
+            merge_req[s] <= 1'b0;
+          end
         end
       end
 
@@ -424,7 +483,7 @@ module oxl_host_wq
 
   always_ff @(posedge clk) begin
     if (w_fire)
-      wbuf[wbuf_wr_ptr] <= '{slot: hit_any ? hit_idx : free_idx, strb: w_strb, data: w_data};
+      wbuf[wbuf_wr_ptr] <= '{slot: w_slot, strb: w_strb, data: w_data};
   end
 
   // WR data fetch: the RAM is read in the cycle after the broadcast, so a

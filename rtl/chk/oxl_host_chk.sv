@@ -48,7 +48,7 @@ module oxl_host_chk
     input logic [WQ_DEPTH-1:0] live_hit,
     input logic [WQ_DEPTH-1:0] s1_match,
     input logic                pend_set,
-    input logic [WQ_IDX_W-1:0] pend_slot,
+    input logic [WQ_DEPTH-1:0] pend_mask,
     input logic [WQ_DEPTH-1:0] resolve,
     input logic [WQ_DEPTH-1:0] resolve_err,
     input logic                fwd_launch,
@@ -154,7 +154,7 @@ module oxl_host_chk
   a_dec_not_write_tag :
   assert property (dec_valid |-> dec_tag < WQ_TAG_BASE);
   a_pend_not_resolved :
-  assert property (pend_set |-> !resolve[pend_slot]);
+  assert property (pend_set |-> $onehot(pend_mask) && ((pend_mask & resolve) == '0));
   a_err_resolves :
   assert property ((resolve_err & ~resolve) == '0);
   a_fwd_source_ready :
@@ -257,10 +257,10 @@ bind oxl_host oxl_host_chk u_host_chk (
     .slot_issued    (u_wq.issued),
     .slot_doomed    (u_wq.doomed),
     .merge_out      (u_wq.merge_out),
-    .live_hit       (u_wq.hit),
+    .live_hit       (u_wq.scrub_turn ? u_wq.hit_s : u_wq.hit_w),
     .s1_match       (u_wq.s1_match),
     .pend_set       (pend_set),
-    .pend_slot      (pend_slot),
+    .pend_mask      (pend_mask),
     .resolve        (resolve),
     .resolve_err    (resolve_err),
     .fwd_launch     (fwd_launch),
@@ -284,7 +284,7 @@ bind oxl_host oxl_host_chk u_host_chk (
     .w_request      (w_request),
     .w_fire         (w_fire),
     .w_line         (w_line),
-    .w_slot         (u_wq.hit_any ? u_wq.hit_idx : u_wq.free_idx),
+    .w_slot         (u_wq.w_slot),
     .slot_line      (u_wq.line),
     .fwd_count      (u_wq.fwd_count),
     .alloc          (u_wq.alloc),
