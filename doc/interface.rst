@@ -1109,6 +1109,9 @@ a new line from cycle ``c + 2``. While every slot is in use, WREADY therefore
 rises one cycle after the first cycle in which a slot is free. Scrub requests
 are taken into a one-entry register of the host and meet the write queue
 from the cycle after their handshake, in every other cycle while they wait.
+A read that forwards from a slot whose merge or W beat is still on its way
+can start its copy from the cycle after the slot's data is complete,
+because the slot's readiness is registered for each waiting read.
 
 Errors
 ------
