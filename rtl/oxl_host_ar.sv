@@ -107,6 +107,21 @@ module oxl_host_ar
     return (ptr == FIFO_PTR_W'(FIFO_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  // The requester field position and the slot cap are registered here, so
+  // the AR path starts at a flop and not at the register block.
+  logic [2:0] req_id_lsb_q;
+  logic [6:0] rob_cap_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_id_lsb_q <= '0;
+      rob_cap_q    <= '0;
+    end else begin
+      req_id_lsb_q <= req_id_lsb;
+      rob_cap_q    <= rob_cap;
+    end
+  end
+
   // AR accept
   oxl_host_axchk u_archk (
       .addr     (araddr),
@@ -118,7 +133,7 @@ module oxl_host_ar
       .wrap_mask(ar_wrap_mask)
   );
 
-  assign id_shifted   = arid >> req_id_lsb;
+  assign id_shifted   = arid >> req_id_lsb_q;
   assign ar_requester = id_shifted[REQ_W-1:0];
 
   logic unused_id;
@@ -177,7 +192,7 @@ module oxl_host_ar
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
       blocked[r]   = tag_block && (head[r].line == tag_block_line);
-      req_ready[r] = head_valid[r] && !blocked[r] && ({1'b0, rob_used[r]} < {1'b0, rob_cap});
+      req_ready[r] = head_valid[r] && !blocked[r] && ({1'b0, rob_used[r]} < {1'b0, rob_cap_q});
     end
   end
 
