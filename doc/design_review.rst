@@ -396,3 +396,72 @@ below were shown with concrete cases at the default DDR5-4800 set.
      - minor
      - The sizing uses W = (F + POSTPONE + 1) x A.
      - README sizing table
+
+Review of the refresh and hammer changes
+----------------------------------------
+
+Timing work changed three things in the refresh unit: the RAA block and the
+RFM set choice now come from a per-set maximum register, the posting ACT
+writes its table entry back at the spillover count instead of the DRFM
+returning it, and reset puts each rank in the mode that REF_SAME_BANK holds.
+A refresh or RFM that falls due while a DRFM is shown was also found to
+leave the other banks open. The revised refresh, hammer, accounting and
+reset sections went to one reviewer with only the requirements and that
+text. The table write-back survived every case tried (window clear, mode
+change and reset between post and DRFM, sampler and table posts on one ACT,
+saturation). The faults below were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covering test
+   * - R32
+     - Same-bank mode, T = 131,072, F = 64. A reset returns the rank to
+       all-bank mode, whose recovery REFab refresh other rows, and software
+       then sets same-bank mode again. A row just past the REFsb position
+       waits about 32,768 bank refreshes for its next refresh, and its two
+       neighbours take about 2 T between them in that time.
+     - major
+     - The specification now counts a reset in same-bank mode as a mode
+       change, with a bound of 2 T. Holding the mode and the REFsb position
+       across ``rst_n`` would keep T and is not built.
+     - none (listed in the README known issues)
+   * - R34
+     - At P = 301 and F = 64, 17 rows in turn for 300 rounds put every entry
+       and the spillover at 300, and the next new row takes 301 = P and
+       posts. The sizing also left out that only F of the F + POSTPONE + 1
+       intervals lose tRFC.
+     - minor
+     - ``W = floor(((F + POSTPONE + 1) x tREFI - F x tRFC) / tRC) + 1``, and
+       no untracked ACT posts when P is at least ``floor((W - 1) / 17) + 2``
+       (306 at F = 64). The README table and the target 3 post level use it.
+     - ``perf_target3``
+   * - R35
+     - RFM_ENABLE is set, or RAAMMT lowered, while a counter is already
+       above RAAMMT. A block defined by the ACT that brought a bank there
+       is never set. RAAMMT below RAAIMT blocks a bank for ever.
+     - minor
+     - The specification defines act_block as a level of the counter
+       against RAAMMT, which the RTL already computes, and requires RAAMMT
+       at or above RAAIMT.
+     - ``raa`` (refresh unit testbench)
+   * - R36
+     - A bank is at 191 against RAAMMT 192 when ``rst_n`` falls. The
+       counter restarts at 0 while the device keeps its own, so the device
+       count can pass RAAMMT after the recovery refreshes.
+     - minor
+     - None yet. Starting the counters at RAAMMT after reset would let the
+       recovery refreshes bring them down. The RFM path is extra protection
+       and the victim bound does not rely on it.
+     - none (listed in the README known issues)
+   * - R37
+     - A reset between a post and its DRFM clears the pending register, so
+       "no post is ever dropped" does not hold.
+     - note
+     - Reworded. The bound already counts the window cut by a reset (R29).
+     - none
