@@ -237,7 +237,12 @@ are reported but do not fail `make test`.
   bound of 24 cycles holds only for a request that is alone.
 - A refresh-mode or table-window change can give a victim up to 2 T in the
   row period that contains it, and each further reset within one row period
-  adds 2 P. A reset loses writes whose WR has not issued.
+  adds 2 P. A reset in same-bank mode is such a change, because
+  REF_SAME_BANK resets to 0 (design review R32). A reset loses writes whose
+  WR has not issued.
+- The RAA counters restart at 0 after a reset while the devices keep their
+  own counts, so a device count can pass RAAMMT after recovery (design
+  review R36).
 - A sampler post to a bank with a DRFM pending cannot happen at the top
   level, because such a bank takes no ACT, and it needs an ACT outside the
   refresh unit's input contract. The merge test of the refresh unit
