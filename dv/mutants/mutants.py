@@ -9,7 +9,8 @@ import subprocess
 import sys
 import time
 
-FIELDS = ["id", "kind", "file", "line", "old", "new", "test", "seed", "expect", "note"]
+FIELDS = ["id", "kind", "file", "line", "text", "after", "old", "new", "test", "seed", "expect",
+          "note"]
 EXPECTS = ("killed", "equivalent", "waived", "survives")
 MUTANTS = 30
 CONTROL = 15
@@ -60,6 +61,10 @@ def read_table(path):
     return rows
 
 
+def normal(text):
+    return " ".join(text.split())
+
+
 def locate(text, old):
     # The old text must appear once on its line as whole tokens
     pattern = re.escape(old)
@@ -70,33 +75,64 @@ def locate(text, old):
     return [match.start() for match in re.finditer(pattern, text)]
 
 
+def find_line(row, lines):
+    # The drawn line is found by its text, and by the line after it where the
+    # text alone was not unique at the draw. The table's number wins while it
+    # still fits, so a second copy of the text elsewhere does not matter.
+    flat = [normal(line) for line in lines]
+
+    def fits(index):
+        if flat[index] != row["text"]:
+            return False
+        return not row["after"] or (index + 1 < len(flat) and flat[index + 1] == row["after"])
+
+    stated = row["line"] - 1
+    if 0 <= stated < len(lines) and fits(stated):
+        return stated
+    found = [index for index in range(len(lines)) if fits(index)]
+    if len(found) == 1:
+        return found[0]
+    drawn = f"'{row['text']}'" + (f" before '{row['after']}'" if row["after"] else "")
+    state = "is gone" if not found else f"appears {len(found)} times"
+    sys.exit(f"{row['id']}: drawn line {drawn} of {row['file']} {state}, so the line was "
+             f"changed and {row['id']} must be redrawn")
+
+
+def resolve(rows, source):
+    # Present line of every mutant, one mutant a line
+    taken = {}
+    for row in rows:
+        lines = (source / row["file"]).read_text().split("\n")
+        index = find_line(row, lines)
+        if (row["file"], index) in taken:
+            sys.exit(f"{row['id']}: {row['file']}:{index + 1} already holds {taken[row['file'], index]}")
+        taken[row["file"], index] = row["id"]
+        found = locate(lines[index], row["old"])
+        if len(found) != 1:
+            sys.exit(f"{row['id']}: {row['file']}:{index + 1} holds '{row['old']}' {len(found)} times")
+        row["at"] = index + 1
+        row["start"] = found[0]
+
+
+def edit(text, row, new):
+    return text[:row["start"]] + new + text[row["start"] + len(row["old"]):]
+
+
 def make_copy(rows, source, out):
     dest = out / "rtl"
     shutil.rmtree(out, ignore_errors=True)
     shutil.copytree(source / "rtl", dest)
+    resolve(rows, source)
 
     # Mutants behind the selector
-    edits = {}
-    for row in rows:
-        edits.setdefault(row["file"], []).append(row)
-    for name, file_rows in edits.items():
+    for name in sorted({row["file"] for row in rows}):
         path = out / name
         lines = path.read_text().split("\n")
-        seen = set()
-        for row in file_rows:
-            index = row["line"] - 1
-            if index in seen:
-                sys.exit(f"{row['id']}: a second mutant on {name}:{row['line']}")
-            seen.add(index)
-            text = lines[index] if 0 <= index < len(lines) else ""
-            found = locate(text, row["old"])
-            if len(found) != 1:
-                near = [i + 1 for i, other in enumerate(lines) if len(locate(other, row["old"])) == 1]
-                sys.exit(f"{row['id']}: {name}:{row['line']} holds '{row['old']}' "
-                         f"{len(found)} times, table out of date (single on lines {near[:8]})")
-            start = found[0]
-            wrapped = f"(({SELECTOR} == {row['number']}) ? ({row['new']}) : ({row['old']}))"
-            lines[index] = text[:start] + wrapped + text[start + len(row["old"]):]
+        for row in rows:
+            if row["file"] == name:
+                index = row["at"] - 1
+                wrapped = f"(({SELECTOR} == {row['number']}) ? ({row['new']}) : ({row['old']}))"
+                lines[index] = edit(lines[index], row, wrapped)
         path.write_text("\n".join(lines))
 
     # File lists that point at the copy
@@ -108,6 +144,25 @@ def make_copy(rows, source, out):
             entries.insert(0, "rtl/oxl_mutant_pkg.sv")
         paths = [str(out / entry) if entry.startswith("rtl/") else entry for entry in entries]
         (out / list_name).write_text("\n".join(paths) + "\n")
+
+
+def make_single(rows, source, mutant, module, out, unchanged):
+    # One mutated file with its module renamed, for equivalence checks. The
+    # unchanged form is the same file renamed, to check the miter itself.
+    chosen = [row for row in rows if row["id"] == mutant]
+    if not chosen:
+        sys.exit(f"{mutant}: not in the table")
+    row = chosen[0]
+    resolve(chosen, source)
+    lines = (source / row["file"]).read_text().split("\n")
+    if not unchanged:
+        lines[row["at"] - 1] = edit(lines[row["at"] - 1], row, row["new"])
+    text = "\n".join(lines)
+    name = pathlib.Path(row["file"]).stem
+    text, count = re.subn(rf"^module\s+{name}\b", f"module {module}", text, flags=re.M)
+    if count != 1:
+        sys.exit(f"{mutant}: no single module {name} in {row['file']}")
+    pathlib.Path(out).write_text(text)
 
 
 def run_one(binary, test, seed, mutant, log, timeout):
@@ -135,6 +190,7 @@ def run_one(binary, test, seed, mutant, log, timeout):
 
 
 def run_all(rows, binary, logs, jobs, timeout, only):
+    resolve(rows, pathlib.Path("."))
     logs.mkdir(parents=True, exist_ok=True)
     tests = sorted({(row["test"], row["seed"]) for row in rows})
     selected = [row for row in rows if not only or row["id"] in only]
@@ -164,7 +220,7 @@ def run_all(rows, binary, logs, jobs, timeout, only):
             counts[verdict] = counts.get(verdict, 0) + 1
             bad = verdict == "error" or (row["expect"] == "killed" and verdict != "killed")
             status |= bad
-            where = f"{row['file']}:{row['line']}"
+            where = f"{row['file']}:{row['at']}"
             detail = reason if verdict != "survived" else f"table: {row['expect']}"
             print(f"{row['id']} {row['kind']:7} {where:28} {row['test']} {row['seed']} "
                   f"{verdict}{' UNEXPECTED' if bad else ''} ({elapsed:.0f} s) {detail}", flush=True)
@@ -179,6 +235,14 @@ def main():
     copy = sub.add_parser("copy")
     copy.add_argument("--table", required=True)
     copy.add_argument("--out", required=True)
+    single = sub.add_parser("single")
+    single.add_argument("--table", required=True)
+    single.add_argument("--mutant", required=True)
+    single.add_argument("--module", required=True)
+    single.add_argument("--out", required=True)
+    single.add_argument("--unchanged", action="store_true")
+    check = sub.add_parser("check")
+    check.add_argument("--table", required=True)
     run = sub.add_parser("run")
     run.add_argument("--table", required=True)
     run.add_argument("--bin", required=True)
@@ -191,6 +255,15 @@ def main():
     rows = read_table(args.table)
     if args.command == "copy":
         make_copy(rows, pathlib.Path("."), pathlib.Path(args.out))
+        return 0
+    if args.command == "single":
+        make_single(rows, pathlib.Path("."), args.mutant, args.module, args.out, args.unchanged)
+        return 0
+    if args.command == "check":
+        resolve(rows, pathlib.Path("."))
+        for row in rows:
+            moved = "" if row["at"] == row["line"] else f" (drawn at {row['line']})"
+            print(f"{row['id']} {row['file']}:{row['at']}{moved}")
         return 0
     return run_all(rows, args.bin, pathlib.Path(args.logs), args.jobs, args.timeout, args.only)
 
