@@ -339,16 +339,34 @@ operator, a constant, a condition or a wrong signal. The drawn reset lines
 got their reset dropped. Every fault was written down before any test was
 run on it, and every one compiles.
 
+A drawn line is redrawn by the same rule when the line itself is later
+changed. The next line of its kind in the same shuffle of the RTL at that
+time is taken, passing over lines that already carry a fault. ``m06``
+was redrawn this way. Its drawn line, the reset of the DRFM request
+registers in ``oxl_refresh_drfm.sv``, was removed when that reset block was
+rewritten, and the redraw gave the write-address pointer increment of
+``oxl_host_aw.sv``, the first control line of the new shuffle.
+
 The copy puts every fault behind a selector, so one build serves all of
 them. The old text on the line becomes
 ``((oxl_mutant_pkg::active == N) ? (new) : (old))``, and the package reads
-``+MUTANT=N`` at time zero, so ``+MUTANT=0`` runs the design unchanged. The
-old text must appear exactly once on its line, or the copy stops and names
-the lines where it does appear, so the table has to follow RTL edits. A
+``+MUTANT=N`` at time zero, so ``+MUTANT=0`` runs the design unchanged. A
 build per fault was not measured. It would cost a full testbench build for
 each fault, and ccache would save little, because Verilator inlines the
 changed module into the few large generated files that take most of the
 compile time.
+
+The table keeps each fault's drawn line as text (``text``, with runs of
+white space made single), so the faults follow RTL edits that move lines.
+Where that text was not unique in its file at the draw (a bare
+``if (!rst_n) begin``, for example), the line after it is kept too
+(``after``). The copy takes the table's line number while the text there
+still matches, and otherwise the one line of the file that matches. When
+no line or more than one line matches, the copy stops and names the fault,
+because the drawn line has been changed and the fault must be redrawn.
+``python3 dv/mutants/mutants.py check --table dv/mutants/mutants.tsv``
+prints the present line of every fault. The old text must then appear
+exactly once on that line as whole tokens.
 
 The run first passes every listed test on the unmutated copy, so that a
 broken test cannot count as a kill. Then each fault runs against its test
@@ -359,10 +377,90 @@ without a verdict, a build error or a wall-clock time-out of 1,200 seconds
 is not a kill, and it fails the target. The target also fails when a fault
 that the table lists as killed survives. It prints one line a fault.
 
-Of the 30 faults, 25 are killed by their listed test. Twenty-two were
-killed by the first test tried, and ``m19``, ``m21`` and ``m25`` by the
-second. The five survivors were each run against two to six further
-tests, which are named in the table:
+Of the 30 faults, 26 are killed by their listed test. Twenty-two of the
+first draw were killed by the first test tried, and ``m19``, ``m21`` and
+``m25`` by the second. The redrawn ``m06`` was killed by the first test
+tried. The four others were each run against two to six further tests,
+which are named in the table:
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - line
+     - change
+     - outcome
+   * - ``m03``
+     - ``oxl_scrub.sv``, patrol due flag
+     - patrol stays due after a take
+     - survives. A new test is needed: with PATROL_INTERVAL at 1,000 and
+       no other traffic for 20,000 cycles, PATROL_LINE must advance by
+       20 plus or minus 1.
+   * - ``m08``
+     - ``oxl_sched.sv``, queued-read count
+     - the queued-read count counts writes
+     - survives. A new test is needed: write-only full-line traffic above
+       the high watermark with DRAIN_WR_MAX at 4 for 2,000 cycles must raise
+       CNT_DRAIN about once per four WRs, because with no read queued the
+       read minimum does not hold back the next drain.
+   * - ``m07``
+     - ``oxl_refresh.sv``, maintenance choice
+     - reset of the maintenance choice dropped
+     - survives, and is not equivalent (see below). A new test is needed:
+       a reset of five cycles while a rank holds a posted DRFM that has not
+       issued, and then no ACT, must leave CNT_DRFM at 0, because no
+       DRFM has been posted since the reset.
+   * - ``m15``
+     - ``oxl_host_wq.sv``, write-descriptor reset
+     - reset of the write-descriptor registers dropped
+     - waived. The valid flag and the slot count reload every cycle from the
+       allocation and the slot valid flags, which keep their reset, and the
+       descriptor is read only with its valid flag, so both copies agree
+       from the second reset cycle on. The interface specification (Reset
+       and recovery) holds reset for at least five cycles. This was
+       argued, not proved.
+
+Equivalence across reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make mutants-equiv`` checks ``m07`` with SymbiYosys. eqy was not used,
+because it cuts ``sel_q`` and compares its next-state logic, and that logic
+differs while ``rst_n`` is low, so eqy can only report a difference there
+and cannot tell whether it outlives the reset. The miter
+(``dv/mutants/equiv/oxl_refresh_miter.sv``) holds two copies of
+``oxl_refresh`` at one rank of two banks, the unmutated unit and the
+``m07`` copy that ``mutants.py single`` writes with the module renamed.
+Both get the same free inputs (the broadcast, the configuration, timing and
+pulse fields, ``phy_init_done``) and free initial register values. ``rst_n``
+is free, but every low run lasts at least five cycles, the minimum of the
+interface specification (Reset and recovery), and the first one starts in
+cycle 0. Every output (``maint.req``, ``maint.act_block`` and the status
+fields) is asserted equal in every cycle with ``rst_n`` high. The ``m07``
+miter runs ``abc pdr``. The same miter with an unmutated renamed copy in
+place of ``m07`` is run as well, with ``abc bmc3`` to a depth of 12 cycles,
+to show that the harness gives no counterexample of its own in that window.
+That run is bounded and shows only this. ``abc pdr`` on the unmutated miter
+had not finished after 11 minutes (at frame 9), so the target leaves it
+out, and an unbounded proof that the unit relies on no initial value after
+reset does not exist.
+
+``make mutants-equiv`` ran in 1 minute 41 seconds on a loaded machine. The
+unmutated miter passed its 12 cycles in 62 seconds, and ``abc pdr`` found a
+counterexample to the ``m07`` miter in 39 seconds, at step 5, the first
+cycle after the reset. ``m07`` is therefore not equivalent, and its
+reasoning in the earlier table was wrong. The choice register holds its
+value while the held request is not done, and a held DRFM is always urgent.
+A ``sel_q`` that holds DRFM when reset starts, from its power-up value or
+from a DRFM in progress, therefore stays there through the reset, because no
+DRFM is broadcast during it. In the trace the mutated copy leaves the five
+reset cycles showing an urgent DRFM of an arbitrary bank and row, while the
+unmutated one shows its urgent refresh. Read against the scheduler, this
+would be one DRFM that nothing posted, issued after recovery and ahead of
+the owed refreshes. No simulation of that was run. The target passes when the verdict agrees with the
+table, so it passes while ``m07`` is listed as a survivor and would fail if
+the table called ``m07`` equivalent. An unknown verdict, an error or a
+time-out of ``MUT_EQUIV_TIMEOUT`` (1,800 s) fails it.
+
 Coverage
 --------
 
@@ -424,53 +522,6 @@ cover property each, to be written in the bound checkers.
 .. list-table::
    :header-rows: 1
 
-   * - fault
-     - line
-     - change
-     - outcome
-   * - ``m03``
-     - ``oxl_scrub.sv`` 278
-     - patrol stays due after a take
-     - survives. A new test is needed: with PATROL_INTERVAL at 1,000 and
-       no other traffic for 20,000 cycles, PATROL_LINE must advance by
-       20 plus or minus 1.
-   * - ``m08``
-     - ``oxl_sched.sv`` 472
-     - the queued-read count counts writes
-     - survives. A new test is needed: write-only full-line traffic above
-       the high watermark with DRAIN_WR_MAX at 4 for 2,000 cycles must raise
-       CNT_DRAIN about once per four WRs, because with no read queued the
-       read minimum does not hold back the next drain.
-   * - ``m06``
-     - ``oxl_refresh_drfm.sv`` 99
-     - reset of the DRFM request registers dropped
-     - waived. The registers are reloaded every cycle from the pending
-       flags, which keep their reset, and never from their own value, so
-       both copies agree from the second reset cycle on. The interface
-       specification (Reset and recovery) holds reset for at least five
-       cycles.
-   * - ``m15``
-     - ``oxl_host_wq.sv`` 467
-     - reset of the write-descriptor registers dropped
-     - waived. The valid flag and the slot count reload every cycle from the
-       allocation and the slot valid flags, which keep their reset, and the
-       descriptor is read only with its valid flag, so the reason of
-       ``m06`` applies.
-   * - ``m07``
-     - ``oxl_refresh.sv`` 378
-     - reset of the maintenance choice dropped
-     - survives, equivalent by reasoning and not proved. Within four reset
-       cycles the choice settles on refresh, because every rank owes an
-       urgent refresh from reset, and the unmutated copy makes the same
-       choice in its first cycle after reset. eqy compares next-state
-       logic with the registers cut, and that logic differs while
-       ``rst_n`` is low, so it cannot show this.
-
-``make mutants`` from a clean build folder took 3 minutes 28 seconds with
-JOBS=3 and a warm ccache, 51 seconds of build and about 2 minutes 40
-seconds of runs (14 unmutated runs and 30 faults). Its build with a cold
-ccache took 39 minutes of wall-clock time on a heavily loaded machine, or
-17 minutes of CPU time, and a run without a ccache pays that in full.
    * - cover point
      - case
    * - ``c_mark_reads_in_flight``

@@ -25,3 +25,42 @@ $(MUT_BIN): $(MUT_SRC)/oxl.f $(filter dv/%,$(TB_SRC)) $(TB_F)
 mutants: $(MUT_BIN)
 	python3 $(MUT_SCRIPT) run --table $(MUT_TABLE) --bin $(MUT_BIN) \
 	  --logs $(MUT_BUILD)/logs --jobs $(JOBS)
+
+# Equivalence of m07 across reset: abc pdr on a miter of the refresh unit
+# and its m07 copy, and a bounded run of the same miter with an unmutated
+# copy, to show that the harness gives no counterexample of its own. The m07
+# verdict must agree with the table, so PASS for equivalent and a
+# counterexample otherwise. An unknown, an error or a time-out fails.
+MUT_EQUIV := $(abspath $(MUT_BUILD))/equiv
+MUT_EQUIV_TIMEOUT ?= 1800
+MUT_EQUIV_RTL := oxl_pkg oxl_refresh_pkg oxl_maint_if oxl_issue_if oxl_cfg_if oxl_ram_1r1w \
+  oxl_refresh_drfm oxl_refresh_frt oxl_refresh_raa oxl_refresh_sampler oxl_refresh
+
+.PHONY: mutants-equiv
+
+mutants-equiv:
+	@expect=$$(awk -F'\t' '$$1 == "m07" {print $$11}' $(MUT_TABLE)); \
+	failed=0; \
+	for copy in self m07; do \
+	  dir=$(MUT_EQUIV)/$$copy; rm -rf $$dir; mkdir -p $$dir/src; \
+	  for name in $(MUT_EQUIV_RTL); do cp rtl/$$name.sv $$dir/src/; done; \
+	  cp dv/mutants/equiv/oxl_refresh_miter.sv $$dir/src/; \
+	  cp dv/mutants/equiv/refresh_m07.sby $$dir/; \
+	  flag=; [ $$copy = self ] && flag=--unchanged; \
+	  python3 $(MUT_SCRIPT) single --table $(MUT_TABLE) --mutant m07 --module oxl_refresh_m07 \
+	    --out $$dir/src/oxl_refresh_m07.sv $$flag || exit 1; \
+	  start=$$(date +%s); \
+	  task=prove; [ $$copy = self ] && task=bmc; \
+	  ( cd $$dir && TMPDIR=/tmp timeout $(MUT_EQUIV_TIMEOUT) sby -f -d run refresh_m07.sby $$task \
+	    > run.log 2>&1 ); \
+	  secs=$$(( $$(date +%s) - start )); \
+	  verdict=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' $$dir/run.log); \
+	  want=PASS; [ $$copy = m07 ] && [ "$$expect" != equivalent ] && want=FAIL; \
+	  if [ "$$verdict" = "$$want" ]; then \
+	    echo "pass mutants-equiv $$copy $$task: $$verdict as expected, $${secs}s"; \
+	  else \
+	    echo "FAIL mutants-equiv $$copy $$task: $${verdict:-no verdict}, $$want expected, $${secs}s (log $$dir/run.log)"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	test $$failed -eq 0

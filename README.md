@@ -117,7 +117,9 @@ branch and cover-point coverage of the RTL over every test, see
 `doc/verification.rst`). `make ecc-target4` and `make
 refresh-test` run parts of `make test` on their own.
 `make mutants` runs the planted faults of `dv/mutants/mutants.tsv` on a copy
-of the RTL (see the verification document, Mutants).
+of the RTL, and `make mutants-equiv` checks one of them against the
+unmutated refresh unit with SymbiYosys (see the verification document,
+Mutants).
 
 Tools used: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
 the PyPI packages galois and reedsolo (installed by `.ci/run`).
@@ -245,12 +247,13 @@ are reported but do not fail `make test`.
 - The scheduler proofs are bounded, the timing proof runs at a small fixed
   timing set at one bank group, and neither has been rerun on the integrated
   tree.
-- Three of the 30 planted faults of `make mutants` survive with neither a
-  killing test nor a proof: the patrol staying due after a take (m03), the
-  queued-read count of the drain rule counting writes (m08), and the dropped
-  reset of the refresh unit's maintenance choice (m07), which is equivalent
-  by reasoning only. Two more, dropped resets of registers that reload every
-  cycle (m06, m15), are waived.
+- Three of the 30 planted faults of `make mutants` survive without a
+  killing test: the patrol staying due after a take (m03), the queued-read
+  count of the drain rule counting writes (m08), and the dropped reset of
+  the refresh unit's maintenance choice (m07), which `make mutants-equiv`
+  shows is not equivalent, because a held DRFM choice survives a reset. One
+  more, a dropped reset of registers that reload every cycle (m15), is
+  waived by reasoning.
 - The test plan's five cover points (`dv/cov/cover_points.txt`) are not yet
   written as cover properties in the bound checkers, so `make coverage`
   reports all five as missing.
