@@ -420,6 +420,15 @@ which are named in the table:
        and recovery) holds reset for at least five cycles. This was
        argued, not proved.
 
+``make mutants`` with JOBS=3 ran 14 unmutated runs and the 30 faults in 2
+minutes, with 26 killed, the three survivors and the one waiver as listed,
+and passed. Its build on a cold ccache took 22 minutes of wall-clock time on
+a machine with a load of about 25 on eight cores. The build was made first
+with the table's faults as they stand, and the run followed a change of the
+table's notes only, so the copy was checked to be identical and not built
+again. An earlier run with a warm ccache built in 51 seconds, and a run
+without a ccache pays the cold build in full.
+
 Equivalence across reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
