@@ -422,11 +422,12 @@ which are named in the table:
 
 ``make mutants`` with JOBS=3 ran 14 unmutated runs and the 30 faults in 2
 minutes, with 26 killed, the three survivors and the one waiver as listed,
-and passed. Its build on a cold ccache took 22 minutes of wall-clock time on
-a machine with a load of about 25 on eight cores. The build was made first
-with the table's faults as they stand, and the run followed a change of the
-table's notes only, so the copy was checked to be identical and not built
-again. An earlier run with a warm ccache built in 51 seconds, and a run
+and passed. Its build took 22 minutes of wall-clock time on a machine with
+a load of about 25 on eight cores, because the RTL had changed since the
+ccache was filled. The build was made from the table's faults as they
+stand. The table's notes and the script's equivalence command changed
+before the run, so the copy was written again, found identical to the
+built one and not built again. An earlier run with a warm ccache built in 51 seconds, and a run
 without a ccache pays the cold build in full.
 
 Equivalence across reset
