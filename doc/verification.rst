@@ -527,7 +527,9 @@ Cover points
 No test plan of named cover points existed before this target, and the
 design review names covering tests, not cover points. The plan in
 ``dv/cov/cover_points.txt`` takes the corner cases of the requirements, one
-cover property each, to be written in the bound checkers.
+cover property each. They are written in ``rtl/chk/oxl_top_cover.sv``, which
+is bound into ``oxl_top`` and reads only the signals between units, so the
+points do not depend on any unit's internals.
 
 .. list-table::
    :header-rows: 1

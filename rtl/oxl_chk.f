@@ -10,3 +10,4 @@ rtl/chk/oxl_regs_chk.sv
 rtl/chk/oxl_sched_chk.sv
 rtl/chk/oxl_scrub_chk.sv
 rtl/chk/oxl_timing_chk.sv
+rtl/chk/oxl_top_cover.sv

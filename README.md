@@ -262,9 +262,10 @@ are reported but do not fail `make test`.
   shows is not equivalent, because a held DRFM choice survives a reset. One
   more, a dropped reset of registers that reload every cycle (m15), is
   waived by reasoning.
-- The test plan's five cover points (`dv/cov/cover_points.txt`) are not yet
-  written as cover properties in the bound checkers, so `make coverage`
-  reports all five as missing.
+- The test plan's five cover points (`dv/cov/cover_points.txt`) are written
+  in `rtl/chk/oxl_top_cover.sv`, but `make coverage` has not been rerun since,
+  so whether each is hit is not known, and the coverage figures above predate
+  this round's RTL changes.
 - Place and route has not been run.
 
 ## Repository
