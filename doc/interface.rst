@@ -578,7 +578,8 @@ Each bank has an RAA counter of 10 bits. Every ACT on the broadcast adds one
 bank of a rank is at or above RAAIMT, the rank requests an RFM of the bank
 set whose highest counter is largest (the lower set on a tie). The request
 is pending, and it turns urgent while a bank of its set is at or above
-``RAA_CFG.RAAMMT``. A bank at or above RAAMMT takes no ACT, and its
+``RAA_CFG.RAAMMT``. While it is requested, the set's banks take no ACT and
+their act_block is set. A bank at or above RAAMMT takes no ACT, and its
 act_block is set from the cycle after the ACT that brought it there. A
 refresh or RFM that takes it below RAAMMT clears the block one cycle after
 the command. With RFM_ENABLE
@@ -672,6 +673,17 @@ command is on the broadcast. A DRFM request is always urgent, and it keeps
 its bank and row even if a lower-numbered bank posts while it waits. A post
 can be offered from the sixth cycle after the broadcast cycle of its ACT. A
 held RFM is shown urgent while the rank's refresh is urgent.
+
+A request that waits behind the shown one still closes its banks, because
+the scheduler learns of it only through act_block. In every cycle act_block
+is set for every bank covered by an owed refresh of its rank (the whole
+rank in all-bank mode, the next bank set in same-bank mode), by a requested
+RFM and by a pending DRFM register, whether or not that request is shown.
+For example, a refresh that falls due while rank 0 shows the DRFM of bank 5
+sets act_block for all 32 banks of rank 0 in the cycle its owed count
+rises. Blocked banks close as `Scheduling`_ describes, so the shown request
+still issues once its own banks are idle, and the waiting ones follow in the
+order above.
 
 A controller reset, a refresh-mode change or a window change restarts the
 windows with empty tables, and a reset also clears every DRFM pending

@@ -171,31 +171,52 @@ module oxl_refresh
       .req_row   (drfm_req_row)
   );
 
+  // ACT block. Every pending request closes its banks to ACTs, shown or
+  // not, because a rank shows only one request and the scheduler sees the
+  // others through this mask alone.
   logic [NUM_BANKS-1:0] raa_block;
+  logic [NUM_BANKS-1:0] rfm_block;
+  logic [NUM_BANKS-1:0] ref_block;
 
-  assign maint.act_block = raa_block | drfm_pending | in_flight;
+  assign maint.act_block = raa_block | rfm_block | ref_block | drfm_pending | in_flight;
 
   // Per-rank request sources and the choice among them
   maint_t [RANKS_P-1:0]             ref_req;
   maint_t [RANKS_P-1:0]             rfm_req;
   maint_t [RANKS_P-1:0]             drfm_req;
   logic   [RANKS_P-1:0][OWED_W-1:0] owed_q;
+  logic   [RANKS_P-1:0][ SET_W-1:0] ref_set;
+  logic   [RANKS_P-1:0]             rfm_pending;
+  logic   [RANKS_P-1:0][ SET_W-1:0] rfm_pending_set;
+
+  // Banks of one rank covered by its owed refresh
+  function automatic logic [BANKS_PER_RANK_P-1:0] refresh_cover(
+      input logic [OWED_W-1:0] owed, input logic per_set, input logic [SET_W-1:0] set);
+    for (int i = 0; i < BANKS_PER_RANK_P; i++) begin
+      refresh_cover[i] = owed != '0 && (!per_set || set == SET_W'(i % SETS));
+    end
+  endfunction
 
   for (genvar r = 0; r < RANKS_P; r++) begin : g_rank
-    logic   [ SET_W-1:0] set_q;
-    logic                same_bank_q;
-    logic                paid;
-    logic                set_seen;
-    logic   [OWED_W-1:0] urgent_at;
-    sel_e                sel_q;
-    sel_e                sel_d;
-    sel_e                sel_now;
-    sel_e                choice;
-    maint_t              held;
-    logic                held_done;
+    logic   [           SET_W-1:0] set_q;
+    logic   [           SET_W-1:0] set_d;
+    logic                          same_bank_q;
+    logic                          same_bank_d;
+    logic   [          OWED_W-1:0] owed_d;
+    logic   [BANKS_PER_RANK_P-1:0] ref_block_q;
+    logic                          paid;
+    logic                          set_seen;
+    logic   [          OWED_W-1:0] urgent_at;
+    sel_e                          sel_q;
+    sel_e                          sel_d;
+    sel_e                          sel_now;
+    sel_e                          choice;
+    maint_t                        held;
+    logic                          held_done;
 
     assign set_seen = refsb_seen[r] && SET_W'(row_cmd.bank) == set_q;
     assign same_bank[r] = same_bank_q;
+    assign ref_set[r] = set_q;
 
     // Owed count. In same-bank mode the owed refresh is paid by the REFsb
     // of the last bank set. Reset loads the limit from the register file,
@@ -203,15 +224,14 @@ module oxl_refresh
     assign paid = same_bank_q ? set_seen && set_q == SET_W'(SETS - 1) : refab_seen[r];
     assign urgent_at = OWED_W'(cfg.cfg.ref_postpone) + OWED_W'(1);
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        owed_q[r] <= urgent_at;
-      end else if (!cfg.cfg.ref_enable) begin
-        owed_q[r] <= '0;
+    always_comb begin
+      owed_d = owed_q[r];
+      if (!cfg.cfg.ref_enable) begin
+        owed_d = '0;
       end else if (tick && !paid) begin
-        owed_q[r] <= (owed_q[r] == '1) ? owed_q[r] : owed_q[r] + OWED_W'(1);
+        owed_d = (owed_q[r] == '1) ? owed_q[r] : owed_q[r] + OWED_W'(1);
       end else if (paid && !tick && owed_q[r] != '0) begin
-        owed_q[r] <= owed_q[r] - OWED_W'(1);
+        owed_d = owed_q[r] - OWED_W'(1);
       end
     end
 
@@ -221,19 +241,34 @@ module oxl_refresh
     // owed count, because the rank shows its urgent refresh from the first
     // cycle after reset and would otherwise keep the old mode until it owes
     // nothing.
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        set_q       <= '0;
-        same_bank_q <= cfg.cfg.ref_same_bank;
-      end else begin
-        if (same_bank_q && set_seen) begin
-          set_q <= (set_q == SET_W'(SETS - 1)) ? '0 : set_q + SET_W'(1);
-        end
-        if (set_q == '0 && sel_now != SEL_REF) begin
-          same_bank_q <= cfg.cfg.ref_same_bank;
-        end
+    always_comb begin
+      set_d = set_q;
+      same_bank_d = same_bank_q;
+      if (same_bank_q && set_seen) begin
+        set_d = (set_q == SET_W'(SETS - 1)) ? '0 : set_q + SET_W'(1);
+      end
+      if (set_q == '0 && sel_now != SEL_REF) begin
+        same_bank_d = cfg.cfg.ref_same_bank;
       end
     end
+
+    // The ACT block of the owed refresh is registered from the next owed
+    // count, mode and set, so it moves in the same edge as they do.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        owed_q[r]   <= urgent_at;
+        set_q       <= '0;
+        same_bank_q <= cfg.cfg.ref_same_bank;
+        ref_block_q <= refresh_cover(urgent_at, cfg.cfg.ref_same_bank, '0);
+      end else begin
+        owed_q[r]   <= owed_d;
+        set_q       <= set_d;
+        same_bank_q <= same_bank_d;
+        ref_block_q <= refresh_cover(owed_d, same_bank_d, set_d);
+      end
+    end
+
+    assign ref_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P] = ref_block_q;
 
     always_comb begin
       ref_req[r].cmd  = same_bank_q ? CMD_REFSB : CMD_REFAB;
@@ -274,8 +309,12 @@ module oxl_refresh
         .rfm_valid        (rfm_valid),
         .rfm_urgent       (rfm_urgent),
         .rfm_set          (rfm_set),
-        .act_block        (raa_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P])
+        .act_block        (raa_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P]),
+        .rfm_block        (rfm_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P])
     );
+
+    assign rfm_pending[r]     = rfm_valid;
+    assign rfm_pending_set[r] = rfm_set;
 
     always_comb begin
       rfm_req[r].cmd  = CMD_RFM;
@@ -431,9 +470,11 @@ module oxl_refresh
   end
 
   // Maintenance commands run through the commit, and the column slot, the
-  // command fields past the row and the other settings are not needed here
+  // command fields past the row and the other settings are not needed here.
+  // The refresh set and RFM request are read only by the bound checker.
   logic unused;
   assign unused = ^{cfg.commit_req, issue.slot[1], row_cmd.col, row_cmd.ap, row_cmd.phase,
-                    row_cmd.tag, cfg.cfg, cfg.tim, cfg.pulse, gold};
+                    row_cmd.tag, cfg.cfg, cfg.tim, cfg.pulse, gold, ref_set, rfm_pending,
+                    rfm_pending_set};
 
 endmodule

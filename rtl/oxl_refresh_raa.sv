@@ -30,7 +30,8 @@ module oxl_refresh_raa
     output logic               rfm_valid,
     output logic               rfm_urgent,
     output logic [  SET_W-1:0] rfm_set,
-    output logic [BANKS_P-1:0] act_block
+    output logic [BANKS_P-1:0] act_block,
+    output logic [BANKS_P-1:0] rfm_block
 );
 
   localparam int unsigned SETS = BANKS_PER_GROUP_P;
@@ -149,22 +150,32 @@ module oxl_refresh_raa
     end
   end
 
-  // RFM request
+  // RFM request. The banks of the requested set are kept one-hot beside it,
+  // so the request blocks their ACTs from its first cycle whether or not
+  // the rank shows it.
   logic rfm_valid_q;
   logic [SET_W-1:0] rfm_set_q;
+  logic [SETS-1:0] rfm_cover_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rfm_valid_q <= 1'b0;
       rfm_set_q   <= '0;
+      rfm_cover_q <= '0;
     end else begin
       if (!rfm_enable || (rfm_valid_q && rfm_done)) begin
         rfm_valid_q <= 1'b0;
+        rfm_cover_q <= '0;
       end else if (!rfm_valid_q && |set_imt) begin
         rfm_valid_q <= 1'b1;
         rfm_set_q   <= top_set;
+        for (int s = 0; s < SETS; s++) rfm_cover_q[s] <= top_set == SET_W'(s);
       end
     end
+  end
+
+  for (genvar b = 0; b < BANKS_P; b++) begin : g_rfm_block
+    assign rfm_block[b] = rfm_cover_q[b%SETS];
   end
 
   assign rfm_valid  = rfm_valid_q;

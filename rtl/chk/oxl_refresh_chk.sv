@@ -7,28 +7,34 @@ module oxl_refresh_chk
     parameter  int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
     localparam int unsigned NUM_BANKS         = RANKS_P * BANKS_PER_RANK_P,
     localparam int unsigned FLAT_W            = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
-    localparam int unsigned OWED_W            = 5
+    localparam int unsigned OWED_W            = 5,
+    localparam int unsigned SETS              = BANKS_PER_GROUP_P,
+    localparam int unsigned SET_BITS          = (SETS > 1) ? $clog2(SETS) : 1
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               ref_enable,
-    input logic   [          3:0]             ref_postpone,
-    input logic   [  RANKS_P-1:0][OWED_W-1:0] owed,
-    input maint_t [  RANKS_P-1:0]             req,
-    input issue_t                             row_cmd,
-    input logic   [NUM_BANKS-1:0]             drfm_pending,
-    input logic   [NUM_BANKS-1:0][ ROW_W-1:0] drfm_row,
-    input logic   [NUM_BANKS-1:0]             in_flight,
-    input logic                               post_valid,
-    input logic   [   FLAT_W-1:0]             post_flat,
-    input logic   [    ROW_W-1:0]             post_row,
-    input logic                               post_table,
-    input logic                               sat_event,
-    input logic                               sat,
-    input logic                               cnt_clear
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 ref_enable,
+    input logic   [          3:0]               ref_postpone,
+    input logic   [  RANKS_P-1:0][  OWED_W-1:0] owed,
+    input maint_t [  RANKS_P-1:0]               req,
+    input issue_t                               row_cmd,
+    input logic   [NUM_BANKS-1:0]               drfm_pending,
+    input logic   [NUM_BANKS-1:0][   ROW_W-1:0] drfm_row,
+    input logic   [NUM_BANKS-1:0]               in_flight,
+    input logic   [NUM_BANKS-1:0]               act_block,
+    input logic   [  RANKS_P-1:0]               same_bank,
+    input logic   [  RANKS_P-1:0][SET_BITS-1:0] ref_set,
+    input logic   [  RANKS_P-1:0]               rfm_pending,
+    input logic   [  RANKS_P-1:0][SET_BITS-1:0] rfm_set,
+    input logic                                 post_valid,
+    input logic   [   FLAT_W-1:0]               post_flat,
+    input logic   [    ROW_W-1:0]               post_row,
+    input logic                                 post_table,
+    input logic                                 sat_event,
+    input logic                                 sat,
+    input logic                                 cnt_clear
 );
 
-  localparam int unsigned SET_BITS = (BANKS_PER_GROUP_P > 1) ? $clog2(BANKS_PER_GROUP_P) : 1;
   localparam int unsigned IDX_W = (BANKS_PER_RANK_P > 1) ? $clog2(BANKS_PER_RANK_P) : 1;
 
   logic [FLAT_W-1:0] cmd_flat;
@@ -48,6 +54,25 @@ module oxl_refresh_chk
   a_no_act_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) act_seen |-> !in_flight[cmd_flat])
   else $error("ACT to bank %0d while its last ACT is still in the table", cmd_flat);
+
+  // Every bank covered by a pending request is closed to ACTs, whether or
+  // not its rank shows that request
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_cover
+    localparam int unsigned RANK = b / BANKS_PER_RANK_P;
+    localparam int unsigned SET = b % SETS;
+
+    logic refresh_covers;
+    logic rfm_covers;
+
+    assign refresh_covers = owed[RANK] != '0 &&
+        (!same_bank[RANK] || ref_set[RANK] == SET_BITS'(SET));
+    assign rfm_covers = rfm_pending[RANK] && rfm_set[RANK] == SET_BITS'(SET);
+
+    a_pending_blocks_act :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        refresh_covers || rfm_covers || drfm_pending[b] |-> act_block[b])
+    else $error("pending maintenance leaves bank %0d open to ACTs", b);
+  end
 
   // Every post lands in its bank's register. A table post never meets a set
   // register, so none is merged away.
@@ -186,6 +211,11 @@ bind oxl_refresh oxl_refresh_chk #(
     .drfm_pending(drfm_pending),
     .drfm_row    (u_drfm.row_q),
     .in_flight   (in_flight),
+    .act_block   (maint.act_block),
+    .same_bank   (same_bank),
+    .ref_set     (ref_set),
+    .rfm_pending (rfm_pending),
+    .rfm_set     (rfm_pending_set),
     .post_valid  (post_valid),
     .post_flat   (post_flat),
     .post_row    (post_row),

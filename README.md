@@ -220,10 +220,6 @@ are reported but do not fail `make test`.
   flight, so the recovery checks after that reset have not run. Seed 2
   reaches it and passes. The idle rank's REFab comes 21 to 27 cycles after
   its refresh falls due, which has not been explained.
-- refresh_behind_drfm of the refresh unit testbench fails: a refresh that
-  falls due while a rank shows a DRFM is pending, but act_block closes only
-  the DRFM's bank, so the scheduler is not told that the rank's other banks
-  take no ACT.
 - The unloaded read latency is 41.6 cycles against about 33 in the plan.
 - The scheduler's rule that the other kind of column command issues only
   where the preferred kind is absent has no bound-checker assertion. A first
