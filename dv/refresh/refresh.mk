@@ -15,9 +15,7 @@ REFRESH_SEED ?= 1
 # merge: a sampler post meets a pending DRFM only through an ACT to the blocked bank, which is
 # outside the unit's input contract, and the unit's checker (a_no_act_pending) stops the run at
 # that ACT, so the merge and CNT_DRFM_MERGE are not reached.
-# refresh_behind_drfm: a refresh falls due while the rank shows a DRFM, and act_block closes only
-# the DRFM's bank, so nothing tells the scheduler that the other 31 banks take no ACT.
-REFRESH_KNOWN := merge refresh_behind_drfm
+REFRESH_KNOWN := merge
 
 # The DRAM-and-PHY model's own test, run with the unit tests
 MODEL_TEST_BIN := $(REFRESH_BUILD)/model/Voxl_dram_model_tb
