@@ -587,21 +587,14 @@ Each bank has an RAA counter of 10 bits. Every ACT on the broadcast adds one
 bank of a rank is at or above RAAIMT, the rank requests an RFM of the bank
 set whose highest counter is largest (the lower set on a tie). The request
 is pending, and it turns urgent while a bank of its set is at or above
-<<<<<<< HEAD
-``RAA_CFG.RAAMMT``. A bank at or above RAAMMT takes no ACT. Its act_block
-is a level: it is set in cycle c + 1 whenever RFM_ENABLE is set and the
-bank's counter after cycle c is at or above RAAMMT, so the ACT that brings
-a bank there blocks the next one, and a refresh or RFM that takes it below
-RAAMMT clears the block one cycle after the command. RAAMMT must not be
-below RAAIMT, because a bank blocked at a level that no refresh can bring
-it under would never take an ACT again. With RFM_ENABLE
-=======
 ``RAA_CFG.RAAMMT``. While it is requested, the set's banks take no ACT and
-their act_block is set. A bank at or above RAAMMT takes no ACT, and its
-act_block is set from the cycle after the ACT that brought it there. A
-refresh or RFM that takes it below RAAMMT clears the block one cycle after
-the command. With RFM_ENABLE
->>>>>>> r3b-refresh
+their act_block is set. A bank at or above RAAMMT takes no ACT. Its
+act_block is a level: it is set in cycle c + 1 whenever RFM_ENABLE is set
+and the bank's counter after cycle c is at or above RAAMMT, so the ACT that
+brings a bank there blocks the next one, and a refresh or RFM that takes it
+below RAAMMT clears the block one cycle after the command. RAAMMT must not
+be below RAAIMT, because a bank blocked at a level that no refresh can bring
+it under would never take an ACT again. With RFM_ENABLE
 clear no RFM is requested and no bank is blocked. The RFM path is extra
 protection, and the victim bound below does not rely on it.
 
