@@ -431,6 +431,20 @@ saturation). The faults below were shown.
        change, with a bound of 2 T. Holding the mode and the REFsb position
        across ``rst_n`` would keep T and is not built.
      - none (listed in the README known issues)
+   * - R33
+     - A refresh or RFM falls due while the rank shows a DRFM. Only the
+       DRFM's bank is blocked, so the other banks keep taking ACTs while
+       their refresh is pending. RFM(set 0) is held pending, and a bank of
+       set 1 reaches RAAMMT, so the urgent RFM of set 1 waits behind it.
+     - major
+     - Every pending request of a rank sets act_block for its banks whether
+       or not it is shown, and a requested RFM blocks its set. The banks of
+       the held RFM drain and it issues once they are idle, and the bank at
+       RAAMMT stays blocked, which is safe. DRFM posts can still go ahead of
+       a pending RFM, until the next refresh turns urgent and blocks the
+       rank.
+     - ``refresh_behind_drfm``, ``rfm_behind_refresh`` (refresh unit
+       testbench)
    * - R34
      - At P = 301 and F = 64, 17 rows in turn for 300 rounds put every entry
        and the spillover at 300, and the next new row takes 301 = P and
