@@ -978,6 +978,7 @@ module oxl_tb;
 
   // Scheduler and reset tests
   `include "reset_recovery.svh"
+  `include "reset_drfm.svh"
   `include "sched_limits.svh"
 
   // Hammer tests
@@ -1081,6 +1082,7 @@ module oxl_tb;
     wait (dispatch_ready);
     case (test_name)
       "reset_recovery": test_reset_recovery();
+      "reset_drfm": test_reset_drfm();
       "drain_read_wait": test_drain_read_wait();
       "maint_hit_limit": test_maint_hit_limit();
       "row_hit_limit": test_row_hit_limit();
