@@ -220,11 +220,13 @@ are reported but do not fail `make test`.
   refresh unit, the queue head update after a pop in the scheduler, and the
   APB write decode. Both runs predate part of this round's RTL, and neither
   has been repeated on it.
-- reset_recovery fails on seed 1, because its stimulus does not reach a
+- reset_recovery fails on both seeds, because its stimulus does not reach a
   REFab of an idle rank while the other rank has rows open and RDs in
-  flight, so the recovery checks after that reset have not run. Seed 2
-  reaches it and passes. The idle rank's REFab comes 21 to 27 cycles after
-  its refresh falls due, which has not been explained.
+  flight (seed 2 reached it before this round's RTL changes moved the
+  command timing), so the recovery checks after that reset have not run.
+  The idle rank's REFab comes 21 to 27 cycles after its refresh falls due,
+  which has not been explained. reset_drfm and reset_under_traffic do reset
+  the controller in mid-operation and pass.
 - The unloaded read latency is 41.6 cycles against about 33 in the plan.
 - The scheduler's rule that the other kind of column command issues only
   where the preferred kind is absent has no bound-checker assertion. A first
