@@ -979,6 +979,10 @@ module oxl_tb;
   // Scheduler and reset tests
   `include "reset_recovery.svh"
   `include "sched_limits.svh"
+  `include "patrol_interval.svh"
+  `include "drain_write_only.svh"
+  `include "rfm_top.svh"
+  `include "bucket_leak.svh"
 
   // Hammer tests
 
@@ -1097,6 +1101,11 @@ module oxl_tb;
       "hammer_same_bank_low": test_hammer_double_sided(1, 1);
       "hammer_drfm_queued_hits": test_hammer_drfm_queued_hits();
       "sampler_reset_rate": test_sampler_reset_rate();
+      "patrol_interval": test_patrol_interval();
+      "drain_write_only": test_drain_write_only();
+      "rfm_top": test_rfm_top();
+      "bucket_leak": test_bucket_leak();
+      "bucket_no_automark": test_bucket_no_automark();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
