@@ -220,6 +220,10 @@ are reported but do not fail `make test`.
   flight, so the recovery checks after that reset have not run. Seed 2
   reaches it and passes. The idle rank's REFab comes 21 to 27 cycles after
   its refresh falls due, which has not been explained.
+- rfm_top fails on seed 2: after an RFM of the hammered bank set, the rank
+  issues an RFM of another set whose RAA counts are all 0 by the reference
+  count and whose banks took no ACT in the 600 cycles before. A set with no
+  bank at RAAIMT should take no RFM.
 - refresh_behind_drfm of the refresh unit testbench fails: a refresh that
   falls due while a rank shows a DRFM is pending, but act_block closes only
   the DRFM's bank, so the scheduler is not told that the rank's other banks
