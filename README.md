@@ -227,6 +227,10 @@ are reported but do not fail `make test`.
   The idle rank's REFab comes 21 to 27 cycles after its refresh falls due,
   which has not been explained. reset_drfm and reset_under_traffic do reset
   the controller in mid-operation and pass.
+- rfm_top fails on seed 2: after an RFM of the hammered bank set, the rank
+  issues an RFM of another set whose RAA counts are all 0 by the reference
+  count and whose banks took no ACT in the 600 cycles before. A set with no
+  bank at RAAIMT should take no RFM.
 - The unloaded read latency is 41.6 cycles against about 33 in the plan.
 - The scheduler's rule that the other kind of column command issues only
   where the preferred kind is absent has no bound-checker assertion. A first
