@@ -122,6 +122,7 @@ module oxl_sched
       .cas_pop_valid (cas_issued),
       .cas_pop_write (wr_issued),
       .cas_pop_bank  (col_issue_hit),
+      .cas_pop_tag   (issue.slot[1].tag),
       .drop_pop_valid(drop_valid_q),
       .drop_pop_bank (drop_bank_q),
       .blacklist     (blacklist_active),

@@ -1,15 +1,18 @@
 // Descriptor pool and per-bank request queues
 //
 // Every bank has a read queue and a write queue, each a FIFO linked through
-// the 128-entry descriptor pool by next pointers. Rank and bank are implied
-// by the queue an entry is linked into, so the pool does not store them. The head of each queue is
-// copied into its own register so arbitration never reads the pool. A pop
-// reloads the head from the pool entry its next pointer names, and at most
-// one CAS pop and one drop pop happen per cycle, on different queues. Each
-// queue also counts the neighbours in it that differ in row, which tells the
-// row-hit limit whether a miss waits behind the head, and likewise the
-// neighbours that differ in requester, which lifts the blacklist demotion of
-// a head that another requester waits behind. Every queued read is compared
+// the descriptor pool by next pointers. Read tags and write tags never share
+// a queue, so the pool is kept as a read part and a write part. Each queue
+// holds its first two entries in registers (head and second) plus the tag
+// of the third, so a pop only shifts second into head and arbitration never
+// reads the pool. The second is refilled from the pool in the cycle after
+// the pop, through a registered tag, which keeps the issue broadcast away
+// from every pool read; a queue pops at most every other cycle, because the
+// issue and drop paths mask a bank for the cycle of its pop. Each queue also
+// counts the neighbours in it that differ in row, which tells the row-hit
+// limit whether a miss waits behind the head, and likewise the neighbours
+// that differ in requester, which lifts the blacklist demotion of a head
+// that another requester waits behind. Every queued read is compared
 // against the read age limit for the drain exit.
 module oxl_sched_queue
   import oxl_pkg::*;
@@ -30,6 +33,7 @@ module oxl_sched_queue
     input logic                 cas_pop_valid,
     input logic                 cas_pop_write,
     input logic [NUM_BANKS-1:0] cas_pop_bank,
+    input logic [    TAG_W-1:0] cas_pop_tag,
     input logic                 drop_pop_valid,
     input logic [NUM_BANKS-1:0] drop_pop_bank,
 
@@ -42,29 +46,42 @@ module oxl_sched_queue
 );
 
   localparam int unsigned QUEUES = 2 * NUM_BANKS;
-  localparam int unsigned POOL = 2 ** TAG_W;
+  localparam int unsigned RD_POOL = int'(WQ_TAG_BASE);
+  localparam int unsigned WR_POOL = WQ_DEPTH;
   localparam int unsigned BREAK_W = TAG_W + 1;
 
+  typedef struct packed {
+    logic [ROW_W-1:0] row;
+    logic [COL_W-1:0] col;
+    logic [REQ_W-1:0] requester;
+    logic             merge;
+    logic [TAG_W-1:0] next;
+    logic             next_hit;
+    logic             next_same;
+  } entry_t;
+
   // Pool
-  logic [POOL-1:0][ROW_W-1:0] pool_row;
-  logic [POOL-1:0][COL_W-1:0] pool_col;
-  logic [POOL-1:0][REQ_W-1:0] pool_requester;
-  logic [POOL-1:0] pool_merge;
-  logic [POOL-1:0][TAG_W-1:0] pool_next;
-  logic [POOL-1:0] pool_next_hit;
-  logic [POOL-1:0] pool_next_same;
-  logic [POOL-1:0][AGE_W-1:0] pool_age;
+  entry_t [RD_POOL-1:0] rd_pool;
+  entry_t [WR_POOL-1:0] wr_pool;
+  logic [RD_POOL-1:0][AGE_W-1:0] rd_pool_age;
+  logic [WR_POOL-1:0][AGE_W-1:0] wr_pool_age;
 
   // Queue state
   head_t [QUEUES-1:0] head;
-  logic [QUEUES-1:0][TAG_W-1:0] tail;
-  logic [QUEUES-1:0][TAG_W-1:0] head_next;
   logic [QUEUES-1:0] head_next_same;
+  head_t [QUEUES-1:0] second;
+  logic [QUEUES-1:0] second_same;
+  logic [QUEUES-1:0][TAG_W-1:0] third;
+  logic [QUEUES-1:0][TAG_W-1:0] tail;
+  logic [QUEUES-1:0] refill;
+  logic [NUM_BANKS-1:0] refill_drop;
 
   logic [QUEUES-1:0] enq;
   logic [QUEUES-1:0] pop_cas;
   logic [QUEUES-1:0] pop_drop;
+  logic [QUEUES-1:0] popping;
   logic [QUEUES-1:0] single;
+  logic [QUEUES-1:0] pair;
   logic [QUEUES-1:0] link;
 
   always_comb begin
@@ -78,8 +95,10 @@ module oxl_sched_queue
         pop_cas[q] = cas_pop_valid && cas_pop_write && cas_pop_bank[q-NUM_BANKS];
         pop_drop[q] = drop_pop_valid && drop_pop_bank[q-NUM_BANKS];
       end
+      popping[q] = pop_cas[q] || pop_drop[q];
       single[q] = head[q].valid && head[q].tag == tail[q];
-      link[q]   = enq[q] && head[q].valid && !((pop_cas[q] || pop_drop[q]) && single[q]);
+      pair[q] = second[q].valid && second[q].tag == tail[q];
+      link[q] = enq[q] && head[q].valid && !(popping[q] && single[q]);
     end
   end
 
@@ -104,95 +123,95 @@ module oxl_sched_queue
       rd_link |= link[b];
       wr_link |= link[NUM_BANKS+b];
     end
-    rd_same_row = rd_enq.row == pool_row[rd_tail_sel];
-    wr_same_row = wr_enq.row == pool_row[wr_tail_sel];
-    rd_same_requester = rd_enq.requester == pool_requester[rd_tail_sel];
-    wr_same_requester = wr_enq.requester == pool_requester[wr_tail_sel];
+    rd_same_row = rd_enq.row == rd_pool[rd_tail_sel].row;
+    wr_same_row = wr_enq.row == wr_pool[wr_tail_sel[WQ_IDX_W-1:0]].row;
+    rd_same_requester = rd_enq.requester == rd_pool[rd_tail_sel].requester;
+    wr_same_requester = wr_enq.requester == wr_pool[wr_tail_sel[WQ_IDX_W-1:0]].requester;
   end
 
-  // Refill reads for the two pop ports
-  logic [TAG_W-1:0] cas_next;
-  logic [TAG_W-1:0] drop_next;
-  head_t cas_refill;
-  head_t drop_refill;
-  logic [TAG_W-1:0] cas_refill_next;
-  logic [TAG_W-1:0] drop_refill_next;
-  logic cas_refill_same;
-  logic drop_refill_same;
+  // Refill tags, registered from the pop
+  // A CAS pop is either a read or a write, and a drop is always a write, so
+  // one read port serves the read queues and two serve the write queues.
+  logic [TAG_W-1:0] rd_fill_tag;
+  logic [TAG_W-1:0] wr_fill_tag;
+  logic [TAG_W-1:0] drop_fill_tag;
+  logic [TAG_W-1:0] rd_fill_tag_q;
+  logic [WQ_IDX_W-1:0] wr_fill_slot_q;
+  logic [WQ_IDX_W-1:0] drop_fill_slot_q;
 
   always_comb begin
-    cas_next  = '0;
-    drop_next = '0;
-    for (int q = 0; q < QUEUES; q++) begin
-      cas_next |= pop_cas[q] ? head_next[q] : '0;
-      drop_next |= pop_drop[q] ? head_next[q] : '0;
+    rd_fill_tag = '0;
+    wr_fill_tag = '0;
+    drop_fill_tag = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rd_fill_tag |= pop_cas[b] ? third[b] : '0;
+      wr_fill_tag |= pop_cas[NUM_BANKS+b] ? third[NUM_BANKS+b] : '0;
+      drop_fill_tag |= pop_drop[NUM_BANKS+b] ? third[NUM_BANKS+b] : '0;
     end
-    cas_refill = '{
-        valid: 1'b1,
-        tag: cas_next,
-        row: pool_row[cas_next],
-        col: pool_col[cas_next],
-        requester: pool_requester[cas_next],
-        merge: pool_merge[cas_next],
-        age: age_step(pool_age[cas_next]),
-        next_hit: pool_next_hit[cas_next],
-        mixed: 1'b0,
-        shared: 1'b0
-    };
-    drop_refill = '{
-        valid: 1'b1,
-        tag: drop_next,
-        row: pool_row[drop_next],
-        col: pool_col[drop_next],
-        requester: pool_requester[drop_next],
-        merge: pool_merge[drop_next],
-        age: age_step(pool_age[drop_next]),
-        next_hit: pool_next_hit[drop_next],
-        mixed: 1'b0,
-        shared: 1'b0
-    };
-    cas_refill_next = pool_next[cas_next];
-    drop_refill_next = pool_next[drop_next];
-    cas_refill_same = pool_next_same[cas_next];
-    drop_refill_same = pool_next_same[drop_next];
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_fill_tag_q <= '0;
+      wr_fill_slot_q <= '0;
+      drop_fill_slot_q <= '0;
+    end else begin
+      rd_fill_tag_q <= rd_fill_tag;
+      wr_fill_slot_q <= wr_fill_tag[WQ_IDX_W-1:0];
+      drop_fill_slot_q <= drop_fill_tag[WQ_IDX_W-1:0];
+    end
+  end
+
+  // Refill reads
+  entry_t rd_fill;
+  entry_t wr_fill;
+  entry_t drop_fill;
+  logic [AGE_W-1:0] rd_fill_age;
+  logic [AGE_W-1:0] wr_fill_age;
+  logic [AGE_W-1:0] drop_fill_age;
+
+  assign rd_fill = rd_pool[rd_fill_tag_q];
+  assign wr_fill = wr_pool[wr_fill_slot_q];
+  assign drop_fill = wr_pool[drop_fill_slot_q];
+  assign rd_fill_age = rd_pool_age[rd_fill_tag_q];
+  assign wr_fill_age = wr_pool_age[wr_fill_slot_q];
+  assign drop_fill_age = wr_pool_age[drop_fill_slot_q];
 
   // Pool writes
   // The pool is payload only: an entry is written at enqueue before any
   // read, so it carries no reset.
   always_ff @(posedge clk) begin
-    for (int e = 0; e < POOL; e++) begin
-      pool_age[e] <= age_step(pool_age[e]);
-    end
+    for (int e = 0; e < RD_POOL; e++) rd_pool_age[e] <= age_step(rd_pool_age[e]);
+    for (int e = 0; e < WR_POOL; e++) wr_pool_age[e] <= age_step(wr_pool_age[e]);
 
     if (rd_enq_valid) begin
-      pool_row[rd_enq.tag] <= rd_enq.row;
-      pool_col[rd_enq.tag] <= rd_enq.col;
-      pool_requester[rd_enq.tag] <= rd_enq.requester;
-      pool_merge[rd_enq.tag] <= rd_enq.kind == KIND_MERGE;
-      pool_age[rd_enq.tag] <= '0;
+      rd_pool[rd_enq.tag].row <= rd_enq.row;
+      rd_pool[rd_enq.tag].col <= rd_enq.col;
+      rd_pool[rd_enq.tag].requester <= rd_enq.requester;
+      rd_pool[rd_enq.tag].merge <= rd_enq.kind == KIND_MERGE;
+      rd_pool_age[rd_enq.tag] <= '0;
     end
     if (wr_enq_valid) begin
-      pool_row[wr_enq.tag] <= wr_enq.row;
-      pool_col[wr_enq.tag] <= wr_enq.col;
-      pool_requester[wr_enq.tag] <= wr_enq.requester;
-      pool_merge[wr_enq.tag] <= wr_enq.kind == KIND_MERGE;
-      pool_age[wr_enq.tag] <= '0;
+      wr_pool[wr_enq.tag[WQ_IDX_W-1:0]].row <= wr_enq.row;
+      wr_pool[wr_enq.tag[WQ_IDX_W-1:0]].col <= wr_enq.col;
+      wr_pool[wr_enq.tag[WQ_IDX_W-1:0]].requester <= wr_enq.requester;
+      wr_pool[wr_enq.tag[WQ_IDX_W-1:0]].merge <= 1'b0;
+      wr_pool_age[wr_enq.tag[WQ_IDX_W-1:0]] <= '0;
     end
 
     if (rd_link) begin
-      pool_next[rd_tail_sel] <= rd_enq.tag;
-      pool_next_hit[rd_tail_sel] <= rd_same_row;
-      pool_next_same[rd_tail_sel] <= rd_same_requester;
+      rd_pool[rd_tail_sel].next <= rd_enq.tag;
+      rd_pool[rd_tail_sel].next_hit <= rd_same_row;
+      rd_pool[rd_tail_sel].next_same <= rd_same_requester;
     end
     if (wr_link) begin
-      pool_next[wr_tail_sel] <= wr_enq.tag;
-      pool_next_hit[wr_tail_sel] <= wr_same_row;
-      pool_next_same[wr_tail_sel] <= wr_same_requester;
+      wr_pool[wr_tail_sel[WQ_IDX_W-1:0]].next <= wr_enq.tag;
+      wr_pool[wr_tail_sel[WQ_IDX_W-1:0]].next_hit <= wr_same_row;
+      wr_pool[wr_tail_sel[WQ_IDX_W-1:0]].next_same <= wr_same_requester;
     end
   end
 
-  // Queue heads and tails
+  // Queue registers
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue
     localparam bit IS_WRITE = q >= NUM_BANKS;
 
@@ -202,17 +221,13 @@ module oxl_sched_queue
     /* verilator lint_on UNUSEDSIGNAL */
     logic same_row;
     logic same_requester;
-    head_t refill;
-    logic [TAG_W-1:0] refill_next;
-    logic refill_same;
     head_t fresh;
+    entry_t fill;
+    logic [AGE_W-1:0] fill_age;
 
     assign in = IS_WRITE ? wr_enq : rd_enq;
     assign same_row = IS_WRITE ? wr_same_row : rd_same_row;
     assign same_requester = IS_WRITE ? wr_same_requester : rd_same_requester;
-    assign refill = pop_drop[q] ? drop_refill : cas_refill;
-    assign refill_next = pop_drop[q] ? drop_refill_next : cas_refill_next;
-    assign refill_same = pop_drop[q] ? drop_refill_same : cas_refill_same;
     assign fresh = '{
             valid: 1'b1,
             tag: in.tag,
@@ -225,46 +240,98 @@ module oxl_sched_queue
             mixed: 1'b0,
             shared: 1'b0
         };
+    if (IS_WRITE) begin : g_write_fill
+      assign fill = refill_drop[q-NUM_BANKS] ? drop_fill : wr_fill;
+      assign fill_age = refill_drop[q-NUM_BANKS] ? drop_fill_age : wr_fill_age;
+    end else begin : g_read_fill
+      assign fill = rd_fill;
+      assign fill_age = rd_fill_age;
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         head[q] <= '0;
-        tail[q] <= '0;
-        head_next[q] <= '0;
         head_next_same[q] <= 1'b0;
+        second[q] <= '0;
+        second_same[q] <= 1'b0;
+        third[q] <= '0;
+        tail[q] <= '0;
+        refill[q] <= 1'b0;
       end else begin
         head[q].age <= age_step(head[q].age);
+        second[q].age <= age_step(second[q].age);
+        refill[q] <= 1'b0;
 
-        if ((pop_cas[q] || pop_drop[q]) && single[q]) begin
+        // Second payload from the pool
+        if (refill[q]) begin
+          second[q].row <= fill.row;
+          second[q].col <= fill.col;
+          second[q].requester <= fill.requester;
+          second[q].merge <= fill.merge;
+          second[q].age <= age_step(fill_age);
+          second[q].next_hit <= fill.next_hit;
+          second_same[q] <= fill.next_same;
+          third[q] <= fill.next;
+          // The pool link lands at the clock edge, so take it from the port
+          if (enq[q] && pair[q]) begin
+            second[q].next_hit <= same_row;
+            second_same[q] <= same_requester;
+            third[q] <= in.tag;
+          end
+        end
+
+        if (popping[q] && single[q]) begin
           // Last entry leaves
           if (enq[q]) begin
             head[q] <= fresh;
-            tail[q] <= in.tag;
           end else begin
             head[q].valid <= 1'b0;
           end
-        end else if (pop_cas[q] || pop_drop[q]) begin
-          // Successor moves up from the pool
-          head[q] <= refill;
-          if (refill.tag == tail[q]) begin
-            head[q].next_hit <= enq[q] && same_row;
-            head_next_same[q] <= enq[q] && same_requester;
-            if (enq[q]) head_next[q] <= in.tag;
+        end else if (popping[q]) begin
+          // Second moves up
+          head[q] <= second[q];
+          head[q].age <= age_step(second[q].age);
+          head_next_same[q] <= second_same[q];
+          if (pair[q]) begin
+            if (enq[q]) begin
+              head[q].next_hit <= same_row;
+              head_next_same[q] <= same_requester;
+              second[q] <= fresh;
+              second_same[q] <= 1'b0;
+            end else begin
+              second[q].valid <= 1'b0;
+            end
           end else begin
-            head_next[q] <= refill_next;
-            head_next_same[q] <= refill_same;
+            second[q].tag <= third[q];
+            refill[q] <= 1'b1;
           end
-          if (enq[q]) tail[q] <= in.tag;
         end else if (enq[q]) begin
           if (!head[q].valid) begin
             head[q] <= fresh;
           end else if (single[q]) begin
             head[q].next_hit <= same_row;
             head_next_same[q] <= same_requester;
-            head_next[q] <= in.tag;
+            second[q] <= fresh;
+            second_same[q] <= 1'b0;
+          end else if (pair[q] && !refill[q]) begin
+            second[q].next_hit <= same_row;
+            second_same[q] <= same_requester;
+            third[q] <= in.tag;
           end
-          tail[q] <= in.tag;
         end
+
+        if (enq[q]) tail[q] <= in.tag;
+      end
+    end
+  end
+
+  // Refill port of each write queue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_drop <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (popping[NUM_BANKS+b]) refill_drop[b] <= pop_drop[NUM_BANKS+b];
       end
     end
   end
@@ -281,14 +348,14 @@ module oxl_sched_queue
       for (int q = 0; q < QUEUES; q++) begin
         logic same_row;
         logic same_requester;
-        logic popping;
+        logic shifting;
         same_row = (q < NUM_BANKS) ? rd_same_row : wr_same_row;
         same_requester = (q < NUM_BANKS) ? rd_same_requester : wr_same_requester;
-        popping = (pop_cas[q] || pop_drop[q]) && !single[q];
+        shifting = popping[q] && !single[q];
         breaks[q] <= breaks[q] + BREAK_W'(link[q] && !same_row) -
-            BREAK_W'(popping && !head[q].next_hit);
+            BREAK_W'(shifting && !head[q].next_hit);
         requester_breaks[q] <= requester_breaks[q] + BREAK_W'(link[q] && !same_requester) -
-            BREAK_W'(popping && !head_next_same[q]);
+            BREAK_W'(shifting && !head_next_same[q]);
       end
     end
   end
@@ -305,30 +372,22 @@ module oxl_sched_queue
   end
 
   // Read age for the drain exit
-  logic [TAG_W-1:0] rd_pop_tag;
   logic rd_pop;
-  logic [POOL-1:0] read_queued;
-  logic [POOL-1:0] read_old;
+  logic [RD_POOL-1:0] read_queued;
+  logic [RD_POOL-1:0] read_old;
 
-  always_comb begin
-    rd_pop_tag = '0;
-    rd_pop = 1'b0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      rd_pop |= pop_cas[b];
-      rd_pop_tag |= pop_cas[b] ? head[b].tag : '0;
-    end
-  end
+  assign rd_pop = cas_pop_valid && !cas_pop_write;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_queued <= '0;
       read_old <= '0;
     end else begin
-      if (rd_pop) read_queued[rd_pop_tag] <= 1'b0;
+      if (rd_pop) read_queued[cas_pop_tag] <= 1'b0;
       if (rd_enq_valid) read_queued[rd_enq.tag] <= 1'b1;
-      for (int e = 0; e < POOL; e++) begin
-        read_old[e] <= read_queued[e] && pool_age[e] > rd_age_limit &&
-            !blacklist[pool_requester[e]];
+      for (int e = 0; e < RD_POOL; e++) begin
+        read_old[e] <= read_queued[e] && rd_pool_age[e] > rd_age_limit &&
+            !blacklist[rd_pool[e].requester];
       end
     end
   end

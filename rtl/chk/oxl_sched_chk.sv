@@ -234,6 +234,26 @@ module oxl_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) heads_ok)
   else $error("queue head does not match the enqueue order");
 
+  // A queue head is refilled from the pool in the cycle after its pop, so a
+  // queue never pops in two cycles in a row.
+  logic [QUEUES-1:0] pops;
+  logic [QUEUES-1:0] pops_last;
+
+  always_comb begin
+    pops = '0;
+    if (cas_pop) pops[cas_queue] = 1'b1;
+    if (drop_valid) pops[drop_queue] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pops_last <= '0;
+    else pops_last <= pops;
+  end
+
+  a_pop_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(pops & pops_last)))
+  else $error("a queue popped in two cycles in a row");
+
   logic wait_ok;
 
   always_comb begin
