@@ -236,7 +236,8 @@ module oxl_sched
 
   // Presence of each kind
   // Registered, so a write or read of the other kind can still be offered in
-  // the cycle after the preferred kind appears.
+  // the cycle after the preferred kind appears. A write counts with the
+  // eligible of its own cycle, the one the interface defines.
   logic [RANKS_P-1:0] rank_reads_q;
   logic writes_ready_q;
 
@@ -249,7 +250,7 @@ module oxl_sched
       writes_ready_q <= 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (rd_head[b].valid) rank_reads_q[b/RANK_BANKS] <= 1'b1;
-        if (wr_head[b].valid && wr_allowed_q[wr_head[b].tag[WQ_IDX_W-1:0]]) begin
+        if (wr_head[b].valid && wr_allowed_now[wr_head[b].tag[WQ_IDX_W-1:0]]) begin
           writes_ready_q <= 1'b1;
         end
       end

@@ -48,6 +48,7 @@ module oxl_sched_chk
     input logic [NUM_BANKS-1:0]            bank_open,
     input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row,
 
+    input logic                  drain,
     input logic                  commit_req,
     input logic                  quiet,
     input logic [REQUESTERS-1:0] blacklist,
@@ -584,6 +585,66 @@ module oxl_sched_chk
                 b, row_cas[b] + 8'd1, row_cap);
   end
 
+  // Other kind only when the preferred kind is absent
+  // A column command issues four cycles after its bank candidate was formed,
+  // and the candidate sees the presence of each kind from the cycle before.
+  // So a WR formed in read mode needs its rank without a queued read five
+  // cycles before the broadcast, and a RD of an AXI read formed in a drain
+  // needs every bank without an eligible write at its head then. Merge reads
+  // go in both modes.
+  localparam int unsigned CAS_FORM = 4;
+
+  logic [RANKS_P-1:0] rank_read_queued;
+  logic eligible_write_head;
+
+  always_comb begin
+    rank_read_queued = '0;
+    eligible_write_head = 1'b0;
+    for (int t = 0; t < POOL; t++) begin
+      if (queued[t] && int'(tag_queue[t]) < NUM_BANKS) begin
+        rank_read_queued[int'(tag_queue[t]) / RANK_BANKS] = 1'b1;
+      end
+    end
+    for (int s = 0; s < WQ_DEPTH; s++) begin
+      int unsigned t;
+      t = int'(WQ_TAG_BASE) + s;
+      if (queued[t] && tag_seq[t] == pop_count[tag_queue[t]] && eligible[s] && !cancel[s]) begin
+        eligible_write_head = 1'b1;
+      end
+    end
+  end
+
+  logic [CAS_FORM:0][RANKS_P-1:0] read_history;
+  logic [CAS_FORM:0] write_history;
+  logic [CAS_FORM-1:0] drain_history;
+  logic [2:0] history_for;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_history <= '0;
+      write_history <= '0;
+      drain_history <= '0;
+      history_for <= '0;
+    end else begin
+      read_history <= {read_history[CAS_FORM-1:0], rank_read_queued};
+      write_history <= {write_history[CAS_FORM-1:0], eligible_write_head};
+      drain_history <= {drain_history[CAS_FORM-2:0], drain};
+      if (history_for <= 3'(CAS_FORM)) history_for <= history_for + 3'd1;
+    end
+  end
+
+  a_wr_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      history_for > 3'(CAS_FORM) && cas_pop && slot[1].cmd == CMD_WR &&
+      !drain_history[CAS_FORM-1] |-> !read_history[CAS_FORM][slot[1].rank])
+  else $error("WR tag %0d in read mode while a read was queued for rank %0d", cas_tag, slot[1].rank);
+
+  a_rd_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      history_for > 3'(CAS_FORM) && cas_pop && slot[1].cmd == CMD_RD &&
+      cas_tag < MERGE_TAG_BASE && drain_history[CAS_FORM-1] |-> !write_history[CAS_FORM])
+  else $error("RD tag %0d in a drain while an eligible write waited at its head", cas_tag);
+
   // Scheduling disabled: no request command issues once the chosen ones are out
   logic [2:0] disabled_for;
 
@@ -631,6 +692,7 @@ bind oxl_sched oxl_sched_chk #(
     .open_row     (open_row),
     .bank_open    (bank.open),
     .bank_row     (bank.row),
+    .drain        (drain),
     .commit_req   (cfg.commit_req),
     .quiet        (quiet_q),
     .blacklist      (blacklist_active),
