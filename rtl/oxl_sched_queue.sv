@@ -272,11 +272,12 @@ module oxl_sched_queue
           second[q].next_hit <= fill.next_hit;
           second_same[q] <= fill.next_same;
           third[q] <= fill.next;
-          // The pool link lands at the clock edge, so take it from the port
-          if (enq[q] && pair[q]) begin
-            second[q].next_hit <= same_row;
-            second_same[q] <= same_requester;
-            third[q] <= in.tag;
+          // A tail's pool link is stale, and one made now lands at the
+          // clock edge, so both come from the enqueue port.
+          if (pair[q]) begin
+            second[q].next_hit <= enq[q] && same_row;
+            second_same[q] <= enq[q] && same_requester;
+            if (enq[q]) third[q] <= in.tag;
           end
         end
 
