@@ -1,19 +1,14 @@
 // Descriptor pool and per-bank request queues
 //
 // Every bank has a read queue and a write queue, each a FIFO linked through
-// the descriptor pool by next pointers. Read tags and write tags never share
-// a queue, so the pool is kept as a read part and a write part. Each queue
-// holds its first two entries in registers (head and second) plus the tag
-// of the third, so a pop only shifts second into head and arbitration never
-// reads the pool. The second is refilled from the pool in the cycle after
-// the pop, through a registered tag, which keeps the issue broadcast away
-// from every pool read; a queue pops at most every other cycle, because the
-// issue and drop paths mask a bank for the cycle of its pop. Each queue also
-// counts the neighbours in it that differ in row, which tells the row-hit
-// limit whether a miss waits behind the head, and likewise the neighbours
-// that differ in requester, which lifts the blacklist demotion of a head
-// that another requester waits behind. Every queued read is compared
-// against the read age limit for the drain exit.
+// the descriptor pool by next pointers, and the pool is split into its read
+// and write tags. A queue keeps its first two entries and the tag of the
+// third in registers, so a pop shifts the second into the head and the issue
+// broadcast never reaches a pool read. The new second is read from the pool
+// in the next cycle through a registered tag, which is safe because a queue
+// never pops in two cycles in a row. Row and requester changes between
+// neighbours are counted for the row-hit limit and the blacklist, and every
+// queued read is compared against the read age limit for the drain exit.
 module oxl_sched_queue
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
