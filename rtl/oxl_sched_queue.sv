@@ -55,10 +55,22 @@ module oxl_sched_queue
     logic             next_same;
   } entry_t;
 
-  // Pool
-  entry_t [RD_POOL-1:0] rd_pool;
-  entry_t [WR_POOL-1:0] wr_pool;
+  // Pool, one array per field
+  logic [RD_POOL-1:0][ROW_W-1:0] rd_pool_row;
+  logic [RD_POOL-1:0][COL_W-1:0] rd_pool_col;
+  logic [RD_POOL-1:0][REQ_W-1:0] rd_pool_requester;
+  logic [RD_POOL-1:0] rd_pool_merge;
+  logic [RD_POOL-1:0][TAG_W-1:0] rd_pool_next;
+  logic [RD_POOL-1:0] rd_pool_next_hit;
+  logic [RD_POOL-1:0] rd_pool_next_same;
   logic [RD_POOL-1:0][AGE_W-1:0] rd_pool_age;
+
+  logic [WR_POOL-1:0][ROW_W-1:0] wr_pool_row;
+  logic [WR_POOL-1:0][COL_W-1:0] wr_pool_col;
+  logic [WR_POOL-1:0][REQ_W-1:0] wr_pool_requester;
+  logic [WR_POOL-1:0][TAG_W-1:0] wr_pool_next;
+  logic [WR_POOL-1:0] wr_pool_next_hit;
+  logic [WR_POOL-1:0] wr_pool_next_same;
   logic [WR_POOL-1:0][AGE_W-1:0] wr_pool_age;
 
   // Queue state
@@ -118,10 +130,10 @@ module oxl_sched_queue
       rd_link |= link[b];
       wr_link |= link[NUM_BANKS+b];
     end
-    rd_same_row = rd_enq.row == rd_pool[rd_tail_sel].row;
-    wr_same_row = wr_enq.row == wr_pool[wr_tail_sel[WQ_IDX_W-1:0]].row;
-    rd_same_requester = rd_enq.requester == rd_pool[rd_tail_sel].requester;
-    wr_same_requester = wr_enq.requester == wr_pool[wr_tail_sel[WQ_IDX_W-1:0]].requester;
+    rd_same_row = rd_enq.row == rd_pool_row[rd_tail_sel];
+    wr_same_row = wr_enq.row == wr_pool_row[wr_tail_sel[WQ_IDX_W-1:0]];
+    rd_same_requester = rd_enq.requester == rd_pool_requester[rd_tail_sel];
+    wr_same_requester = wr_enq.requester == wr_pool_requester[wr_tail_sel[WQ_IDX_W-1:0]];
   end
 
   // Refill tags, registered from the pop
@@ -165,44 +177,85 @@ module oxl_sched_queue
   logic [AGE_W-1:0] wr_fill_age;
   logic [AGE_W-1:0] drop_fill_age;
 
-  assign rd_fill = rd_pool[rd_fill_tag_q];
-  assign wr_fill = wr_pool[wr_fill_slot_q];
-  assign drop_fill = wr_pool[drop_fill_slot_q];
+  assign rd_fill = '{
+          row: rd_pool_row[rd_fill_tag_q],
+          col: rd_pool_col[rd_fill_tag_q],
+          requester: rd_pool_requester[rd_fill_tag_q],
+          merge: rd_pool_merge[rd_fill_tag_q],
+          next: rd_pool_next[rd_fill_tag_q],
+          next_hit: rd_pool_next_hit[rd_fill_tag_q],
+          next_same: rd_pool_next_same[rd_fill_tag_q]
+      };
+  assign wr_fill = '{
+          row: wr_pool_row[wr_fill_slot_q],
+          col: wr_pool_col[wr_fill_slot_q],
+          requester: wr_pool_requester[wr_fill_slot_q],
+          merge: 1'b0,
+          next: wr_pool_next[wr_fill_slot_q],
+          next_hit: wr_pool_next_hit[wr_fill_slot_q],
+          next_same: wr_pool_next_same[wr_fill_slot_q]
+      };
+  assign drop_fill = '{
+          row: wr_pool_row[drop_fill_slot_q],
+          col: wr_pool_col[drop_fill_slot_q],
+          requester: wr_pool_requester[drop_fill_slot_q],
+          merge: 1'b0,
+          next: wr_pool_next[drop_fill_slot_q],
+          next_hit: wr_pool_next_hit[drop_fill_slot_q],
+          next_same: wr_pool_next_same[drop_fill_slot_q]
+      };
   assign rd_fill_age = rd_pool_age[rd_fill_tag_q];
   assign wr_fill_age = wr_pool_age[wr_fill_slot_q];
   assign drop_fill_age = wr_pool_age[drop_fill_slot_q];
+
+  // Pool write enables
+  logic [RD_POOL-1:0] rd_write;
+  logic [RD_POOL-1:0] rd_link_write;
+  logic [WR_POOL-1:0] wr_write;
+  logic [WR_POOL-1:0] wr_link_write;
+
+  always_comb begin
+    for (int e = 0; e < RD_POOL; e++) begin
+      rd_write[e] = rd_enq_valid && rd_enq.tag == TAG_W'(e);
+      rd_link_write[e] = rd_link && rd_tail_sel == TAG_W'(e);
+    end
+    for (int e = 0; e < WR_POOL; e++) begin
+      wr_write[e] = wr_enq_valid && wr_enq.tag[WQ_IDX_W-1:0] == WQ_IDX_W'(e);
+      wr_link_write[e] = wr_link && wr_tail_sel[WQ_IDX_W-1:0] == WQ_IDX_W'(e);
+    end
+  end
 
   // Pool writes
   // The pool is payload only: an entry is written at enqueue before any
   // read, so it carries no reset.
   always_ff @(posedge clk) begin
-    for (int e = 0; e < RD_POOL; e++) rd_pool_age[e] <= age_step(rd_pool_age[e]);
-    for (int e = 0; e < WR_POOL; e++) wr_pool_age[e] <= age_step(wr_pool_age[e]);
-
-    if (rd_enq_valid) begin
-      rd_pool[rd_enq.tag].row <= rd_enq.row;
-      rd_pool[rd_enq.tag].col <= rd_enq.col;
-      rd_pool[rd_enq.tag].requester <= rd_enq.requester;
-      rd_pool[rd_enq.tag].merge <= rd_enq.kind == KIND_MERGE;
-      rd_pool_age[rd_enq.tag] <= '0;
-    end
-    if (wr_enq_valid) begin
-      wr_pool[wr_enq.tag[WQ_IDX_W-1:0]].row <= wr_enq.row;
-      wr_pool[wr_enq.tag[WQ_IDX_W-1:0]].col <= wr_enq.col;
-      wr_pool[wr_enq.tag[WQ_IDX_W-1:0]].requester <= wr_enq.requester;
-      wr_pool[wr_enq.tag[WQ_IDX_W-1:0]].merge <= 1'b0;
-      wr_pool_age[wr_enq.tag[WQ_IDX_W-1:0]] <= '0;
+    for (int e = 0; e < RD_POOL; e++) begin
+      rd_pool_age[e] <= rd_write[e] ? '0 : age_step(rd_pool_age[e]);
+      if (rd_write[e]) begin
+        rd_pool_row[e] <= rd_enq.row;
+        rd_pool_col[e] <= rd_enq.col;
+        rd_pool_requester[e] <= rd_enq.requester;
+        rd_pool_merge[e] <= rd_enq.kind == KIND_MERGE;
+      end
+      if (rd_link_write[e]) begin
+        rd_pool_next[e] <= rd_enq.tag;
+        rd_pool_next_hit[e] <= rd_same_row;
+        rd_pool_next_same[e] <= rd_same_requester;
+      end
     end
 
-    if (rd_link) begin
-      rd_pool[rd_tail_sel].next <= rd_enq.tag;
-      rd_pool[rd_tail_sel].next_hit <= rd_same_row;
-      rd_pool[rd_tail_sel].next_same <= rd_same_requester;
-    end
-    if (wr_link) begin
-      wr_pool[wr_tail_sel[WQ_IDX_W-1:0]].next <= wr_enq.tag;
-      wr_pool[wr_tail_sel[WQ_IDX_W-1:0]].next_hit <= wr_same_row;
-      wr_pool[wr_tail_sel[WQ_IDX_W-1:0]].next_same <= wr_same_requester;
+    for (int e = 0; e < WR_POOL; e++) begin
+      wr_pool_age[e] <= wr_write[e] ? '0 : age_step(wr_pool_age[e]);
+      if (wr_write[e]) begin
+        wr_pool_row[e] <= wr_enq.row;
+        wr_pool_col[e] <= wr_enq.col;
+        wr_pool_requester[e] <= wr_enq.requester;
+      end
+      if (wr_link_write[e]) begin
+        wr_pool_next[e] <= wr_enq.tag;
+        wr_pool_next_hit[e] <= wr_same_row;
+        wr_pool_next_same[e] <= wr_same_requester;
+      end
     end
   end
 
@@ -379,11 +432,14 @@ module oxl_sched_queue
       read_queued <= '0;
       read_old <= '0;
     end else begin
-      if (rd_pop) read_queued[cas_pop_tag] <= 1'b0;
-      if (rd_enq_valid) read_queued[rd_enq.tag] <= 1'b1;
       for (int e = 0; e < RD_POOL; e++) begin
+        if (rd_write[e]) begin
+          read_queued[e] <= 1'b1;
+        end else if (rd_pop && cas_pop_tag == TAG_W'(e)) begin
+          read_queued[e] <= 1'b0;
+        end
         read_old[e] <= read_queued[e] && rd_pool_age[e] > rd_age_limit &&
-            !blacklist[rd_pool[e].requester];
+            !blacklist[rd_pool_requester[e]];
       end
     end
   end
