@@ -269,31 +269,87 @@ module oxl_sched_queue
     /* verilator lint_on UNUSEDSIGNAL */
     logic same_row;
     logic same_requester;
-    head_t fresh;
+    logic in_merge;
     entry_t fill;
     logic [AGE_W-1:0] fill_age;
 
     assign in = IS_WRITE ? wr_enq : rd_enq;
     assign same_row = IS_WRITE ? wr_same_row : rd_same_row;
     assign same_requester = IS_WRITE ? wr_same_requester : rd_same_requester;
-    assign fresh = '{
-            valid: 1'b1,
-            tag: in.tag,
-            row: in.row,
-            col: in.col,
-            requester: in.requester,
-            merge: in.kind == KIND_MERGE,
-            age: '0,
-            next_hit: 1'b0,
-            mixed: 1'b0,
-            shared: 1'b0
-        };
+    assign in_merge = in.kind == KIND_MERGE;
     if (IS_WRITE) begin : g_write_fill
       assign fill = refill_drop[q-NUM_BANKS] ? drop_fill : wr_fill;
       assign fill_age = refill_drop[q-NUM_BANKS] ? drop_fill_age : wr_fill_age;
     end else begin : g_read_fill
       assign fill = rd_fill;
       assign fill_age = rd_fill_age;
+    end
+
+    // Register moves
+    // The second entry's pool link is stale when it is the tail, and a link
+    // made now lands at the clock edge, so both come from the enqueue port.
+    logic head_fresh;
+    logic head_shift;
+    logic head_clear;
+    logic head_link;
+    logic second_fresh;
+    logic second_clear;
+    logic second_advance;
+    logic second_link;
+
+    assign head_fresh = enq[q] && (popping[q] ? single[q] : !head[q].valid);
+    assign head_shift = popping[q] && !single[q];
+    assign head_clear = popping[q] && single[q] && !enq[q];
+    assign head_link = !popping[q] && enq[q] && single[q];
+    assign second_fresh = head_link || (head_shift && pair[q] && enq[q]);
+    assign second_clear = head_shift && pair[q] && !enq[q];
+    assign second_advance = head_shift && !pair[q];
+    assign second_link = !popping[q] && enq[q] && head[q].valid && !single[q] && pair[q] &&
+        !refill[q];
+
+    head_t head_next;
+    head_t second_next;
+    logic head_same_next;
+    logic second_same_next;
+    logic [TAG_W-1:0] third_next;
+
+    always_comb begin
+      head_next = '{
+          valid: head_fresh || (head_shift ? second[q].valid : head[q].valid && !head_clear),
+          tag: head_fresh ? in.tag : head_shift ? second[q].tag : head[q].tag,
+          row: head_fresh ? in.row : head_shift ? second[q].row : head[q].row,
+          col: head_fresh ? in.col : head_shift ? second[q].col : head[q].col,
+          requester: head_fresh ? in.requester :
+              head_shift ? second[q].requester : head[q].requester,
+          merge: head_fresh ? in_merge : head_shift ? second[q].merge : head[q].merge,
+          age: head_fresh ? '0 : age_step(head_shift ? second[q].age : head[q].age),
+          next_hit: head_fresh ? 1'b0 :
+              head_shift ? (pair[q] && enq[q] ? same_row : second[q].next_hit) :
+              head_link ? same_row : head[q].next_hit,
+          mixed: 1'b0,
+          shared: 1'b0
+      };
+      head_same_next = head_shift ? (pair[q] && enq[q] ? same_requester : second_same[q]) :
+          head_link ? same_requester : head_next_same[q];
+
+      second_next = '{
+          valid: second_fresh || (second[q].valid && !second_clear),
+          tag: second_fresh ? in.tag : second_advance ? third[q] : second[q].tag,
+          row: second_fresh ? in.row : refill[q] ? fill.row : second[q].row,
+          col: second_fresh ? in.col : refill[q] ? fill.col : second[q].col,
+          requester: second_fresh ? in.requester :
+              refill[q] ? fill.requester : second[q].requester,
+          merge: second_fresh ? in_merge : refill[q] ? fill.merge : second[q].merge,
+          age: second_fresh ? '0 : age_step(refill[q] ? fill_age : second[q].age),
+          next_hit: second_fresh ? 1'b0 : second_link ? same_row :
+              refill[q] ? (pair[q] ? enq[q] && same_row : fill.next_hit) : second[q].next_hit,
+          mixed: 1'b0,
+          shared: 1'b0
+      };
+      second_same_next = second_fresh ? 1'b0 : second_link ? same_requester :
+          refill[q] ? (pair[q] ? enq[q] && same_requester : fill.next_same) : second_same[q];
+      third_next = second_link || (refill[q] && pair[q] && enq[q]) ? in.tag :
+          refill[q] ? fill.next : third[q];
     end
 
     always_ff @(posedge clk) begin
@@ -306,69 +362,12 @@ module oxl_sched_queue
         tail[q] <= '0;
         refill[q] <= 1'b0;
       end else begin
-        head[q].age <= age_step(head[q].age);
-        second[q].age <= age_step(second[q].age);
-        refill[q] <= 1'b0;
-
-        // Second payload from the pool
-        if (refill[q]) begin
-          second[q].row <= fill.row;
-          second[q].col <= fill.col;
-          second[q].requester <= fill.requester;
-          second[q].merge <= fill.merge;
-          second[q].age <= age_step(fill_age);
-          second[q].next_hit <= fill.next_hit;
-          second_same[q] <= fill.next_same;
-          third[q] <= fill.next;
-          // A tail's pool link is stale, and one made now lands at the
-          // clock edge, so both come from the enqueue port.
-          if (pair[q]) begin
-            second[q].next_hit <= enq[q] && same_row;
-            second_same[q] <= enq[q] && same_requester;
-            if (enq[q]) third[q] <= in.tag;
-          end
-        end
-
-        if (popping[q] && single[q]) begin
-          // Last entry leaves
-          if (enq[q]) begin
-            head[q] <= fresh;
-          end else begin
-            head[q].valid <= 1'b0;
-          end
-        end else if (popping[q]) begin
-          // Second moves up
-          head[q] <= second[q];
-          head[q].age <= age_step(second[q].age);
-          head_next_same[q] <= second_same[q];
-          if (pair[q]) begin
-            if (enq[q]) begin
-              head[q].next_hit <= same_row;
-              head_next_same[q] <= same_requester;
-              second[q] <= fresh;
-              second_same[q] <= 1'b0;
-            end else begin
-              second[q].valid <= 1'b0;
-            end
-          end else begin
-            second[q].tag <= third[q];
-            refill[q] <= 1'b1;
-          end
-        end else if (enq[q]) begin
-          if (!head[q].valid) begin
-            head[q] <= fresh;
-          end else if (single[q]) begin
-            head[q].next_hit <= same_row;
-            head_next_same[q] <= same_requester;
-            second[q] <= fresh;
-            second_same[q] <= 1'b0;
-          end else if (pair[q] && !refill[q]) begin
-            second[q].next_hit <= same_row;
-            second_same[q] <= same_requester;
-            third[q] <= in.tag;
-          end
-        end
-
+        head[q] <= head_next;
+        head_next_same[q] <= head_same_next;
+        second[q] <= second_next;
+        second_same[q] <= second_same_next;
+        third[q] <= third_next;
+        refill[q] <= second_advance;
         if (enq[q]) tail[q] <= in.tag;
       end
     end
