@@ -20,15 +20,17 @@ module oxl_ecc
   );
 
   oxl_ecc_dec u_dec (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ret_valid (ecc.ret_valid),
-      .ret       (ecc.ret),
-      .rd_data   (phy_rd_data),
-      .mark_valid(ecc.mark_valid),
-      .mark_dev  (ecc.mark_dev),
-      .dec_valid (ecc.dec_valid),
-      .dec       (ecc.dec)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ret_valid    (ecc.ret_valid),
+      .ret          (ecc.ret),
+      .rd_data      (phy_rd_data),
+      .mark_valid   (ecc.mark_valid),
+      .mark_dev     (ecc.mark_dev),
+      .dec_valid    (ecc.dec_valid),
+      .dec          (ecc.dec),
+      .dec_rob_sel  (ecc.dec_rob_sel),
+      .dec_merge_sel(ecc.dec_merge_sel)
   );
 
   // The code has no run-time options.

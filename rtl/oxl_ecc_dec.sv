@@ -17,7 +17,9 @@ module oxl_ecc_dec
     input  logic      [     RANKS-1:0]            mark_valid,
     input  logic      [     RANKS-1:0][DEV_W-1:0] mark_dev,
     output logic                                  dec_valid,
-    output dec_out_t                              dec
+    output dec_out_t                              dec,
+    output logic      [ ROB_DEPTH-1:0]            dec_rob_sel,
+    output logic      [  WQ_DEPTH-1:0]            dec_merge_sel
 );
 
   // Input register
@@ -203,6 +205,31 @@ module oxl_ecc_dec
       dec_valid <= 1'b0;
     end else begin
       dec_valid <= slow_valid[SLOW_STAGES-1] || take_fast;
+    end
+  end
+
+  // The host would otherwise decode dec.tag into every reorder-buffer and
+  // write-queue slot, so the decode is done here from the registered tags and
+  // leaves as one-hot selects beside the line.
+  logic [TAG_W-1:0] out_tag;
+  logic             out_load;
+
+  assign out_tag  = slow_valid[SLOW_STAGES-1] ? chk_info.tag : in_info.tag;
+  assign out_load = slow_valid[SLOW_STAGES-1] || take_fast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dec_rob_sel   <= '0;
+      dec_merge_sel <= '0;
+    end else begin
+      dec_rob_sel   <= '0;
+      dec_merge_sel <= '0;
+      if (out_load && !out_tag[TAG_W-1]) begin
+        dec_rob_sel <= ROB_DEPTH'(1) << out_tag[ROB_IDX_W-1:0];
+      end
+      if (out_load && (out_tag[TAG_W-1:WQ_IDX_W] == MERGE_TAG_BASE[TAG_W-1:WQ_IDX_W])) begin
+        dec_merge_sel <= WQ_DEPTH'(1) << out_tag[WQ_IDX_W-1:0];
+      end
     end
   end
 

@@ -36,6 +36,7 @@ module oxl_host_rob
 
     input  logic                       dec_valid,
     input  dec_out_t                   dec,
+    input  logic     [  ROB_DEPTH-1:0] dec_sel,
     output logic     [LINE_ADDR_W-1:0] dec_line,
 
     input  logic [WQ_DEPTH-1:0] src_ready,
@@ -110,7 +111,11 @@ module oxl_host_rob
   logic                         r_pop;
   logic       [            1:0] rq_busy;
   logic       [  ROB_IDX_W-1:0] byp_tag;
+  logic       [  ROB_DEPTH-1:0] byp_ready;
   logic                         bypass;
+  logic       [   AXI_ID_W-1:0] byp_id;
+  logic                         byp_last;
+  logic       [      REQ_W-1:0] byp_req;
   r_meta_t                      byp_meta;
 
   logic       [  ROB_DEPTH-1:0] fwd_cand;
@@ -165,7 +170,7 @@ module oxl_host_rob
   always_comb begin
     for (int t = 0; t < ROB_DEPTH; t++) begin
       tail_match[t] = linked[t] && !has_next[t] && (slot_id[t] == s1_id);
-      tail_leaving[t] = (r_take && (r_sel == ROB_IDX_W'(t))) || (bypass && (byp_tag == ROB_IDX_W'(t)));
+      tail_leaving[t] = (r_take && (r_sel == ROB_IDX_W'(t))) || (bypass && dec_sel[t]);
     end
   end
   assign tail_idx = encode(tail_match);
@@ -194,14 +199,30 @@ module oxl_host_rob
   // already on their way and the one leaving this cycle.
   assign r_pop = rvalid && rready;
   assign rq_busy = rq_count + 2'(r_inflight) - 2'(r_pop);
+  //
+  // The decoded slot is read through the decoder's one-hot select, because a
+  // 64:1 read on dec.tag loads the tag with every slot's logic.
+  always_comb begin
+    byp_id   = '0;
+    byp_last = 1'b0;
+    byp_req  = '0;
+    for (int t = 0; t < ROB_DEPTH; t++) begin
+      byp_ready[t] = dec_sel[t] && head[t] && (state[t] == RS_WAIT);
+      if (dec_sel[t]) begin
+        byp_id   = byp_id | slot_id[t];
+        byp_last = byp_last | slot_last[t];
+        byp_req  = byp_req | requester[t];
+      end
+    end
+  end
+
   assign byp_tag = dec.tag[ROB_IDX_W-1:0];
-  assign bypass   = dec_write && head[byp_tag] && (state[byp_tag] == RS_WAIT) &&
-                    (rq_busy < 2'(QUEUE_DEPTH));
+  assign bypass = (|byp_ready) && (rq_busy < 2'(QUEUE_DEPTH));
   assign r_take = r_any && ((rq_busy + 2'(bypass)) < 2'(QUEUE_DEPTH));
   assign byp_meta = '{
-          id: slot_id[byp_tag],
+          id: byp_id,
           resp: (dec.status == LS_POISONED) ? RESP_SLVERR : RESP_OKAY,
-          last: slot_last[byp_tag],
+          last: byp_last,
           zero: 1'b0
       };
 
@@ -306,9 +327,11 @@ module oxl_host_rob
 
       if (rd_issue) pending[rd_issue_tag] <= 1'b0;
 
-      if (dec_write) begin
-        state[dec.tag[ROB_IDX_W-1:0]]     <= RS_READY;
-        slot_resp[dec.tag[ROB_IDX_W-1:0]] <= (dec.status == LS_POISONED) ? RESP_SLVERR : RESP_OKAY;
+      for (int t = 0; t < ROB_DEPTH; t++) begin
+        if (dec_sel[t]) begin
+          state[t]     <= RS_READY;
+          slot_resp[t] <= (dec.status == LS_POISONED) ? RESP_SLVERR : RESP_OKAY;
+        end
       end
 
       // reads whose slot dropped its write after an uncorrectable merge
@@ -334,12 +357,14 @@ module oxl_host_rob
         has_next[r_sel] <= 1'b0;
       end
 
-      if (bypass) begin
-        state[byp_tag]    <= RS_FREE;
-        pending[byp_tag]  <= 1'b0;
-        linked[byp_tag]   <= 1'b0;
-        head[byp_tag]     <= 1'b0;
-        has_next[byp_tag] <= 1'b0;
+      for (int t = 0; t < ROB_DEPTH; t++) begin
+        if (bypass && dec_sel[t]) begin
+          state[t]    <= RS_FREE;
+          pending[t]  <= 1'b0;
+          linked[t]   <= 1'b0;
+          head[t]     <= 1'b0;
+          has_next[t] <= 1'b0;
+        end
       end
     end
   end
@@ -353,7 +378,7 @@ module oxl_host_rob
       for (int r = 0; r < REQUESTERS; r++) begin
         used_req[r] <= used_req[r] + (ROB_IDX_W + 1)'(split_take && (split_req == REQ_W'(r))) -
                        (ROB_IDX_W + 1)'(r_take && (requester[r_sel] == REQ_W'(r))) -
-                       (ROB_IDX_W + 1)'(bypass && (requester[byp_tag] == REQ_W'(r)));
+                       (ROB_IDX_W + 1)'(bypass && (byp_req == REQ_W'(r)));
       end
       used <= used + (ROB_IDX_W + 1)'(split_take) - (ROB_IDX_W + 1)'(r_take) -
               (ROB_IDX_W + 1)'(bypass);
@@ -436,7 +461,10 @@ module oxl_host_rob
       war_match[t] = pending[t] && (slot_line[t] == war_line);
     end
   end
-  assign dec_line = slot_line[dec.tag[ROB_IDX_W-1:0]];
+  always_comb begin
+    dec_line = '0;
+    for (int t = 0; t < ROB_DEPTH; t++) if (dec_sel[t]) dec_line = dec_line | slot_line[t];
+  end
 
   logic unused_dec;
   assign unused_dec = ^{dec.rank, dec.lost, dec.dev_mask, dec.marked, dec.mark_dev};

@@ -60,6 +60,7 @@ module oxl_host_wq
 
     input  logic                       dec_valid,
     input  dec_out_t                   dec,
+    input  logic     [   WQ_DEPTH-1:0] dec_sel,
     output logic     [LINE_ADDR_W-1:0] dec_line,
     output logic                       dec_scrub,
     output logic                       merge_fail,
@@ -146,6 +147,9 @@ module oxl_host_wq
   logic  [   WQ_IDX_W-1:0]                dec_slot;
   logic                                   m_poison;
   logic                                   m_strb_full;
+  logic  [   WQ_DEPTH-1:0]                strb_all;
+  logic  [    AXI_STRB_W-1:0]             m_strb;
+  logic                                   m_scrub;
   logic                                   m_marked_only;
   logic                                   m_fill;
   logic                                   m_drop;
@@ -256,9 +260,9 @@ module oxl_host_wq
     hit_any   = |hit_w;
     hit_s_any = |hit_s;
     w_fwd_wait = w_request && (|(counted & eq_w));
-    hold_w = (|(counted & eq_w)) || (|(hit_w & locked)) || (dec_merge && hit_w[dec_slot]) ||
+    hold_w = (|(counted & eq_w)) || (|(hit_w & locked)) || (|(dec_sel & hit_w)) ||
              (s1_mem && (s1_line == w_line)) || (!hit_any && !free_any);
-    hold_s = (|(counted & eq_s)) || (|(hit_s & locked)) || (dec_merge && hit_s[dec_slot]) ||
+    hold_s = (|(counted & eq_s)) || (|(hit_s & locked)) || (|(dec_sel & hit_s)) ||
              (s1_mem && (s1_line == scrub_line)) || (!hit_s_any && !free_any);
   end
 
@@ -325,30 +329,42 @@ module oxl_host_wq
   assign merge_id = slot_id[merge_slot];
 
   // Merge result
+  //
+  // The merged slot is read through the decoder's one-hot select, which keeps
+  // dec.tag off every slot's logic.
+  always_comb begin
+    m_strb   = '0;
+    dec_line = '0;
+    for (int s = 0; s < WQ_DEPTH; s++) begin
+      strb_all[s] = &strb[s];
+      if (dec_sel[s]) begin
+        m_strb   = m_strb | strb[s];
+        dec_line = dec_line | line[s];
+      end
+    end
+  end
+
   assign m_poison = (dec.status == LS_POISONED);
-  assign m_strb_full = &strb[dec_slot];
+  assign m_strb_full = |(dec_sel & strb_all);
+  assign m_scrub = |(dec_sel & scrub);
   // The cancel uses the mark the line was decoded with, not the current one
   assign m_mark_onehot = DEVICES'(1) << dec.mark_dev;
   assign m_marked_only = dec.marked && ((dec.dev_mask & ~m_mark_onehot) == '0);
   assign m_fill = dec_merge && !m_poison && !m_strb_full;
   assign m_drop = dec_merge && m_poison && !m_strb_full;
-  assign m_scrub_cancel = dec_merge && scrub[dec_slot] && !m_poison &&
+  assign m_scrub_cancel = dec_merge && m_scrub && !m_poison &&
                           ((dec.status == LS_CLEAN) || m_marked_only);
-  assign merge_fail = m_drop && !scrub[dec_slot];
-  assign dec_line = line[dec_slot];
-  assign dec_scrub = scrub[dec_slot];
+  assign merge_fail = m_drop && !m_scrub;
+  assign dec_scrub = m_scrub;
 
   // a lost line arrives poisoned, which is all the merge needs to know
   logic unused_lost;
   assign unused_lost = ^{dec.lost, dec.rank};
 
   always_comb begin
-    resolve     = '0;
-    resolve_err = '0;
-    src_poison  = '0;
-    if (dec_merge) resolve[dec_slot] = 1'b1;
-    if (merge_fail) resolve_err[dec_slot] = 1'b1;
-    if (m_drop) src_poison[dec_slot] = 1'b1;
+    resolve     = dec_sel;
+    resolve_err = merge_fail ? dec_sel : '0;
+    src_poison  = m_drop ? dec_sel : '0;
     // a beat that fills the strobes before the merge read is sent ends the wait
     if (w_coal && coal_full) resolve = resolve | (hit_w & merge_req & ~(merge_take ? merge_first : '0));
   end
@@ -439,10 +455,12 @@ module oxl_host_wq
         merge_out[merge_slot] <= 1'b1;
       end
 
-      if (dec_merge) begin
-        merge_out[dec_slot] <= 1'b0;
-        if (!m_poison) full[dec_slot] <= 1'b1;
-        if (m_drop || m_scrub_cancel) doomed[dec_slot] <= 1'b1;
+      for (int s = 0; s < WQ_DEPTH; s++) begin
+        if (dec_sel[s]) begin
+          merge_out[s] <= 1'b0;
+          if (!m_poison) full[s] <= 1'b1;
+          if (m_drop || m_scrub_cancel) doomed[s] <= 1'b1;
+        end
       end
     end
   end
@@ -461,7 +479,7 @@ module oxl_host_wq
     ram_wr_en   = m_fill || wbuf_pop;
     ram_wr_addr = dec_slot;
     ram_wr_data = dec.data;
-    ram_wr_mask = ~byte_mask(strb[dec_slot]);
+    ram_wr_mask = ~byte_mask(m_strb);
     if (!m_fill) begin
       ram_wr_addr = wbuf[wbuf_rd_ptr].slot;
       ram_wr_data = wbuf[wbuf_rd_ptr].data;

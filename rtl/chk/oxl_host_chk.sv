@@ -38,6 +38,8 @@ module oxl_host_chk
     input logic                stray,
     input logic                dec_valid,
     input logic [   TAG_W-1:0] dec_tag,
+    input logic [ROB_DEPTH-1:0] dec_rob_sel,
+    input logic [ WQ_DEPTH-1:0] dec_merge_sel,
     input logic [         6:0] ret_pending,
     input logic                rd_issue,
 
@@ -153,6 +155,13 @@ module oxl_host_chk
                                      (dec_tag < WQ_TAG_BASE) |-> merge_out[dec_tag[WQ_IDX_W-1:0]]);
   a_dec_not_write_tag :
   assert property (dec_valid |-> dec_tag < WQ_TAG_BASE);
+  a_dec_rob_sel :
+  assert property (dec_rob_sel == ((dec_valid && (dec_tag < MERGE_TAG_BASE)) ?
+                                   (ROB_DEPTH'(1) << dec_tag[ROB_IDX_W-1:0]) : '0));
+  a_dec_merge_sel :
+  assert property (dec_merge_sel == ((dec_valid && (dec_tag >= MERGE_TAG_BASE) &&
+                                      (dec_tag < WQ_TAG_BASE)) ?
+                                     (WQ_DEPTH'(1) << dec_tag[WQ_IDX_W-1:0]) : '0));
   a_pend_not_resolved :
   assert property (pend_set |-> $onehot(pend_mask) && ((pend_mask & resolve) == '0));
   a_err_resolves :
@@ -251,6 +260,8 @@ bind oxl_host oxl_host_chk u_host_chk (
     .stray          (stray),
     .dec_valid      (ecc.dec_valid),
     .dec_tag        (ecc.dec.tag),
+    .dec_rob_sel    (ecc.dec_rob_sel),
+    .dec_merge_sel  (ecc.dec_merge_sel),
     .ret_pending    (ret_pending),
     .rd_issue       (rd_issue),
     .slot_valid     (u_wq.valid),
