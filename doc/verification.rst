@@ -377,11 +377,18 @@ without a verdict, a build error or a wall-clock time-out of 1,200 seconds
 is not a kill, and it fails the target. The target also fails when a fault
 that the table lists as killed survives. It prints one line a fault.
 
-Of the 30 faults, 26 are killed by their listed test. Twenty-two of the
-first draw were killed by the first test tried, and ``m19``, ``m21`` and
-``m25`` by the second. The redrawn ``m06`` was killed by the first test
-tried. The four others were each run against two to six further tests,
-which are named in the table:
+Three drawn lines (``m04`` in the scheduler queue, ``m26`` in the host
+write queue and ``m29`` in the register file) were rewritten by later work
+on the RTL and were redrawn by the rule above, from the shuffle of the RTL
+as it stood then. They became the column finalist's issued flag in
+``oxl_timing_issue.sv``, the third coefficient of the erasure mode in
+``oxl_ecc_lane.sv`` and the same-requester bit of the write pool in
+``oxl_sched_queue.sv``.
+
+Of the 30 faults, 27 are killed by their listed test. ``m03``, ``m07`` and
+``m08`` had survived every test tried, and the tests ``patrol_interval``,
+``reset_drfm`` and ``drain_write_only`` were written from the specification
+for them. Each now kills its fault. Two faults survive and one is waived:
 
 .. list-table::
    :header-rows: 1
@@ -390,26 +397,20 @@ which are named in the table:
      - line
      - change
      - outcome
-   * - ``m03``
-     - ``oxl_scrub.sv``, patrol due flag
-     - patrol stays due after a take
-     - survives. A new test is needed: with PATROL_INTERVAL at 1,000 and
-       no other traffic for 20,000 cycles, PATROL_LINE must advance by
-       20 plus or minus 1.
-   * - ``m08``
-     - ``oxl_sched.sv``, queued-read count
-     - the queued-read count counts writes
-     - survives. A new test is needed: write-only full-line traffic above
-       the high watermark with DRAIN_WR_MAX at 4 for 2,000 cycles must raise
-       CNT_DRAIN about once per four WRs, because with no read queued the
-       read minimum does not hold back the next drain.
-   * - ``m07``
-     - ``oxl_refresh.sv``, maintenance choice
-     - reset of the maintenance choice dropped
-     - survives, and is not equivalent (see below). A new test is needed:
-       a reset of five cycles while a rank holds a posted DRFM that has not
-       issued, and then no ACT, must leave CNT_DRFM at 0, because no
-       DRFM has been posted since the reset.
+   * - ``m04``
+     - ``oxl_timing_issue.sv``, issued flag of the column finalist
+     - the issued column finalist is also reported as rejected
+     - survives random_rw, rowhit_no_duplicate, timing_commit, random_hot
+       and perf_target1. The command still issues and is broadcast, so the
+       extra reject may be a no-op for the scheduler. This is neither
+       tested nor proved.
+   * - ``m29``
+     - ``oxl_sched_queue.sv``, same-requester bit of the write pool
+     - every queued write is taken as the same requester as the one before
+     - survives row_hit_limit, maint_hit_limit, random_hot,
+       drain_write_only and perf_target2. A new test is needed: the
+       row-hit limit on a bank's write queue while a second requester's
+       write waits behind a first requester's row hits.
    * - ``m15``
      - ``oxl_host_wq.sv``, write-descriptor reset
      - reset of the write-descriptor registers dropped
@@ -420,15 +421,9 @@ which are named in the table:
        and recovery) holds reset for at least five cycles. This was
        argued, not proved.
 
-``make mutants`` with JOBS=3 ran 14 unmutated runs and the 30 faults in 2
-minutes, with 26 killed, the three survivors and the one waiver as listed,
-and passed. Its build took 22 minutes of wall-clock time on a machine with
-a load of about 25 on eight cores, because the RTL had changed since the
-ccache was filled. The build was made from the table's faults as they
-stand. The table's notes and the script's equivalence command changed
-before the run, so the copy was written again, found identical to the
-built one and not built again. An earlier run with a warm ccache built in 51 seconds, and a run
-without a ccache pays the cold build in full.
+``make mutants`` runs in CI. On the integrated tree it ran 16 unmutated
+runs and the 30 faults with 27 killed and the survivors and waiver as
+listed. Its build is a full build of the testbench on the copy.
 
 Equivalence across reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -458,7 +453,8 @@ reset does not exist.
 unmutated miter passed its 12 cycles in 62 seconds, and ``abc pdr`` found a
 counterexample to the ``m07`` miter in 39 seconds, at step 5, the first
 cycle after the reset. ``m07`` is therefore not equivalent, and its
-reasoning in the earlier table was wrong. The choice register holds its
+reasoning in the first table was wrong, and ``reset_drfm`` now kills it in
+simulation. The choice register holds its
 value while the held request is not done, and a held DRFM is always urgent.
 A ``sel_q`` that holds DRFM when reset starts, from its power-up value or
 from a DRFM in progress, therefore stays there through the reset, because no

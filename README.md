@@ -96,30 +96,30 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs three targets side by side, and the unit testbenches run while the
-top-level testbench builds. A clean run of `.ci/run` took about 7 minutes on
-8 cores.
+It runs five targets side by side, and the unit testbenches run while the
+top-level testbench builds.
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the RTL, with and without the bound checkers |
 | `make test` | the ECC unit testbench with target 4, the refresh unit testbench, and the top-level suite of `dv/tests/tests.txt` with assertions on and random initial state |
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
+| `make formal-ci` | the SymbiYosys proofs of `make formal` except the scheduler's blacklist bound, which is undecided, and the same properties in Verilator |
+| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test, after the unmutated copy passes every listed test |
 
-Other targets, not run in CI: `make model` (the Murphi ordering models,
-with rumur from Debian), `make formal` (SymbiYosys proofs at one rank of two
-banks), `make synth` (synthesis and timing of the whole controller on ASAP7
-with the OpenROAD flow in `$FLOW_HOME`, see `syn/`) and `make synth-units`
-(every unit synthesized as its own top from the same config and SDC, at
-1,667 ps with 500 ps input and output delays on every port, reporting cells,
-flops, macros, area and the worst slow-corner paths of each). `make coverage` (line,
-branch and cover-point coverage of the RTL over every test, see
-`doc/verification.rst`). `make ecc-target4` and `make
-refresh-test` run parts of `make test` on their own.
-`make mutants` runs the planted faults of `dv/mutants/mutants.tsv` on a copy
-of the RTL, and `make mutants-equiv` checks one of them against the
-unmutated refresh unit with SymbiYosys (see the verification document,
-Mutants).
+Other targets, not run in CI: `make formal` (every proof, the blacklist
+bound included, so it fails while that proof is undecided), `make coverage`
+(line, branch and cover-point coverage of the RTL over every test, see
+`doc/verification.rst`, left out of CI because its build takes too long for
+it), `make model` (the Murphi ordering models, with rumur from Debian),
+`make mutants-equiv` (one planted fault against the unmutated refresh unit
+with SymbiYosys across reset), `make synth` (synthesis and timing of the
+whole controller on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, see
+`syn/`) and `make synth-units` (every unit synthesized as its own top from
+the same config and SDC, at 1,667 ps with 500 ps input and output delays on
+every port, reporting cells, flops, macros, area and the worst slow-corner
+paths of each). `make ecc-target4` and `make refresh-test` run parts of
+`make test` on their own.
 
 Tools used: Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
 the PyPI packages galois and reedsolo (installed by `.ci/run`).
@@ -134,7 +134,7 @@ describes unless the row says otherwise.
 | --- | --- | --- | --- |
 | 1. uniform random reads over both ranks | 90% of the activation bound set by tFAW and tRRD_S | 60.6% of the bound with all-bank refresh, 63.6% with same-bank refresh at tREFI2; the data-bus ceiling 4/(4+tRANK) is 66.7%, so these are 90.9% and 95.4% of it | `make test` (perf_target1, perf_target1_refsb) |
 | 2. one streamer and seven random requesters | no random requester's mean latency above 2.0 times its latency alone | 1.19 times (42.1 cycles alone, from ARVALID), with the streamer at 16 bursts of 4 KB outstanding | `make test` (perf_target2) |
-| 3. RFM and DRFM cost under uniform traffic | under 4% of target 1's throughput | 0.01% at the lowest post level without saturation (POST_LEVEL 301, window of 64 refreshes), measured before the sizing correction that raised that level to 306 | `make test` (perf_target3) |
+| 3. RFM and DRFM cost under uniform traffic | under 4% of target 1's throughput | 0.01% at the lowest post level without saturation (POST_LEVEL 306, window of 64 refreshes) | `make test` (perf_target3) |
 | 4. 1,000,000 lines with random three-device corruption | fewer than 10 silently miscorrected | 0 with no device marked, 0 with a marked device | `make ecc-target4` (also in `make test`) |
 
 Target 1 cannot be met at the default set by any scheduler. One rank gives
@@ -148,11 +148,11 @@ Other figures from `make test`:
 
 | run | result | test |
 | --- | --- | --- |
-| row hammer, victim limit T at or above the lowest figure without saturation (short tREFI) | no victim above T in double-sided, 16-row many-sided, 24-row, window-straddling and same-bank runs (largest count 107 against T = 15,390) | hammer_double_sided, hammer_many_sided, hammer_wide, hammer_straddle, hammer_same_bank |
-| row hammer, low T with the table saturated | no victim above T (for example 47 against 96, 12 against 32), saturation posts counted and signalled | the same tests with `_low` |
+| row hammer, victim limit T at or above the lowest figure without saturation (short tREFI) | no victim above T in double-sided, 16-row many-sided, 24-row, window-straddling and same-bank runs (largest count 101 against T = 15,420) | hammer_double_sided, hammer_many_sided, hammer_wide, hammer_straddle, hammer_same_bank |
+| row hammer, low T with the table saturated | no victim above T (for example 31 against 96, 7 against 32), saturation posts counted and signalled | the same tests with `_low` |
 | unloaded read latency, one read at a time to a closed bank | mean 41.6 cycles from ARVALID (minimum 34), against about 33 in the plan | unloaded_read_latency |
 | back-to-back row misses of one requester to one bank | one ACT per 29.0 cycles, which is tRC | act_to_act_miss |
-| reads under a saturated full-line write stream | worst read latency 132 cycles against the stated bound of 361 | drain_read_wait |
+| reads under a saturated full-line write stream | worst read latency 245 cycles against the stated bound of 361 | drain_read_wait |
 | single-line probes from four and from eight requesters | 0.608 and 0.616 lines per cycle | probe_requesters |
 | probe ARREADY wait with a streamer at 16 bursts outstanding | 0 cycles | streamer_probe_arready |
 
@@ -160,12 +160,12 @@ Other runs, outside CI:
 
 | run | result | target |
 | --- | --- | --- |
-| line and branch coverage of the RTL over the top-level suite and both unit testbenches | 96.0% of line points and 96.5% of branch points against the 90% target, measured before the RTL exclusions were added; none of the five cover points of the test plan exists yet | `make coverage` |
-| ordering models | both models pass (message model 465,139 states in 21 s, pipeline model 1,135,527 states in 209 s, and 423,707 states in 74 s with merge fills of another line); all 14 deliberately weakened copies are caught | `make model` |
-| timing unit at one rank of two banks | 21 rule assertions proved unbounded (abc pdr) in 199 s, run by hand with sby on this harness on the timing unit of this round before integration | `make formal` (timing harness) |
-| scheduler at one rank of two banks | bounded proof at depth 17 passes; the blacklist bound at depth 40 passed on the scheduler before its second set of changes and was stopped undecided at step 37 after them, so it is not claimed | `make formal` (scheduler) |
+| line and branch coverage of the RTL over the top-level suite and both unit testbenches | 96.0% of line points and 96.5% of branch points against the 90% target, measured before this round's RTL changes and before the RTL exclusions; the five cover points were written later and have not been measured | `make coverage` |
+| ordering models | both models pass (message model 465,139 states in 21 s, pipeline model 1,135,527 states in 209 s, and 423,707 states in 74 s with merge fills of another line); all 14 deliberately weakened copies are caught; run before this round's host changes, which move some cycles (doc/interface.rst, Bursts), and not rerun | `make model` |
+| timing unit at one rank of two banks | 21 rule assertions proved unbounded (abc pdr) in 359 s, and every cover reached | `make formal-ci` (in CI) |
+| scheduler at one rank of two banks | bounded proof at depth 17 passes and every cover is reached; the blacklist bound at depth 40 was stopped undecided at step 32 on this round's first scheduler pass and was not rerun on the final scheduler, so it is not claimed | `make formal-ci` (in CI), `make formal` (bound) |
 | whole controller at 1,667 ps, slow corner, before placement | 431,899 cells, 54,677 flops, 24 macros, 62,200 um2, worst slack -646 ps; measured on the tree before this round's changes, in about 100 minutes | `make synth` |
-| every unit at 1,667 ps, slow corner, before placement | setup met in oxl_map (+945 ps), oxl_ecc (+646 ps) and oxl_scrub (+139 ps); worst slack -413 ps in oxl_host, -404 ps in oxl_refresh, -64 ps in oxl_sched, -36 ps in oxl_timing and -23 ps in oxl_regs, measured on those units before this round's later changes | `make synth-units` |
+| every unit at 1,667 ps, slow corner, before placement | setup met in oxl_map (+471 ps), oxl_ecc (+663 ps), oxl_refresh (+115 ps), oxl_scrub (+160 ps) and oxl_regs (+363 ps); worst slack -36 ps in oxl_host (5,540 endpoints, s_axi_wvalid into the AR burst queues); oxl_sched and oxl_timing SCHED_TIMING_RESULT | `make synth-unit-<unit>` (`make synth-units`) |
 
 The formal harnesses, their fixed small timing set and their limits are in
 `doc/verification.rst`.
@@ -213,13 +213,16 @@ are reported but do not fail `make test`.
 
 - Target 1 is missed (perf_target1, perf_target1_refsb): the 90% target lies
   above the 66.7% data-bus ceiling at the default set, as explained above.
-- Setup is not met before placement in oxl_host, oxl_refresh, oxl_sched,
-  oxl_timing and oxl_regs (`make synth-units`), and the whole controller has
-  -646 ps (`make synth`). The worst paths are the scrub-line compare and
-  slot allocation in the host, the serial RAA maximum over a bank set in the
-  refresh unit, the queue head update after a pop in the scheduler, and the
-  APB write decode. Both runs predate part of this round's RTL, and neither
-  has been repeated on it.
+- Setup is not met before placement in oxl_host (-36 ps, `make
+  synth-unit-oxl_host`). Its worst path runs from s_axi_wvalid through the
+  forward-wait compare and the splitter's tag block into the AR burst
+  queues. Two passes removed the earlier host paths (the scrub-line compare,
+  slot allocation and the decoder tag fanout), and registering the forward
+  wait into the splitter is the next step. SYNTH_KNOWN_ISSUE
+- The whole controller has not been synthesized on this tree. The last
+  finished `make synth` (431,899 cells, worst slack -646 ps on the APB
+  write decode) is from the tree before the previous round's changes, and
+  the APB decode is now registered in the setup phase.
 - reset_recovery fails on both seeds, because its stimulus does not reach a
   REFab of an idle rank while the other rank has rows open and RDs in
   flight (seed 2 reached it before this round's RTL changes moved the
@@ -230,12 +233,13 @@ are reported but do not fail `make test`.
 - rfm_top fails on seed 2: after an RFM of the hammered bank set, the rank
   issues an RFM of another set whose RAA counts are all 0 by the reference
   count and whose banks took no ACT in the 600 cycles before. A set with no
-  bank at RAAIMT should take no RFM.
+  bank at RAAIMT should take no RFM. The RFM path is extra protection, and
+  the victim bound does not rely on it.
 - The unloaded read latency is 41.6 cycles against about 33 in the plan.
 - The scheduler's rule that the other kind of column command issues only
-  where the preferred kind is absent has no bound-checker assertion. A first
-  pair of assertions fired because they defined a queued read and an
-  eligible write differently from the scheduler, and they were removed.
+  where the preferred kind is absent is checked by two bound-checker
+  assertions (a_wr_no_read, a_rd_no_write) that fired in no test, but how
+  often their conditions arose in the tests has not been counted.
 - A blacklisted request has no service bound while other requesters compete
   (the Scheduling section of the interface specification says why). The
   bound of 24 cycles holds only for a request that is alone.
@@ -254,16 +258,18 @@ are reported but do not fail `make test`.
   so CNT_DRFM_MERGE has not been exercised.
 - The host event queue never filled under the PHY fault storm, so
   CNT_EVENT_DROP has been seen only at 0.
-- The scheduler proofs are bounded, the timing proof runs at a small fixed
-  timing set at one bank group, and neither has been rerun on the integrated
-  tree.
-- Three of the 30 planted faults of `make mutants` survive without a
-  killing test: the patrol staying due after a take (m03), the queued-read
-  count of the drain rule counting writes (m08), and the dropped reset of
-  the refresh unit's maintenance choice (m07), which `make mutants-equiv`
-  shows is not equivalent, because a held DRFM choice survives a reset. One
-  more, a dropped reset of registers that reload every cycle (m15), is
-  waived by reasoning.
+- The scheduler proofs are bounded (depth 17), and the scheduler's
+  blacklist bound at depth 40 is undecided, so `make formal` fails and CI
+  runs `make formal-ci` without it. The timing proof runs at a small fixed
+  timing set at one bank group.
+- `make coverage` is not run in CI, because its build alone took 53 minutes
+  on a loaded machine, and it has not been rerun on this tree.
+- Two of the 30 planted faults of `make mutants` survive: the column
+  finalist's issued flag cleared (m04), which may be harmless but is neither
+  tested nor proved, and the same-requester bit of the write pool forced
+  (m29), which needs a test of the row-hit limit on a write queue. One more,
+  a dropped reset of registers that reload every cycle (m15), is waived by
+  reasoning.
 - The test plan's five cover points (`dv/cov/cover_points.txt`) are written
   in `rtl/chk/oxl_top_cover.sv`, but `make coverage` has not been rerun since,
   so whether each is hit is not known, and the coverage figures above predate
