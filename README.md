@@ -165,7 +165,7 @@ Other runs, outside CI:
 | timing unit at one rank of two banks | 21 rule assertions proved unbounded (abc pdr) in 359 s, and every cover reached | `make formal-ci` (in CI) |
 | scheduler at one rank of two banks | bounded proof at depth 17 passes and every cover is reached; the blacklist bound at depth 40 was stopped undecided at step 32 on this round's first scheduler pass and was not rerun on the final scheduler, so it is not claimed | `make formal-ci` (in CI), `make formal` (bound) |
 | whole controller at 1,667 ps, slow corner, before placement | 431,899 cells, 54,677 flops, 24 macros, 62,200 um2, worst slack -646 ps; measured on the tree before this round's changes, in about 100 minutes | `make synth` |
-| every unit at 1,667 ps, slow corner, before placement | setup met in oxl_map (+471 ps), oxl_ecc (+663 ps), oxl_refresh (+115 ps), oxl_scrub (+160 ps) and oxl_regs (+363 ps); worst slack -36 ps in oxl_host (5,540 endpoints, s_axi_wvalid into the AR burst queues); oxl_sched and oxl_timing SCHED_TIMING_RESULT | `make synth-unit-<unit>` (`make synth-units`) |
+| every unit at 1,667 ps, slow corner, before placement | setup met in oxl_map (+471 ps), oxl_ecc (+663 ps), oxl_refresh (+115 ps), oxl_scrub (+160 ps) and oxl_regs (+363 ps); worst slack -36 ps in oxl_host (5,540 endpoints, s_axi_wvalid into the AR burst queues); oxl_sched and oxl_timing not measured on this tree, because their runs had not finished | `make synth-unit-<unit>` (`make synth-units`) |
 
 The formal harnesses, their fixed small timing set and their limits are in
 `doc/verification.rst`.
@@ -218,7 +218,9 @@ are reported but do not fail `make test`.
   forward-wait compare and the splitter's tag block into the AR burst
   queues. Two passes removed the earlier host paths (the scrub-line compare,
   slot allocation and the decoder tag fanout), and registering the forward
-  wait into the splitter is the next step. SYNTH_KNOWN_ISSUE
+  wait into the splitter is the next step. oxl_sched and oxl_timing have no
+  figure on this tree (the last ones, -64 ps and -36 ps, are from before the
+  previous round), because their runs did not finish in time.
 - The whole controller has not been synthesized on this tree. The last
   finished `make synth` (431,899 cells, worst slack -646 ps on the APB
   write decode) is from the tree before the previous round's changes, and
