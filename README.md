@@ -97,7 +97,8 @@ make ci
 ```
 
 It runs five targets side by side, and the unit testbenches run while the
-top-level testbench builds.
+top-level testbench builds. A clean run of `.ci/run` took about 13 minutes
+on 8 cores.
 
 | target | what it runs |
 | --- | --- |
