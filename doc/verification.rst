@@ -155,10 +155,10 @@ drain mode is entered.
        16 cycles per request allowed outstanding, so none is lost
 
 The scheduler proofs are bounded. The task ``bound`` allows one request at a
-time and runs 32 cycles from reset. The first grant blacklists its
+time and runs 40 cycles from reset. The first grant blacklists its
 requester, and in the cover trace it reaches the broadcast in cycle 11 and
 the watched request starts in cycle 12. The depth lets every watched request
-that starts by cycle 14 run for the full N = 16 cycles. Later starts, after
+that starts by cycle 22 run for the full N = 16 cycles. Later starts, after
 a longer history, are not covered by the proof. Because a lone request is
 issued with auto-precharge, the bank is always closed when a watched request
 starts in this task, and the case of an open row that must be precharged
