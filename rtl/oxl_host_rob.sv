@@ -104,9 +104,13 @@ module oxl_host_rob
   logic       [  ROB_IDX_W-1:0] tail_idx;
 
   logic       [  ROB_DEPTH-1:0] r_cand;
-  logic       [  ROB_IDX_W-1:0] r_ptr;
+  logic       [  ROB_DEPTH-1:0] r_pick;
   logic       [  ROB_IDX_W-1:0] r_sel;
-  logic                         r_any;
+  logic                         r_pick_valid;
+  logic       [  ROB_DEPTH-1:0] r_last;
+  logic       [  ROB_DEPTH-1:0] r_next_pick;
+  logic       [  ROB_IDX_W-1:0] r_next_sel;
+  logic                         r_next_any;
   logic                         r_take;
   logic                         r_inflight;
   r_meta_t                      r_inflight_meta;
@@ -156,6 +160,14 @@ module oxl_host_rob
   logic       [     LINE_W-1:0] ram_wr_data;
   logic       [     LINE_W-1:0] ram_rd_data;
 
+  // Slots above the one bit set
+  function automatic logic [ROB_DEPTH-1:0] above(input logic [ROB_DEPTH-1:0] onehot);
+    logic [ROB_DEPTH-1:0] bits;
+    bits[0] = 1'b0;
+    for (int i = 1; i < ROB_DEPTH; i++) bits[i] = bits[i-1] | onehot[i-1];
+    return bits;
+  endfunction
+
   // Free slot
   always_comb begin
     for (int t = 0; t < ROB_DEPTH; t++) is_free[t] = (state[t] == RS_FREE);
@@ -169,7 +181,7 @@ module oxl_host_rob
   always_comb begin
     for (int t = 0; t < ROB_DEPTH; t++) begin
       tail_match[t] = linked[t] && !has_next[t] && (slot_id[t] == s1_id);
-      tail_leaving[t] = (r_take && (r_sel == ROB_IDX_W'(t))) || (bypass && dec_sel[t]);
+      tail_leaving[t] = (r_take && r_pick[t]) || (bypass && dec_sel[t]);
     end
   end
   assign tail_idx = onehot_index(tail_match);
@@ -183,15 +195,42 @@ module oxl_host_rob
     end
   end
 
-  // R channel pick, round-robin over chain heads
+  // R channel pick
+  //
+  // The pick is registered one cycle ahead of its RAM read, because a pick
+  // straight into the read and the beat's metadata misses the cycle. A
+  // picked slot stays ready and at its chain head until it is taken, so the
+  // pick is held until then. While a pick is taken, its successor in the
+  // chain is offered as if it were already the head, so one ARID still
+  // streams a beat a cycle. Round-robin over the slots after the last pick.
   always_comb begin
+    logic [ROB_DEPTH-1:0] after;
     logic [ROB_DEPTH-1:0] upper;
+    after = above(r_pick_valid ? r_pick : r_last);
     for (int t = 0; t < ROB_DEPTH; t++) begin
-      r_cand[t] = (state[t] == RS_READY) && head[t];
-      upper[t]  = r_cand[t] && (ROB_IDX_W'(t) >= r_ptr);
+      r_cand[t] = (state[t] == RS_READY) && !(r_pick_valid && r_pick[t]) &&
+                  (head[t] || (r_pick_valid && linked[t] && (prev_slot[t] == r_sel)));
+      upper[t]  = r_cand[t] && after[t];
     end
-    r_any = |r_cand;
-    r_sel = (|upper) ? onehot_index(first_set(upper)) : onehot_index(first_set(r_cand));
+    r_next_any  = |r_cand;
+    r_next_pick = (|upper) ? first_set(upper) : first_set(r_cand);
+    r_next_sel  = onehot_index(r_next_pick);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_pick_valid <= 1'b0;
+      r_pick       <= '0;
+      r_sel        <= '0;
+      r_last       <= '0;
+    end else begin
+      if (r_pick_valid) r_last <= r_pick;
+      if (r_take || !r_pick_valid) begin
+        r_pick_valid <= r_next_any;
+        r_pick       <= r_next_pick;
+        r_sel        <= r_next_sel;
+      end
+    end
   end
 
   // Two-entry R queue. The bypass goes first, and each pick counts the beats
@@ -219,7 +258,7 @@ module oxl_host_rob
   assign dec_poison = (dec.status == LS_POISONED);
   assign byp_tag = dec.tag[ROB_IDX_W-1:0];
   assign bypass = (|byp_ready) && (rq_busy < 2'(QUEUE_DEPTH));
-  assign r_take = r_any && ((rq_busy + 2'(bypass)) < 2'(QUEUE_DEPTH));
+  assign r_take = r_pick_valid && ((rq_busy + 2'(bypass)) < 2'(QUEUE_DEPTH));
   assign byp_meta = '{
           id: byp_id,
           resp: dec_poison ? RESP_SLVERR : RESP_OKAY,
@@ -286,7 +325,7 @@ module oxl_host_rob
       .WIDTH(LINE_W)
   ) u_ram (
       .clk    (clk),
-      .rd_en  (r_take && !slot_zero[r_sel]),
+      .rd_en  (r_pick_valid && !slot_zero[r_sel]),
       .rd_addr(r_sel),
       .rd_data(ram_rd_data),
       .wr_en  (ram_wr_en),
@@ -396,14 +435,12 @@ module oxl_host_rob
   // R pipeline: RAM read, then the queue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      r_ptr      <= '0;
       r_inflight <= 1'b0;
       rq_count   <= '0;
       rq_wr_ptr  <= 1'b0;
       rq_rd_ptr  <= 1'b0;
     end else begin
       r_inflight <= r_take;
-      if (r_take) r_ptr <= r_sel + 1'b1;
       rq_wr_ptr <= rq_wr_ptr ^ r_inflight ^ bypass;
       if (r_pop) rq_rd_ptr <= !rq_rd_ptr;
       rq_count <= rq_count + 2'(r_inflight) + 2'(bypass) - 2'(r_pop);
