@@ -528,6 +528,31 @@ The descriptor register of oxl_map is the only boundary register on this
 path that the units' own stages do not already contain. Output registers
 that oxl_host may add on its R channel will add their cycles here.
 
+A line that cannot take the bypass waits in its reorder-buffer slot for the
+R pick. That happens to a forwarded read, to a line decoded while an older
+line of its ARID still waits, and to a line that finds the R queue full.
+The pick is registered a cycle ahead of the reorder-buffer read, so such a
+line takes the stages below, counted from the cycle ``c`` in which its slot
+is ready and heads its ARID chain. While a pick is taken, the next slot of
+the same chain can already be picked, so one ARID still leaves a beat a
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycles
+     - done in cycle
+   * - R pick register
+     - 1
+     - ``c + 1``
+   * - reorder-buffer read, in-flight register
+     - 1
+     - ``c + 2``
+   * - R queue, ``s_axi_rvalid`` with ``s_axi_rready`` high
+     - 1
+     - ``c + 3``
+
 A read waits longer than this when its rank is busy. All-bank refresh takes
 a rank for tRFC (708 nCK, 177 cycles) once per tREFI (2,340 cycles), so a
 read that arrives just after a REFab of its rank waits up to 177 cycles more,

@@ -7,7 +7,13 @@
 // order per ARID, and write responses leave in AW order.
 module oxl_host
   import oxl_pkg::*;
-(
+#(
+    parameter int unsigned ROB_DEPTH_P = ROB_DEPTH,
+    parameter int unsigned WQ_DEPTH_P = WQ_DEPTH,
+    parameter int unsigned AR_QUEUE_DEPTH_P = AR_QUEUE_DEPTH,
+    localparam int unsigned ROB_PTR_W = $clog2(ROB_DEPTH_P),
+    localparam int unsigned WQ_PTR_W = $clog2(WQ_DEPTH_P)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -58,6 +64,13 @@ module oxl_host
   localparam int unsigned EV0_DEPTH = 4;
   localparam int unsigned EV1_DEPTH = 8;
 
+  // The tag layout is fixed, so the sizes can only shrink. The burst queue
+  // keeps one entry in its head register and at least two in its FIFO.
+  if ((ROB_DEPTH_P < 2) || (ROB_DEPTH_P > ROB_DEPTH) || (WQ_DEPTH_P < 2) ||
+      (WQ_DEPTH_P > WQ_DEPTH) || (AR_QUEUE_DEPTH_P < 3)) begin : g_size_check
+    $error("oxl_host: sizes out of range");
+  end
+
   // Issue broadcast decode
   issue_t                                             col_cmd;
   logic                                               rd_issue;
@@ -66,22 +79,22 @@ module oxl_host
 
   // Read side
   logic                                               rob_free_valid;
-  logic        [          ROB_IDX_W-1:0]              rob_free_idx;
-  logic        [         REQUESTERS-1:0][ROB_IDX_W:0] rob_used_req;
-  logic        [            ROB_IDX_W:0]              rob_used;
+  logic        [          ROB_PTR_W-1:0]              rob_free_idx;
+  logic        [         REQUESTERS-1:0][ROB_PTR_W:0] rob_used_req;
+  logic        [            ROB_PTR_W:0]              rob_used;
   logic                                               split_take;
   logic        [              REQ_W-1:0]              split_req;
   logic                                               s1_valid;
   logic                                               s1_next_mem;
   logic        [        LINE_ADDR_W-1:0]              s1_next_line;
   logic                                               s1_mem;
-  logic        [          ROB_IDX_W-1:0]              s1_tag;
+  logic        [          ROB_PTR_W-1:0]              s1_tag;
   logic        [           AXI_ID_W-1:0]              s1_id;
   logic        [        LINE_ADDR_W-1:0]              s1_line;
   logic                                               s1_last;
   logic        [                    1:0]              s1_resp;
   logic                                               fwd_hit;
-  logic        [           WQ_IDX_W-1:0]              fwd_slot;
+  logic        [           WQ_PTR_W-1:0]              fwd_slot;
   logic        [                    7:0]              ar_used;
   logic        [        LINE_ADDR_W-1:0]              dec_rob_line;
 
@@ -94,27 +107,30 @@ module oxl_host
   logic                                               wq_hold;
   logic                                               w_fwd_wait;
   logic                                               pend_set;
-  logic        [           WQ_DEPTH-1:0]              pend_mask;
-  logic        [           WQ_DEPTH-1:0]              resolve;
-  logic        [           WQ_DEPTH-1:0]              resolve_err;
+  logic        [           WQ_DEPTH_P-1:0]              pend_mask;
+  logic        [           WQ_DEPTH_P-1:0]              resolve;
+  logic        [           WQ_DEPTH_P-1:0]              resolve_err;
   logic        [        LINE_ADDR_W-1:0]              alloc_line;
-  logic        [          ROB_DEPTH-1:0]              war_match;
+  logic        [          ROB_DEPTH_P-1:0]              war_match;
   logic                                               merge_valid;
-  logic        [           WQ_IDX_W-1:0]              merge_slot;
+  logic        [           WQ_PTR_W-1:0]              merge_slot;
   logic        [        LINE_ADDR_W-1:0]              merge_line;
   logic        [           AXI_ID_W-1:0]              merge_id;
   logic                                               merge_take;
   logic                                               fwd_launch;
-  logic        [           WQ_IDX_W-1:0]              fwd_launch_slot;
-  logic        [           WQ_DEPTH-1:0]              src_ready;
-  logic        [           WQ_DEPTH-1:0]              src_poison;
+  logic        [           WQ_PTR_W-1:0]              fwd_launch_slot;
+  logic        [           WQ_DEPTH_P-1:0]              src_ready;
+  logic        [           WQ_DEPTH_P-1:0]              src_poison;
   logic                                               fwd_port_free;
   logic        [             LINE_W-1:0]              wq_rd_data;
   logic        [        LINE_ADDR_W-1:0]              dec_wq_line;
   logic                                               dec_wq_scrub;
   logic                                               merge_fail;
-  logic        [             WQ_IDX_W:0]              wq_used;
+  logic        [             WQ_PTR_W:0]              wq_used;
   logic                                               aw_idle;
+  logic        [         WQ_DEPTH_P-1:0]              wq_eligible;
+  logic        [         WQ_DEPTH_P-1:0]              wq_cancel;
+  logic        [         WQ_DEPTH_P-1:0]              wq_inflight;
 
   // Events and reports
   logic                                               ev0_room;
@@ -146,7 +162,11 @@ module oxl_host
                         (col_cmd.tag[TAG_W-1:WQ_IDX_W] == WQ_TAG_BASE[TAG_W-1:WQ_IDX_W]);
 
   // Read path
-  oxl_host_ar u_ar (
+  oxl_host_ar #(
+      .ROB_DEPTH_P     (ROB_DEPTH_P),
+      .WQ_DEPTH_P      (WQ_DEPTH_P),
+      .AR_QUEUE_DEPTH_P(AR_QUEUE_DEPTH_P)
+  ) u_ar (
       .clk           (clk),
       .rst_n         (rst_n),
       .arid          (s_axi_arid),
@@ -187,7 +207,10 @@ module oxl_host
       .ar_used       (ar_used)
   );
 
-  oxl_host_rob u_rob (
+  oxl_host_rob #(
+      .ROB_DEPTH_P(ROB_DEPTH_P),
+      .WQ_DEPTH_P (WQ_DEPTH_P)
+  ) u_rob (
       .clk            (clk),
       .rst_n          (rst_n),
       .free_valid     (rob_free_valid),
@@ -205,12 +228,12 @@ module oxl_host
       .s1_fwd         (fwd_hit),
       .s1_fwd_slot    (fwd_slot),
       .rd_issue       (rd_issue_rob),
-      .rd_issue_tag   (col_cmd.tag[ROB_IDX_W-1:0]),
+      .rd_issue_tag   (col_cmd.tag[ROB_PTR_W-1:0]),
       .war_line       (alloc_line),
       .war_match      (war_match),
       .dec_valid      (ecc.dec_valid),
       .dec            (ecc.dec),
-      .dec_sel        (ecc.dec_rob_sel),
+      .dec_sel        (ecc.dec_rob_sel[ROB_DEPTH_P-1:0]),
       .dec_line       (dec_rob_line),
       .src_ready      (src_ready),
       .src_poison     (src_poison),
@@ -230,7 +253,9 @@ module oxl_host
   );
 
   // Write path
-  oxl_host_aw u_aw (
+  oxl_host_aw #(
+      .WQ_DEPTH_P(WQ_DEPTH_P)
+  ) u_aw (
       .clk        (clk),
       .rst_n      (rst_n),
       .awid       (s_axi_awid),
@@ -262,7 +287,10 @@ module oxl_host
       .idle       (aw_idle)
   );
 
-  oxl_host_wq u_wq (
+  oxl_host_wq #(
+      .ROB_DEPTH_P(ROB_DEPTH_P),
+      .WQ_DEPTH_P (WQ_DEPTH_P)
+  ) u_wq (
       .clk            (clk),
       .rst_n          (rst_n),
       .w_request      (w_request),
@@ -290,7 +318,7 @@ module oxl_host
       .alloc_line     (alloc_line),
       .war_match      (war_match),
       .rd_issue       (rd_issue_rob),
-      .rd_issue_tag   (col_cmd.tag[ROB_IDX_W-1:0]),
+      .rd_issue_tag   (col_cmd.tag[ROB_PTR_W-1:0]),
       .merge_valid    (merge_valid),
       .merge_slot     (merge_slot),
       .merge_line     (merge_line),
@@ -303,26 +331,31 @@ module oxl_host
       .fwd_port_free  (fwd_port_free),
       .ram_rd_data    (wq_rd_data),
       .wr_issue       (wr_issue),
-      .wr_issue_slot  (col_cmd.tag[WQ_IDX_W-1:0]),
+      .wr_issue_slot  (col_cmd.tag[WQ_PTR_W-1:0]),
       .enc_valid      (ecc.enc_valid),
       .enc_data       (ecc.enc_data),
       .dec_valid      (ecc.dec_valid),
       .dec            (ecc.dec),
-      .dec_sel        (ecc.dec_merge_sel),
+      .dec_sel        (ecc.dec_merge_sel[WQ_DEPTH_P-1:0]),
       .dec_line       (dec_wq_line),
       .dec_scrub      (dec_wq_scrub),
       .merge_fail     (merge_fail),
-      .eligible       (wq.eligible),
-      .cancel         (wq.cancel),
-      .locked         (wq.locked),
-      .wr_fin         (wq.wr_fin),
-      .inflight       (wq.inflight),
+      .eligible       (wq_eligible),
+      .cancel         (wq_cancel),
+      .locked         (wq.locked[WQ_DEPTH_P-1:0]),
+      .wr_fin         (wq.wr_fin[WQ_DEPTH_P-1:0]),
+      .inflight       (wq_inflight),
       .drop_valid     (wq.drop_valid),
-      .drop_slot      (wq.drop_slot),
+      .drop_slot      (wq.drop_slot[WQ_PTR_W-1:0]),
       .req_valid      (req.wr_valid),
       .req            (req.wr),
       .used           (wq_used)
   );
+
+  // Slots past a reduced write queue are never offered
+  assign wq.eligible = WQ_DEPTH'(wq_eligible);
+  assign wq.cancel   = WQ_DEPTH'(wq_cancel);
+  assign wq.inflight = WQ_DEPTH'(wq_inflight);
 
   // Read return
   oxl_host_ret u_ret (
@@ -447,8 +480,8 @@ module oxl_host
   // Status
   always_comb begin
     cfg.host_st = '0;
-    cfg.host_st.rob_used = rob_used;
-    cfg.host_st.wq_used = wq_used;
+    cfg.host_st.rob_used = (ROB_IDX_W + 1)'(rob_used);
+    cfg.host_st.wq_used = (WQ_IDX_W + 1)'(wq_used);
     cfg.host_st.ar_used = ar_used;
     cfg.host_st.evq_drop = evq_drop;
     cfg.host_st.evq_drop_count = evq_drop_count;

@@ -1,14 +1,21 @@
 // Read burst queues, line splitter and read request port
 //
-// Accepted AR bursts wait in a queue of their own requester, sixteen bursts
-// each, as address, length and ID only. The splitter serves the requesters in
-// turn, one line a cycle from the head burst of the chosen requester, and gives
-// the line a reorder-buffer tag, which is where the read is ordered. In the
+// Accepted AR bursts wait in a queue of their own requester, as address,
+// length and ID only. The splitter serves the requesters in turn, one line a
+// cycle from the head burst of the chosen requester, and gives the line a
+// reorder-buffer tag, which is where the read is ordered. In the
 // next cycle the write queue says whether an unissued slot forwards the line.
 // If not, the line goes to the registered request port toward oxl_map, which
 // it shares with merge reads.
 module oxl_host_ar
   import oxl_pkg::*;
+#(
+    parameter int unsigned ROB_DEPTH_P = ROB_DEPTH,
+    parameter int unsigned WQ_DEPTH_P = WQ_DEPTH,
+    parameter int unsigned AR_QUEUE_DEPTH_P = AR_QUEUE_DEPTH,
+    localparam int unsigned ROB_PTR_W = $clog2(ROB_DEPTH_P),
+    localparam int unsigned WQ_PTR_W = $clog2(WQ_DEPTH_P)
+)
 (
     input logic clk,
     input logic rst_n,
@@ -28,8 +35,8 @@ module oxl_host_ar
     input logic [6:0] rob_cap,
 
     input  logic                               rob_free_valid,
-    input  logic [ ROB_IDX_W-1:0]              rob_free_idx,
-    input  logic [REQUESTERS-1:0][ROB_IDX_W:0] rob_used,
+    input  logic [ ROB_PTR_W-1:0]              rob_free_idx,
+    input  logic [REQUESTERS-1:0][ROB_PTR_W:0] rob_used,
     output logic                               split_take,
     output logic [     REQ_W-1:0]              split_req,
 
@@ -38,7 +45,7 @@ module oxl_host_ar
 
     output logic                   s1_valid,
     output logic                   s1_mem,
-    output logic [  ROB_IDX_W-1:0] s1_tag,
+    output logic [  ROB_PTR_W-1:0] s1_tag,
     output logic [   AXI_ID_W-1:0] s1_id,
     output logic [LINE_ADDR_W-1:0] s1_line,
     output logic                   s1_last,
@@ -49,7 +56,7 @@ module oxl_host_ar
     input logic [LINE_ADDR_W-1:0] tag_block_line,
 
     input  logic                   merge_valid,
-    input  logic [   WQ_IDX_W-1:0] merge_slot,
+    input  logic [   WQ_PTR_W-1:0] merge_slot,
     input  logic [LINE_ADDR_W-1:0] merge_line,
     input  logic [   AXI_ID_W-1:0] merge_id,
     output logic                   merge_take,
@@ -60,9 +67,9 @@ module oxl_host_ar
     output logic [7:0] ar_used
 );
 
-  localparam int unsigned FIFO_DEPTH = AR_QUEUE_DEPTH - 1;
+  localparam int unsigned FIFO_DEPTH = AR_QUEUE_DEPTH_P - 1;
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
-  localparam int unsigned COUNT_W = $clog2(AR_QUEUE_DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(AR_QUEUE_DEPTH_P + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
@@ -212,7 +219,7 @@ module oxl_host_ar
   always_comb begin
     for (int r = 0; r < REQUESTERS; r++) begin
       blocked[r]   = tag_block_q && (head[r].line == tag_block_line_q);
-      req_ready[r] = head_valid[r] && !blocked[r] && ({1'b0, rob_used[r]} < {1'b0, rob_cap_q});
+      req_ready[r] = head_valid[r] && !blocked[r] && (8'(rob_used[r]) < 8'(rob_cap_q));
     end
   end
 
@@ -273,7 +280,7 @@ module oxl_host_ar
     assign head[r]       = head_q;
     assign head_valid[r] = head_valid_q;
     assign queued[r]     = count + COUNT_W'(head_valid_q);
-    assign room[r]       = (queued[r] != COUNT_W'(AR_QUEUE_DEPTH));
+    assign room[r]       = (queued[r] != COUNT_W'(AR_QUEUE_DEPTH_P));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

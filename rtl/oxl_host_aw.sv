@@ -7,6 +7,9 @@
 // partial line it wrote into has resolved its merge read.
 module oxl_host_aw
   import oxl_pkg::*;
+#(
+    parameter int unsigned WQ_DEPTH_P = WQ_DEPTH
+)
 (
     input logic clk,
     input logic rst_n,
@@ -39,9 +42,9 @@ module oxl_host_aw
     output logic [   AXI_ID_W-1:0] w_id,
 
     input logic                pend_set,
-    input logic [WQ_DEPTH-1:0] pend_mask,
-    input logic [WQ_DEPTH-1:0] resolve,
-    input logic [WQ_DEPTH-1:0] resolve_err,
+    input logic [WQ_DEPTH_P-1:0] pend_mask,
+    input logic [WQ_DEPTH_P-1:0] resolve,
+    input logic [WQ_DEPTH_P-1:0] resolve_err,
 
     output logic idle
 );
@@ -64,7 +67,7 @@ module oxl_host_aw
   logic      [   AW_DEPTH-1:0]               entry_valid;
   logic      [   AW_DEPTH-1:0]               entry_wdone;
   logic      [   AW_DEPTH-1:0]               entry_err;
-  logic      [   AW_DEPTH-1:0][WQ_DEPTH-1:0] entry_pend;
+  logic      [   AW_DEPTH-1:0][WQ_DEPTH_P-1:0] entry_pend;
 
   logic      [   AW_PTR_W-1:0]               aw_ptr;
   logic      [   AW_PTR_W-1:0]               w_ptr;

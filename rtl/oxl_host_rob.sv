@@ -1,6 +1,6 @@
 // Read reorder buffer and R channel
 //
-// Each of the 64 slots holds one read line from tag allocation until its R
+// Each slot holds one read line from tag allocation until its R
 // beat leaves. Slots of one ARID form a chain in request order, and only the
 // head of a chain may return, so beats keep AR order per ID and interleave
 // across IDs. Data comes from the decoder or, for forwarded reads, is copied
@@ -11,42 +11,48 @@
 // decoder, the write port.
 module oxl_host_rob
   import oxl_pkg::*;
+#(
+    parameter int unsigned ROB_DEPTH_P = ROB_DEPTH,
+    parameter int unsigned WQ_DEPTH_P = WQ_DEPTH,
+    localparam int unsigned ROB_PTR_W = $clog2(ROB_DEPTH_P),
+    localparam int unsigned WQ_PTR_W = $clog2(WQ_DEPTH_P)
+)
 (
     input logic clk,
     input logic rst_n,
 
     output logic                               free_valid,
-    output logic [ ROB_IDX_W-1:0]              free_idx,
+    output logic [ ROB_PTR_W-1:0]              free_idx,
     input  logic                               split_take,
     input  logic [     REQ_W-1:0]              split_req,
-    output logic [REQUESTERS-1:0][ROB_IDX_W:0] used_req,
-    output logic [   ROB_IDX_W:0]              used,
+    output logic [REQUESTERS-1:0][ROB_PTR_W:0] used_req,
+    output logic [   ROB_PTR_W:0]              used,
 
     input logic                   s1_valid,
-    input logic [  ROB_IDX_W-1:0] s1_tag,
+    input logic [  ROB_PTR_W-1:0] s1_tag,
     input logic [   AXI_ID_W-1:0] s1_id,
     input logic [LINE_ADDR_W-1:0] s1_line,
     input logic                   s1_last,
     input logic [            1:0] s1_resp,
     input logic                   s1_fwd,
-    input logic [   WQ_IDX_W-1:0] s1_fwd_slot,
+    input logic [   WQ_PTR_W-1:0] s1_fwd_slot,
 
     input logic                 rd_issue,
-    input logic [ROB_IDX_W-1:0] rd_issue_tag,
+    input logic [ROB_PTR_W-1:0] rd_issue_tag,
 
     input  logic [LINE_ADDR_W-1:0] war_line,
-    output logic [  ROB_DEPTH-1:0] war_match,
+    output logic [  ROB_DEPTH_P-1:0] war_match,
 
     input  logic                       dec_valid,
     input  dec_out_t                   dec,
-    input  logic     [  ROB_DEPTH-1:0] dec_sel,
+    input  logic     [  ROB_DEPTH_P-1:0] dec_sel,
     output logic     [LINE_ADDR_W-1:0] dec_line,
 
-    input  logic [WQ_DEPTH-1:0] src_ready,
-    input  logic [WQ_DEPTH-1:0] src_poison,
+    input  logic [WQ_DEPTH_P-1:0] src_ready,
+    input  logic [WQ_DEPTH_P-1:0] src_poison,
     input  logic                fwd_port_free,
     output logic                fwd_launch,
-    output logic [WQ_IDX_W-1:0] fwd_launch_slot,
+    output logic [WQ_PTR_W-1:0] fwd_launch_slot,
     input  logic [  LINE_W-1:0] wq_rd_data,
 
     input  logic [7:0] fwd_wait,
@@ -81,35 +87,35 @@ module oxl_host_rob
     logic                zero;
   } r_meta_t;
 
-  rob_state_e                   state            [  ROB_DEPTH];
-  logic       [      REQ_W-1:0] requester        [  ROB_DEPTH];
-  logic       [   AXI_ID_W-1:0] slot_id          [  ROB_DEPTH];
-  logic       [LINE_ADDR_W-1:0] slot_line        [  ROB_DEPTH];
-  logic       [  ROB_DEPTH-1:0] slot_last;
-  logic       [  ROB_DEPTH-1:0] slot_zero;
-  logic       [            1:0] slot_resp        [  ROB_DEPTH];
-  logic       [   WQ_IDX_W-1:0] fwd_src          [  ROB_DEPTH];
-  logic       [  ROB_DEPTH-1:0] fwd_src_ready;
-  logic       [  ROB_DEPTH-1:0] pending;
-  logic       [  ROB_DEPTH-1:0] linked;
-  logic       [  ROB_DEPTH-1:0] head;
-  logic       [  ROB_DEPTH-1:0] has_next;
-  logic       [  ROB_IDX_W-1:0] prev_slot        [  ROB_DEPTH];
-  logic       [  ROB_DEPTH-1:0] promote;
+  rob_state_e                   state            [  ROB_DEPTH_P];
+  logic       [      REQ_W-1:0] requester        [  ROB_DEPTH_P];
+  logic       [   AXI_ID_W-1:0] slot_id          [  ROB_DEPTH_P];
+  logic       [LINE_ADDR_W-1:0] slot_line        [  ROB_DEPTH_P];
+  logic       [  ROB_DEPTH_P-1:0] slot_last;
+  logic       [  ROB_DEPTH_P-1:0] slot_zero;
+  logic       [            1:0] slot_resp        [  ROB_DEPTH_P];
+  logic       [   WQ_PTR_W-1:0] fwd_src          [  ROB_DEPTH_P];
+  logic       [  ROB_DEPTH_P-1:0] fwd_src_ready;
+  logic       [  ROB_DEPTH_P-1:0] pending;
+  logic       [  ROB_DEPTH_P-1:0] linked;
+  logic       [  ROB_DEPTH_P-1:0] head;
+  logic       [  ROB_DEPTH_P-1:0] has_next;
+  logic       [  ROB_PTR_W-1:0] prev_slot        [  ROB_DEPTH_P];
+  logic       [  ROB_DEPTH_P-1:0] promote;
 
-  logic       [  ROB_DEPTH-1:0] is_free;
-  logic       [  ROB_DEPTH-1:0] tail_match;
-  logic       [  ROB_DEPTH-1:0] tail_leaving;
+  logic       [  ROB_DEPTH_P-1:0] is_free;
+  logic       [  ROB_DEPTH_P-1:0] tail_match;
+  logic       [  ROB_DEPTH_P-1:0] tail_leaving;
   logic                         tail_any;
-  logic       [  ROB_IDX_W-1:0] tail_idx;
+  logic       [  ROB_PTR_W-1:0] tail_idx;
 
-  logic       [  ROB_DEPTH-1:0] r_cand;
-  logic       [  ROB_DEPTH-1:0] r_pick;
-  logic       [  ROB_IDX_W-1:0] r_sel;
+  logic       [  ROB_DEPTH_P-1:0] r_cand;
+  logic       [  ROB_DEPTH_P-1:0] r_pick;
+  logic       [  ROB_PTR_W-1:0] r_sel;
   logic                         r_pick_valid;
-  logic       [  ROB_DEPTH-1:0] r_last;
-  logic       [  ROB_DEPTH-1:0] r_next_pick;
-  logic       [  ROB_IDX_W-1:0] r_next_sel;
+  logic       [  ROB_DEPTH_P-1:0] r_last;
+  logic       [  ROB_DEPTH_P-1:0] r_next_pick;
+  logic       [  ROB_PTR_W-1:0] r_next_sel;
   logic                         r_next_any;
   logic                         r_take;
   logic                         r_inflight;
@@ -121,8 +127,8 @@ module oxl_host_rob
   logic       [ AXI_DATA_W-1:0] rq_data          [QUEUE_DEPTH];
   logic                         r_pop;
   logic       [            1:0] rq_busy;
-  logic       [  ROB_IDX_W-1:0] byp_tag;
-  logic       [  ROB_DEPTH-1:0] byp_ready;
+  logic       [  ROB_PTR_W-1:0] byp_tag;
+  logic       [  ROB_DEPTH_P-1:0] byp_ready;
   logic                         bypass;
   logic                         dec_poison;
   logic       [   AXI_ID_W-1:0] byp_id;
@@ -130,18 +136,18 @@ module oxl_host_rob
   logic       [      REQ_W-1:0] byp_req;
   r_meta_t                      byp_meta;
 
-  logic       [  ROB_DEPTH-1:0] fwd_cand;
-  logic       [  ROB_DEPTH-1:0] fwd_upper;
-  logic       [  ROB_IDX_W-1:0] fwd_ptr;
-  logic       [  ROB_DEPTH-1:0] fwd_first;
-  logic       [  ROB_IDX_W-1:0] fwd_sel;
+  logic       [  ROB_DEPTH_P-1:0] fwd_cand;
+  logic       [  ROB_DEPTH_P-1:0] fwd_upper;
+  logic       [  ROB_PTR_W-1:0] fwd_ptr;
+  logic       [  ROB_DEPTH_P-1:0] fwd_first;
+  logic       [  ROB_PTR_W-1:0] fwd_sel;
   logic                         fwd_any;
   logic                         fwd_inflight;
-  logic       [  ROB_IDX_W-1:0] fwd_inflight_tag;
+  logic       [  ROB_PTR_W-1:0] fwd_inflight_tag;
   logic       [            1:0] fb_count;
   logic                         fb_wr_ptr;
   logic                         fb_rd_ptr;
-  logic       [  ROB_IDX_W-1:0] fb_tag           [QUEUE_DEPTH];
+  logic       [  ROB_PTR_W-1:0] fb_tag           [QUEUE_DEPTH];
   logic       [     LINE_W-1:0] fb_data          [QUEUE_DEPTH];
 
   logic                         dec_write;
@@ -149,47 +155,56 @@ module oxl_host_rob
   logic                         direct_write;
   logic                         fb_push;
   logic                         copy_done;
-  logic       [  ROB_IDX_W-1:0] copy_tag;
+  logic       [  ROB_PTR_W-1:0] copy_tag;
   logic                         copy_waiting;
   logic       [            7:0] wait_count;
   logic                         bubble_out;
   logic                         bubble_done;
 
   logic                         ram_wr_en;
-  logic       [  ROB_IDX_W-1:0] ram_wr_addr;
+  logic       [  ROB_PTR_W-1:0] ram_wr_addr;
   logic       [     LINE_W-1:0] ram_wr_data;
   logic       [     LINE_W-1:0] ram_rd_data;
 
+  // Slot-wide forms of the package helpers
+  function automatic logic [ROB_DEPTH_P-1:0] first_slot(input logic [ROB_DEPTH_P-1:0] bits);
+    return ROB_DEPTH_P'(first_set(ROB_DEPTH'(bits)));
+  endfunction
+
+  function automatic logic [ROB_PTR_W-1:0] slot_index(input logic [ROB_DEPTH_P-1:0] onehot);
+    return ROB_PTR_W'(onehot_index(ROB_DEPTH'(onehot)));
+  endfunction
+
   // Slots above the one bit set
-  function automatic logic [ROB_DEPTH-1:0] above(input logic [ROB_DEPTH-1:0] onehot);
-    logic [ROB_DEPTH-1:0] bits;
+  function automatic logic [ROB_DEPTH_P-1:0] above(input logic [ROB_DEPTH_P-1:0] onehot);
+    logic [ROB_DEPTH_P-1:0] bits;
     bits[0] = 1'b0;
-    for (int i = 1; i < ROB_DEPTH; i++) bits[i] = bits[i-1] | onehot[i-1];
+    for (int i = 1; i < ROB_DEPTH_P; i++) bits[i] = bits[i-1] | onehot[i-1];
     return bits;
   endfunction
 
   // Free slot
   always_comb begin
-    for (int t = 0; t < ROB_DEPTH; t++) is_free[t] = (state[t] == RS_FREE);
+    for (int t = 0; t < ROB_DEPTH_P; t++) is_free[t] = (state[t] == RS_FREE);
   end
-  assign free_idx   = onehot_index(first_set(is_free));
+  assign free_idx   = slot_index(first_slot(is_free));
   assign free_valid = |is_free;
 
   // Tail of the ARID chain that a new line joins. A chain has one tail, so
   // the match is found from registers alone, and a tail that leaves in this
   // cycle only turns the new line into a head.
   always_comb begin
-    for (int t = 0; t < ROB_DEPTH; t++) begin
+    for (int t = 0; t < ROB_DEPTH_P; t++) begin
       tail_match[t] = linked[t] && !has_next[t] && (slot_id[t] == s1_id);
       tail_leaving[t] = (r_take && r_pick[t]) || (bypass && dec_sel[t]);
     end
   end
-  assign tail_idx = onehot_index(tail_match);
+  assign tail_idx = slot_index(tail_match);
   assign tail_any = s1_valid && (|(tail_match & ~tail_leaving));
 
   // A slot becomes the head when the slot before it in its chain leaves
   always_comb begin
-    for (int t = 0; t < ROB_DEPTH; t++) begin
+    for (int t = 0; t < ROB_DEPTH_P; t++) begin
       promote[t] = linked[t] && !head[t] &&
                    ((r_take && (r_sel == prev_slot[t])) || (bypass && (byp_tag == prev_slot[t])));
     end
@@ -204,17 +219,17 @@ module oxl_host_rob
   // chain is offered as if it were already the head, so one ARID still
   // streams a beat a cycle. Round-robin over the slots after the last pick.
   always_comb begin
-    logic [ROB_DEPTH-1:0] after;
-    logic [ROB_DEPTH-1:0] upper;
+    logic [ROB_DEPTH_P-1:0] after;
+    logic [ROB_DEPTH_P-1:0] upper;
     after = above(r_pick_valid ? r_pick : r_last);
-    for (int t = 0; t < ROB_DEPTH; t++) begin
+    for (int t = 0; t < ROB_DEPTH_P; t++) begin
       r_cand[t] = (state[t] == RS_READY) && !(r_pick_valid && r_pick[t]) &&
                   (head[t] || (r_pick_valid && linked[t] && (prev_slot[t] == r_sel)));
       upper[t]  = r_cand[t] && after[t];
     end
     r_next_any  = |r_cand;
-    r_next_pick = (|upper) ? first_set(upper) : first_set(r_cand);
-    r_next_sel  = onehot_index(r_next_pick);
+    r_next_pick = (|upper) ? first_slot(upper) : first_slot(r_cand);
+    r_next_sel  = slot_index(r_next_pick);
   end
 
   always_ff @(posedge clk) begin
@@ -244,7 +259,7 @@ module oxl_host_rob
     byp_id   = '0;
     byp_last = 1'b0;
     byp_req  = '0;
-    for (int t = 0; t < ROB_DEPTH; t++) begin
+    for (int t = 0; t < ROB_DEPTH_P; t++) begin
       byp_ready[t] = dec_sel[t] && head[t] && (state[t] == RS_WAIT);
       if (dec_sel[t]) begin
         byp_id   = byp_id | slot_id[t];
@@ -256,7 +271,7 @@ module oxl_host_rob
 
   // A poisoned line leaves with data 0, as a poisoned forward does
   assign dec_poison = (dec.status == LS_POISONED);
-  assign byp_tag = dec.tag[ROB_IDX_W-1:0];
+  assign byp_tag = dec.tag[ROB_PTR_W-1:0];
   assign bypass = (|byp_ready) && (rq_busy < 2'(QUEUE_DEPTH));
   assign r_take = r_pick_valid && ((rq_busy + 2'(bypass)) < 2'(QUEUE_DEPTH));
   assign byp_meta = '{
@@ -276,8 +291,8 @@ module oxl_host_rob
     if (!rst_n) begin
       fwd_src_ready <= '0;
     end else begin
-      for (int t = 0; t < ROB_DEPTH; t++) begin
-        if (s1_valid && (s1_tag == ROB_IDX_W'(t))) fwd_src_ready[t] <= src_ready[s1_fwd_slot];
+      for (int t = 0; t < ROB_DEPTH_P; t++) begin
+        if (s1_valid && (s1_tag == ROB_PTR_W'(t))) fwd_src_ready[t] <= src_ready[s1_fwd_slot];
         else fwd_src_ready[t] <= src_ready[fwd_src[t]];
       end
     end
@@ -286,17 +301,17 @@ module oxl_host_rob
   // Round-robin, so that every waiting copy launches within one turn of
   // the pointer, whatever copies of other slots keep arriving.
   always_comb begin
-    for (int t = 0; t < ROB_DEPTH; t++) begin
+    for (int t = 0; t < ROB_DEPTH_P; t++) begin
       fwd_cand[t]  = (state[t] == RS_FWD) && fwd_src_ready[t];
-      fwd_upper[t] = fwd_cand[t] && (ROB_IDX_W'(t) >= fwd_ptr);
+      fwd_upper[t] = fwd_cand[t] && (ROB_PTR_W'(t) >= fwd_ptr);
     end
   end
-  assign fwd_first = (|fwd_upper) ? first_set(fwd_upper) : first_set(fwd_cand);
-  assign fwd_sel = onehot_index(fwd_first);
+  assign fwd_first = (|fwd_upper) ? first_slot(fwd_upper) : first_slot(fwd_cand);
+  assign fwd_sel = slot_index(fwd_first);
 
   always_comb begin
     fwd_launch_slot = '0;
-    for (int t = 0; t < ROB_DEPTH; t++) if (fwd_first[t]) fwd_launch_slot = fwd_launch_slot | fwd_src[t];
+    for (int t = 0; t < ROB_DEPTH_P; t++) if (fwd_first[t]) fwd_launch_slot = fwd_launch_slot | fwd_src[t];
   end
   assign fwd_any = |fwd_cand;
   assign fwd_launch = fwd_any && fwd_port_free && ((fb_count + 2'(fwd_inflight)) < 2'(QUEUE_DEPTH));
@@ -312,7 +327,7 @@ module oxl_host_rob
 
   always_comb begin
     ram_wr_en   = dec_write || copy_done;
-    ram_wr_addr = dec.tag[ROB_IDX_W-1:0];
+    ram_wr_addr = dec.tag[ROB_PTR_W-1:0];
     ram_wr_data = dec.data;
     if (!dec_write) begin
       ram_wr_addr = copy_tag;
@@ -321,7 +336,7 @@ module oxl_host_rob
   end
 
   oxl_ram_1r1w #(
-      .DEPTH(ROB_DEPTH),
+      .DEPTH(ROB_DEPTH_P),
       .WIDTH(LINE_W)
   ) u_ram (
       .clk    (clk),
@@ -337,7 +352,7 @@ module oxl_host_rob
   // Slot state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int t = 0; t < ROB_DEPTH; t++) begin
+      for (int t = 0; t < ROB_DEPTH_P; t++) begin
         state[t] <= RS_FREE;
       end
       pending  <= '0;
@@ -373,7 +388,7 @@ module oxl_host_rob
 
       if (rd_issue) pending[rd_issue_tag] <= 1'b0;
 
-      for (int t = 0; t < ROB_DEPTH; t++) begin
+      for (int t = 0; t < ROB_DEPTH_P; t++) begin
         if (dec_sel[t]) begin
           state[t]     <= RS_READY;
           slot_resp[t] <= dec_poison ? RESP_SLVERR : RESP_OKAY;
@@ -382,7 +397,7 @@ module oxl_host_rob
       end
 
       // reads whose slot dropped its write after an uncorrectable merge
-      for (int t = 0; t < ROB_DEPTH; t++) begin
+      for (int t = 0; t < ROB_DEPTH_P; t++) begin
         if ((state[t] == RS_FWD) && src_poison[fwd_src[t]]) begin
           state[t]     <= RS_READY;
           slot_resp[t] <= RESP_SLVERR;
@@ -393,7 +408,7 @@ module oxl_host_rob
       if (fwd_launch) state[fwd_sel] <= RS_COPY;
       if (copy_done) state[copy_tag] <= RS_READY;
 
-      for (int t = 0; t < ROB_DEPTH; t++) begin
+      for (int t = 0; t < ROB_DEPTH_P; t++) begin
         if (promote[t]) head[t] <= 1'b1;
       end
 
@@ -404,7 +419,7 @@ module oxl_host_rob
         has_next[r_sel] <= 1'b0;
       end
 
-      for (int t = 0; t < ROB_DEPTH; t++) begin
+      for (int t = 0; t < ROB_DEPTH_P; t++) begin
         if (bypass && dec_sel[t]) begin
           state[t]    <= RS_FREE;
           pending[t]  <= 1'b0;
@@ -423,12 +438,12 @@ module oxl_host_rob
       used     <= '0;
     end else begin
       for (int r = 0; r < REQUESTERS; r++) begin
-        used_req[r] <= used_req[r] + (ROB_IDX_W + 1)'(split_take && (split_req == REQ_W'(r))) -
-                       (ROB_IDX_W + 1)'(r_take && (requester[r_sel] == REQ_W'(r))) -
-                       (ROB_IDX_W + 1)'(bypass && (byp_req == REQ_W'(r)));
+        used_req[r] <= used_req[r] + (ROB_PTR_W + 1)'(split_take && (split_req == REQ_W'(r))) -
+                       (ROB_PTR_W + 1)'(r_take && (requester[r_sel] == REQ_W'(r))) -
+                       (ROB_PTR_W + 1)'(bypass && (byp_req == REQ_W'(r)));
       end
-      used <= used + (ROB_IDX_W + 1)'(split_take) - (ROB_IDX_W + 1)'(r_take) -
-              (ROB_IDX_W + 1)'(bypass);
+      used <= used + (ROB_PTR_W + 1)'(split_take) - (ROB_PTR_W + 1)'(r_take) -
+              (ROB_PTR_W + 1)'(bypass);
     end
   end
 
@@ -534,13 +549,13 @@ module oxl_host_rob
 
   // Lookups for write-after-read and line reports
   always_comb begin
-    for (int t = 0; t < ROB_DEPTH; t++) begin
+    for (int t = 0; t < ROB_DEPTH_P; t++) begin
       war_match[t] = pending[t] && (slot_line[t] == war_line);
     end
   end
   always_comb begin
     dec_line = '0;
-    for (int t = 0; t < ROB_DEPTH; t++) if (dec_sel[t]) dec_line = dec_line | slot_line[t];
+    for (int t = 0; t < ROB_DEPTH_P; t++) if (dec_sel[t]) dec_line = dec_line | slot_line[t];
   end
 
   logic unused_dec;

@@ -1,4 +1,4 @@
-// Write queue: 32 line slots with coalescing, merges and write data fetch
+// Write queue: line slots with coalescing, merges and write data fetch
 //
 // A W beat or a scrub request is compared against every slot in the cycle it
 // is taken. It coalesces into the unissued slot of its line or takes a free
@@ -9,6 +9,12 @@
 // scheduler drops it after a cancel.
 module oxl_host_wq
   import oxl_pkg::*;
+#(
+    parameter int unsigned ROB_DEPTH_P = ROB_DEPTH,
+    parameter int unsigned WQ_DEPTH_P = WQ_DEPTH,
+    localparam int unsigned ROB_PTR_W = $clog2(ROB_DEPTH_P),
+    localparam int unsigned WQ_PTR_W = $clog2(WQ_DEPTH_P)
+)
 (
     input logic clk,
     input logic rst_n,
@@ -23,9 +29,9 @@ module oxl_host_wq
     output logic                   w_hold,
     output logic                   w_fwd_wait,
     output logic                   pend_set,
-    output logic [   WQ_DEPTH-1:0] pend_mask,
-    output logic [   WQ_DEPTH-1:0] resolve,
-    output logic [   WQ_DEPTH-1:0] resolve_err,
+    output logic [   WQ_DEPTH_P-1:0] pend_mask,
+    output logic [   WQ_DEPTH_P-1:0] resolve,
+    output logic [   WQ_DEPTH_P-1:0] resolve_err,
 
     input  logic                   sreq_valid,
     input  logic [LINE_ADDR_W-1:0] sreq_line,
@@ -36,52 +42,52 @@ module oxl_host_wq
     input  logic                   s1_next_mem,
     input  logic [LINE_ADDR_W-1:0] s1_next_line,
     output logic                   fwd_hit,
-    output logic [   WQ_IDX_W-1:0] fwd_slot,
+    output logic [   WQ_PTR_W-1:0] fwd_slot,
 
     output logic [LINE_ADDR_W-1:0] alloc_line,
-    input  logic [  ROB_DEPTH-1:0] war_match,
+    input  logic [  ROB_DEPTH_P-1:0] war_match,
     input  logic                   rd_issue,
-    input  logic [  ROB_IDX_W-1:0] rd_issue_tag,
+    input  logic [  ROB_PTR_W-1:0] rd_issue_tag,
 
     output logic                   merge_valid,
-    output logic [   WQ_IDX_W-1:0] merge_slot,
+    output logic [   WQ_PTR_W-1:0] merge_slot,
     output logic [LINE_ADDR_W-1:0] merge_line,
     output logic [   AXI_ID_W-1:0] merge_id,
     input  logic                   merge_take,
 
     input  logic                fwd_launch,
-    input  logic [WQ_IDX_W-1:0] fwd_launch_slot,
-    output logic [WQ_DEPTH-1:0] src_ready,
-    output logic [WQ_DEPTH-1:0] src_poison,
+    input  logic [WQ_PTR_W-1:0] fwd_launch_slot,
+    output logic [WQ_DEPTH_P-1:0] src_ready,
+    output logic [WQ_DEPTH_P-1:0] src_poison,
     output logic                fwd_port_free,
     output logic [  LINE_W-1:0] ram_rd_data,
 
     input  logic                wr_issue,
-    input  logic [WQ_IDX_W-1:0] wr_issue_slot,
+    input  logic [WQ_PTR_W-1:0] wr_issue_slot,
     output logic                enc_valid,
     output logic [  LINE_W-1:0] enc_data,
 
     input  logic                       dec_valid,
     input  dec_out_t                   dec,
-    input  logic     [   WQ_DEPTH-1:0] dec_sel,
+    input  logic     [   WQ_DEPTH_P-1:0] dec_sel,
     output logic     [LINE_ADDR_W-1:0] dec_line,
     output logic                       dec_scrub,
     output logic                       merge_fail,
 
-    output logic [WQ_DEPTH-1:0] eligible,
-    output logic [WQ_DEPTH-1:0] cancel,
-    input  logic [WQ_DEPTH-1:0] locked,
-    input  logic [WQ_DEPTH-1:0] wr_fin,
-    output logic [WQ_DEPTH-1:0] inflight,
+    output logic [WQ_DEPTH_P-1:0] eligible,
+    output logic [WQ_DEPTH_P-1:0] cancel,
+    input  logic [WQ_DEPTH_P-1:0] locked,
+    input  logic [WQ_DEPTH_P-1:0] wr_fin,
+    output logic [WQ_DEPTH_P-1:0] inflight,
     input  logic                drop_valid,
-    input  logic [WQ_IDX_W-1:0] drop_slot,
+    input  logic [WQ_PTR_W-1:0] drop_slot,
 
     output logic                   req_valid,
     output line_req_t              req,
-    output logic      [WQ_IDX_W:0] used
+    output logic      [WQ_PTR_W:0] used
 );
 
-  localparam int unsigned FWD_W = ROB_IDX_W + 1;
+  localparam int unsigned FWD_W = ROB_PTR_W + 1;
   localparam int unsigned BUF_DEPTH = 2;
   localparam int unsigned FETCH_CYCLES = WRDATA_DELAY - ENC_LATENCY;
 
@@ -91,24 +97,24 @@ module oxl_host_wq
   end
 
   typedef struct packed {
-    logic [WQ_IDX_W-1:0]   slot;
+    logic [WQ_PTR_W-1:0]   slot;
     logic [AXI_STRB_W-1:0] strb;
     logic [AXI_DATA_W-1:0] data;
   } wbuf_t;
 
   // Slot state
-  logic  [   WQ_DEPTH-1:0]                valid;
-  logic  [   WQ_DEPTH-1:0]                issued;
-  logic  [   WQ_DEPTH-1:0]                doomed;
-  logic  [   WQ_DEPTH-1:0]                full;
-  logic  [   WQ_DEPTH-1:0]                merge_req;
-  logic  [   WQ_DEPTH-1:0]                merge_out;
-  logic  [   WQ_DEPTH-1:0]                scrub;
-  logic  [ AXI_STRB_W-1:0]                strb           [ WQ_DEPTH];
-  logic  [LINE_ADDR_W-1:0]                line           [ WQ_DEPTH];
-  logic  [   AXI_ID_W-1:0]                slot_id        [ WQ_DEPTH];
-  logic  [      FWD_W-1:0]                fwd_count      [ WQ_DEPTH];
-  logic  [   WQ_DEPTH-1:0][ROB_DEPTH-1:0] war;
+  logic  [   WQ_DEPTH_P-1:0]                valid;
+  logic  [   WQ_DEPTH_P-1:0]                issued;
+  logic  [   WQ_DEPTH_P-1:0]                doomed;
+  logic  [   WQ_DEPTH_P-1:0]                full;
+  logic  [   WQ_DEPTH_P-1:0]                merge_req;
+  logic  [   WQ_DEPTH_P-1:0]                merge_out;
+  logic  [   WQ_DEPTH_P-1:0]                scrub;
+  logic  [ AXI_STRB_W-1:0]                strb           [ WQ_DEPTH_P];
+  logic  [LINE_ADDR_W-1:0]                line           [ WQ_DEPTH_P];
+  logic  [   AXI_ID_W-1:0]                slot_id        [ WQ_DEPTH_P];
+  logic  [      FWD_W-1:0]                fwd_count      [ WQ_DEPTH_P];
+  logic  [   WQ_DEPTH_P-1:0][ROB_DEPTH_P-1:0] war;
 
   // Scrub request register
   logic                                   scrub_valid;
@@ -119,45 +125,45 @@ module oxl_host_wq
   logic                                   scrub_alloc;
 
   // Allocation compare, W beat and scrub request apart
-  logic  [   WQ_DEPTH-1:0]                live;
-  logic  [   WQ_DEPTH-1:0]                counted;
-  logic  [   WQ_DEPTH-1:0]                hit_w;
-  logic  [   WQ_DEPTH-1:0]                hit_s;
+  logic  [   WQ_DEPTH_P-1:0]                live;
+  logic  [   WQ_DEPTH_P-1:0]                counted;
+  logic  [   WQ_DEPTH_P-1:0]                hit_w;
+  logic  [   WQ_DEPTH_P-1:0]                hit_s;
   logic                                   hit_any;
   logic                                   hit_s_any;
   logic                                   hold_w;
   logic                                   hold_s;
-  logic  [   WQ_DEPTH-1:0]                free_q;
+  logic  [   WQ_DEPTH_P-1:0]                free_q;
   logic                                   free_any;
-  logic  [   WQ_IDX_W-1:0]                free_idx;
-  logic  [   WQ_DEPTH-1:0]                free_first;
-  logic  [   WQ_DEPTH-1:0]                free_second;
-  logic  [   WQ_DEPTH-1:0]                w_slot_mask;
-  logic  [   WQ_IDX_W-1:0]                w_slot;
+  logic  [   WQ_PTR_W-1:0]                free_idx;
+  logic  [   WQ_DEPTH_P-1:0]                free_first;
+  logic  [   WQ_DEPTH_P-1:0]                free_second;
+  logic  [   WQ_DEPTH_P-1:0]                w_slot_mask;
+  logic  [   WQ_PTR_W-1:0]                w_slot;
   logic                                   hit_full;
-  logic  [   WQ_DEPTH-1:0]                merge_first;
+  logic  [   WQ_DEPTH_P-1:0]                merge_first;
   logic                                   w_alloc;
   logic                                   w_coal;
   logic                                   alloc;
   logic                                   alloc_full;
   logic  [ AXI_STRB_W-1:0]                coal_strb;
   logic                                   coal_full;
-  logic  [  ROB_DEPTH-1:0]                rd_clear;
+  logic  [  ROB_DEPTH_P-1:0]                rd_clear;
 
   // Split-stage forward compare
-  logic  [   WQ_DEPTH-1:0]                s1_match;
+  logic  [   WQ_DEPTH_P-1:0]                s1_match;
 
   // W line compares, registered
-  logic  [LINE_ADDR_W-1:0]                line_next      [ WQ_DEPTH];
-  logic  [   WQ_DEPTH-1:0]                eq_w;
+  logic  [LINE_ADDR_W-1:0]                line_next      [ WQ_DEPTH_P];
+  logic  [   WQ_DEPTH_P-1:0]                eq_w;
   logic                                   s1_eq_w;
 
   // Merge results
   logic                                   dec_merge;
-  logic  [   WQ_IDX_W-1:0]                dec_slot;
+  logic  [   WQ_PTR_W-1:0]                dec_slot;
   logic                                   m_poison;
   logic                                   m_strb_full;
-  logic  [   WQ_DEPTH-1:0]                strb_all;
+  logic  [   WQ_DEPTH_P-1:0]                strb_all;
   logic  [    AXI_STRB_W-1:0]             m_strb;
   logic                                   m_scrub;
   logic                                   m_marked_only;
@@ -167,12 +173,12 @@ module oxl_host_wq
   logic  [    DEVICES-1:0]                m_mark_onehot;
 
   // Per-slot events
-  logic  [   WQ_DEPTH-1:0]                issue_now;
-  logic  [   WQ_DEPTH-1:0]                launch_now;
-  logic  [   WQ_DEPTH-1:0]                drop_now;
-  logic  [   WQ_DEPTH-1:0]                free_now;
-  logic  [      FWD_W-1:0]                fwd_next       [ WQ_DEPTH];
-  logic  [   WQ_DEPTH-1:0]                fwd_zero;
+  logic  [   WQ_DEPTH_P-1:0]                issue_now;
+  logic  [   WQ_DEPTH_P-1:0]                launch_now;
+  logic  [   WQ_DEPTH_P-1:0]                drop_now;
+  logic  [   WQ_DEPTH_P-1:0]                free_now;
+  logic  [      FWD_W-1:0]                fwd_next       [ WQ_DEPTH_P];
+  logic  [   WQ_DEPTH_P-1:0]                fwd_zero;
 
   // W data buffer
   wbuf_t                                  wbuf           [BUF_DEPTH];
@@ -181,19 +187,19 @@ module oxl_host_wq
   logic                                   wbuf_rd_ptr;
   logic                                   wbuf_full;
   logic                                   wbuf_pop;
-  logic  [   WQ_DEPTH-1:0]                w_pending;
-  logic  [   WQ_DEPTH-1:0]                pending_next;
+  logic  [   WQ_DEPTH_P-1:0]                w_pending;
+  logic  [   WQ_DEPTH_P-1:0]                pending_next;
 
   // Data fetch for WR
   logic                                   fetch_v1;
-  logic  [   WQ_IDX_W-1:0]                fetch_slot;
+  logic  [   WQ_PTR_W-1:0]                fetch_slot;
   logic                                   fetch_v2;
   logic                                   enc_v;
   logic  [     LINE_W-1:0]                enc_q;
 
   // RAM ports
   logic                                   ram_wr_en;
-  logic  [   WQ_IDX_W-1:0]                ram_wr_addr;
+  logic  [   WQ_PTR_W-1:0]                ram_wr_addr;
   logic  [     LINE_W-1:0]                ram_wr_data;
   logic  [     LINE_W-1:0]                ram_wr_mask;
 
@@ -204,19 +210,19 @@ module oxl_host_wq
   endfunction
 
   // Slot-wide forms of the package helpers
-  function automatic logic [WQ_DEPTH-1:0] first_slot(input logic [WQ_DEPTH-1:0] bits);
-    return WQ_DEPTH'(first_set(ROB_DEPTH'(bits)));
+  function automatic logic [WQ_DEPTH_P-1:0] first_slot(input logic [WQ_DEPTH_P-1:0] bits);
+    return WQ_DEPTH_P'(first_set(ROB_DEPTH'(bits)));
   endfunction
 
-  function automatic logic [WQ_IDX_W-1:0] slot_index(input logic [WQ_DEPTH-1:0] onehot);
-    return WQ_IDX_W'(onehot_index(ROB_DEPTH'(onehot)));
+  function automatic logic [WQ_PTR_W-1:0] slot_index(input logic [WQ_DEPTH_P-1:0] onehot);
+    return WQ_PTR_W'(onehot_index(ROB_DEPTH'(onehot)));
   endfunction
 
   // Line compare against every slot
-  function automatic logic [WQ_DEPTH-1:0] line_match(input logic [LINE_ADDR_W-1:0] slot_line[WQ_DEPTH],
+  function automatic logic [WQ_DEPTH_P-1:0] line_match(input logic [LINE_ADDR_W-1:0] slot_line[WQ_DEPTH_P],
                                                      input logic [LINE_ADDR_W-1:0] key);
-    logic [WQ_DEPTH-1:0] match;
-    for (int s = 0; s < WQ_DEPTH; s++) match[s] = (slot_line[s] == key);
+    logic [WQ_DEPTH_P-1:0] match;
+    for (int s = 0; s < WQ_DEPTH_P; s++) match[s] = (slot_line[s] == key);
     return match;
   endfunction
 
@@ -243,7 +249,7 @@ module oxl_host_wq
   end
 
   always_comb begin
-    for (int s = 0; s < WQ_DEPTH; s++) begin
+    for (int s = 0; s < WQ_DEPTH_P; s++) begin
       live[s]    = valid[s] && !issued[s] && !doomed[s];
       counted[s] = valid[s] && (fwd_count[s] != '0);
     end
@@ -256,12 +262,12 @@ module oxl_host_wq
   // otherwise reads tagged in the gaps of the registered block could hold
   // the beat one after another.
   assign dec_merge = dec_valid && (dec.tag[TAG_W-1:WQ_IDX_W] == MERGE_TAG_BASE[TAG_W-1:WQ_IDX_W]);
-  assign dec_slot = dec.tag[WQ_IDX_W-1:0];
+  assign dec_slot = dec.tag[WQ_PTR_W-1:0];
 
   // The W line of the next cycle is compared against the slot lines of the
   // next cycle, so WREADY and the holds start at flops.
   always_comb begin
-    for (int s = 0; s < WQ_DEPTH; s++) line_next[s] = (alloc && free_q[s]) ? alloc_line : line[s];
+    for (int s = 0; s < WQ_DEPTH_P; s++) line_next[s] = (alloc && free_q[s]) ? alloc_line : line[s];
   end
 
   always_ff @(posedge clk) begin
@@ -275,7 +281,7 @@ module oxl_host_wq
   end
 
   always_comb begin
-    logic [WQ_DEPTH-1:0] eq_s;
+    logic [WQ_DEPTH_P-1:0] eq_s;
     eq_s      = line_match(line, scrub_line);
     hit_w     = live & eq_w;
     hit_s     = live & eq_s;
@@ -304,7 +310,7 @@ module oxl_host_wq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_q   <= WQ_DEPTH'(1);
+      free_q   <= WQ_DEPTH_P'(1);
       free_any <= 1'b1;
     end else if (alloc) begin
       free_q   <= free_second;
@@ -319,7 +325,7 @@ module oxl_host_wq
   assign w_coal = w_fire && hit_any;
   assign alloc = w_alloc || scrub_alloc;
   assign alloc_full = w_alloc && (&w_strb);
-  assign rd_clear = rd_issue ? (ROB_DEPTH'(1) << rd_issue_tag) : '0;
+  assign rd_clear = rd_issue ? (ROB_DEPTH_P'(1) << rd_issue_tag) : '0;
   assign w_slot_mask = hit_any ? hit_w : free_q;
   assign w_slot = slot_index(w_slot_mask);
 
@@ -327,7 +333,7 @@ module oxl_host_wq
   // through its hit bit.
   always_comb begin
     coal_strb = w_strb;
-    for (int s = 0; s < WQ_DEPTH; s++) if (hit_w[s]) coal_strb = coal_strb | strb[s];
+    for (int s = 0; s < WQ_DEPTH_P; s++) if (hit_w[s]) coal_strb = coal_strb | strb[s];
   end
   assign coal_full = &coal_strb;
   assign hit_full = |(hit_w & full);
@@ -338,7 +344,7 @@ module oxl_host_wq
   // Forward compare of the line in the split stage
   // at most one live slot matches
   always_comb begin
-    for (int s = 0; s < WQ_DEPTH; s++) s1_match[s] = s1_mem && live[s] && (line[s] == s1_line);
+    for (int s = 0; s < WQ_DEPTH_P; s++) s1_match[s] = s1_mem && live[s] && (line[s] == s1_line);
   end
   assign fwd_slot = slot_index(s1_match);
   assign fwd_hit = |s1_match;
@@ -357,7 +363,7 @@ module oxl_host_wq
   always_comb begin
     m_strb   = '0;
     dec_line = '0;
-    for (int s = 0; s < WQ_DEPTH; s++) begin
+    for (int s = 0; s < WQ_DEPTH_P; s++) begin
       strb_all[s] = &strb[s];
       if (dec_sel[s]) begin
         m_strb   = m_strb | strb[s];
@@ -393,10 +399,10 @@ module oxl_host_wq
 
   // Slot events
   always_comb begin
-    for (int s = 0; s < WQ_DEPTH; s++) begin
-      issue_now[s]  = wr_issue && (wr_issue_slot == WQ_IDX_W'(s));
-      launch_now[s] = fwd_launch && (fwd_launch_slot == WQ_IDX_W'(s));
-      drop_now[s]   = drop_valid && (drop_slot == WQ_IDX_W'(s));
+    for (int s = 0; s < WQ_DEPTH_P; s++) begin
+      issue_now[s]  = wr_issue && (wr_issue_slot == WQ_PTR_W'(s));
+      launch_now[s] = fwd_launch && (fwd_launch_slot == WQ_PTR_W'(s));
+      drop_now[s]   = drop_valid && (drop_slot == WQ_PTR_W'(s));
       if (src_poison[s]) begin
         fwd_next[s] = '0;
       end else begin
@@ -411,7 +417,7 @@ module oxl_host_wq
 
   // Scheduler view
   always_comb begin
-    for (int s = 0; s < WQ_DEPTH; s++) begin
+    for (int s = 0; s < WQ_DEPTH_P; s++) begin
       eligible[s] = valid[s] && !issued[s] && !doomed[s] && full[s] && !merge_out[s] &&
                     (fwd_count[s] == '0) && (war[s] == '0) && !w_pending[s];
       // a dropped slot may still have a beat waiting for the RAM port
@@ -430,11 +436,11 @@ module oxl_host_wq
       merge_out  <= '0;
       scrub      <= '0;
       war        <= '0;
-      for (int s = 0; s < WQ_DEPTH; s++) begin
+      for (int s = 0; s < WQ_DEPTH_P; s++) begin
         fwd_count[s] <= '0;
       end
     end else begin
-      for (int s = 0; s < WQ_DEPTH; s++) begin
+      for (int s = 0; s < WQ_DEPTH_P; s++) begin
         war[s]       <= war[s] & ~rd_clear;
         fwd_count[s] <= fwd_next[s];
         if (free_now[s]) begin
@@ -446,7 +452,7 @@ module oxl_host_wq
         end
       end
 
-      for (int s = 0; s < WQ_DEPTH; s++) begin
+      for (int s = 0; s < WQ_DEPTH_P; s++) begin
         if (alloc && free_q[s]) begin
           valid[s]     <= 1'b1;
           issued[s]    <= 1'b0;
@@ -476,7 +482,7 @@ module oxl_host_wq
         merge_out[merge_slot] <= 1'b1;
       end
 
-      for (int s = 0; s < WQ_DEPTH; s++) begin
+      for (int s = 0; s < WQ_DEPTH_P; s++) begin
         if (dec_sel[s]) begin
           merge_out[s] <= 1'b0;
           if (!m_poison) full[s] <= 1'b1;
@@ -543,7 +549,7 @@ module oxl_host_wq
   assign fwd_port_free = !fetch_v1;
 
   oxl_ram_1r1w #(
-      .DEPTH(WQ_DEPTH),
+      .DEPTH(WQ_DEPTH_P),
       .WIDTH(LINE_W)
   ) u_ram (
       .clk    (clk),

@@ -106,7 +106,11 @@ module oxl_top
   oxl_cfg_if cfg_if ();
 
   // Host side
-  oxl_host u_host (
+  oxl_host #(
+      .ROB_DEPTH_P     (ROB_DEPTH),
+      .WQ_DEPTH_P      (WQ_DEPTH),
+      .AR_QUEUE_DEPTH_P(AR_QUEUE_DEPTH)
+  ) u_host (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axi_awid   (s_axi_awid),

@@ -2,7 +2,12 @@
 module oxl_host_chk
   import oxl_pkg::*;
 #(
-    parameter int unsigned AR_COUNT_W = 5
+    parameter int unsigned ROB_DEPTH_P = ROB_DEPTH,
+    parameter int unsigned WQ_DEPTH_P = WQ_DEPTH_P,
+    parameter int unsigned AR_QUEUE_DEPTH_P = AR_QUEUE_DEPTH_P,
+    localparam int unsigned ROB_PTR_W = $clog2(ROB_DEPTH_P),
+    localparam int unsigned WQ_PTR_W = $clog2(WQ_DEPTH_P),
+    localparam int unsigned AR_COUNT_W = $clog2(AR_QUEUE_DEPTH_P + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,14 +30,14 @@ module oxl_host_chk
     input logic      [TAG_W-1:0] wr_tag,
     input req_kind_e             wr_kind,
 
-    input logic [WQ_DEPTH-1:0] eligible,
-    input logic [WQ_DEPTH-1:0] cancel,
-    input logic [WQ_DEPTH-1:0] locked,
+    input logic [WQ_DEPTH_P-1:0] eligible,
+    input logic [WQ_DEPTH_P-1:0] cancel,
+    input logic [WQ_DEPTH_P-1:0] locked,
     input logic                drop_valid,
-    input logic [WQ_IDX_W-1:0] drop_slot,
+    input logic [WQ_PTR_W-1:0] drop_slot,
 
     input logic                wr_issue,
-    input logic [WQ_IDX_W-1:0] wr_issue_slot,
+    input logic [WQ_PTR_W-1:0] wr_issue_slot,
     input logic                enc_valid,
     input logic                ret_valid,
     input logic                stray,
@@ -57,26 +62,26 @@ module oxl_host_chk
     input logic [5:0] rd_latency,
     input logic       scrub_rep_valid,
 
-    input logic [WQ_DEPTH-1:0] slot_valid,
-    input logic [WQ_DEPTH-1:0] slot_issued,
-    input logic [WQ_DEPTH-1:0] slot_doomed,
-    input logic [WQ_DEPTH-1:0] merge_out,
-    input logic [WQ_DEPTH-1:0] live_hit,
-    input logic [WQ_DEPTH-1:0] s1_match,
+    input logic [WQ_DEPTH_P-1:0] slot_valid,
+    input logic [WQ_DEPTH_P-1:0] slot_issued,
+    input logic [WQ_DEPTH_P-1:0] slot_doomed,
+    input logic [WQ_DEPTH_P-1:0] merge_out,
+    input logic [WQ_DEPTH_P-1:0] live_hit,
+    input logic [WQ_DEPTH_P-1:0] s1_match,
     input logic                pend_set,
-    input logic [WQ_DEPTH-1:0] pend_mask,
-    input logic [WQ_DEPTH-1:0] resolve,
-    input logic [WQ_DEPTH-1:0] resolve_err,
+    input logic [WQ_DEPTH_P-1:0] pend_mask,
+    input logic [WQ_DEPTH_P-1:0] resolve,
+    input logic [WQ_DEPTH_P-1:0] resolve_err,
     input logic                fwd_launch,
-    input logic [WQ_IDX_W-1:0] fwd_launch_slot,
-    input logic [WQ_DEPTH-1:0] src_ready,
-    input logic [WQ_DEPTH-1:0] w_pending,
-    input logic [WQ_DEPTH-1:0] wr_fin,
+    input logic [WQ_PTR_W-1:0] fwd_launch_slot,
+    input logic [WQ_DEPTH_P-1:0] src_ready,
+    input logic [WQ_DEPTH_P-1:0] w_pending,
+    input logic [WQ_DEPTH_P-1:0] wr_fin,
     input logic [         1:0] wbuf_count,
-    input logic [WQ_IDX_W-1:0] wbuf_head_slot,
-    input logic [WQ_IDX_W-1:0] wbuf_next_slot,
+    input logic [WQ_PTR_W-1:0] wbuf_head_slot,
+    input logic [WQ_PTR_W-1:0] wbuf_next_slot,
     input logic                fetch_read,
-    input logic [WQ_IDX_W-1:0] fetch_slot,
+    input logic [WQ_PTR_W-1:0] fetch_slot,
     input logic                ev0_dropped,
     input logic                ev1_dropped,
     input logic                evq_drop,
@@ -94,14 +99,14 @@ module oxl_host_chk
     input logic                   w_request,
     input logic                   w_fire,
     input logic [LINE_ADDR_W-1:0] w_line,
-    input logic [   WQ_IDX_W-1:0] w_slot,
-    input logic [LINE_ADDR_W-1:0] slot_line [WQ_DEPTH],
-    input logic [    ROB_IDX_W:0] fwd_count [WQ_DEPTH],
+    input logic [   WQ_PTR_W-1:0] w_slot,
+    input logic [LINE_ADDR_W-1:0] slot_line [WQ_DEPTH_P],
+    input logic [    ROB_PTR_W:0] fwd_count [WQ_DEPTH_P],
     input logic                   alloc,
     input logic [LINE_ADDR_W-1:0] alloc_line,
     input logic                   s1_mem,
     input logic [LINE_ADDR_W-1:0] s1_line,
-    input logic [   WQ_DEPTH-1:0] eq_w,
+    input logic [   WQ_DEPTH_P-1:0] eq_w,
     input logic                   s1_eq_w,
 
     input logic [     TAG_W-1:0] ret_head_tag,
@@ -163,9 +168,9 @@ module oxl_host_chk
   a_enc_has_wr :
   assert property (disable iff (1'b0) (history_fill == 2'd3) |-> (enc_valid == wr_history[2]));
 
-  for (genvar s = 0; s < WQ_DEPTH; s++) begin : g_slot
+  for (genvar s = 0; s < WQ_DEPTH_P; s++) begin : g_slot
     a_cancel_held :
-    assert property (cancel[s] && !(drop_valid && (drop_slot == WQ_IDX_W'(s))) |=> cancel[s]);
+    assert property (cancel[s] && !(drop_valid && (drop_slot == WQ_PTR_W'(s))) |=> cancel[s]);
   end
 
   // One live slot per line
@@ -177,7 +182,7 @@ module oxl_host_chk
   // Merge bookkeeping
   a_merge_expected :
   assert property (dec_valid && (dec_tag >= MERGE_TAG_BASE) &&
-                                     (dec_tag < WQ_TAG_BASE) |-> merge_out[dec_tag[WQ_IDX_W-1:0]]);
+                                     (dec_tag < WQ_TAG_BASE) |-> merge_out[dec_tag[WQ_PTR_W-1:0]]);
   a_dec_not_write_tag :
   assert property (dec_valid && !dec_bubble |-> dec_tag < WQ_TAG_BASE);
   a_dec_rob_sel :
@@ -200,7 +205,7 @@ module oxl_host_chk
 
   // The registered in-flight bits name exactly the slots of the beats in the
   // beat buffer
-  logic [WQ_DEPTH-1:0] buffered;
+  logic [WQ_DEPTH_P-1:0] buffered;
   always_comb begin
     buffered = '0;
     if (wbuf_count != 2'd0) buffered[wbuf_head_slot] = 1'b1;
@@ -216,9 +221,9 @@ module oxl_host_chk
 
   // The W line compares are registered one cycle ahead and must equal the
   // compares of this cycle wherever a slot is in use
-  logic [WQ_DEPTH-1:0] eq_now;
+  logic [WQ_DEPTH_P-1:0] eq_now;
   always_comb begin
-    for (int s = 0; s < WQ_DEPTH; s++) eq_now[s] = (slot_line[s] == w_line);
+    for (int s = 0; s < WQ_DEPTH_P; s++) eq_now[s] = (slot_line[s] == w_line);
   end
   a_eq_registered :
   assert property ((eq_w & slot_valid) == (eq_now & slot_valid));
@@ -229,7 +234,7 @@ module oxl_host_chk
   logic w_line_counted;
   always_comb begin
     w_line_counted = 1'b0;
-    for (int s = 0; s < WQ_DEPTH; s++) begin
+    for (int s = 0; s < WQ_DEPTH_P; s++) begin
       if (slot_valid[s] && (slot_line[s] == w_line) && (fwd_count[s] != '0)) w_line_counted = 1'b1;
     end
   end
@@ -246,13 +251,13 @@ module oxl_host_chk
   a_arready_skid :
   assert property (arready == !skid_valid);
   a_skid_waits_for_room :
-  assert property (skid_valid && (ar_queued[skid_requester] == AR_COUNT_W'(AR_QUEUE_DEPTH)) |=>
+  assert property (skid_valid && (ar_queued[skid_requester] == AR_COUNT_W'(AR_QUEUE_DEPTH_P)) |=>
       skid_valid && $stable(
       skid_requester
   ));
   for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
     a_queue_limit :
-    assert property (ar_queued[r] <= AR_COUNT_W'(AR_QUEUE_DEPTH));
+    assert property (ar_queued[r] <= AR_COUNT_W'(AR_QUEUE_DEPTH_P));
     a_head_first :
     assert property ((ar_queued[r] != '0) |-> ar_head_valid[r]);
   end
@@ -332,7 +337,11 @@ module oxl_host_chk
 
 endmodule
 
-bind oxl_host oxl_host_chk u_host_chk (
+bind oxl_host oxl_host_chk #(
+    .ROB_DEPTH_P     (ROB_DEPTH_P),
+    .WQ_DEPTH_P      (WQ_DEPTH_P),
+    .AR_QUEUE_DEPTH_P(AR_QUEUE_DEPTH_P)
+) u_host_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .rvalid         (s_axi_rvalid),
@@ -351,13 +360,13 @@ bind oxl_host oxl_host_chk u_host_chk (
     .wr_valid       (req.wr_valid),
     .wr_tag         (req.wr.tag),
     .wr_kind        (req.wr.kind),
-    .eligible       (wq.eligible),
-    .cancel         (wq.cancel),
-    .locked         (wq.locked),
+    .eligible       (wq_eligible),
+    .cancel         (wq_cancel),
+    .locked         (wq.locked[WQ_DEPTH_P-1:0]),
     .drop_valid     (wq.drop_valid),
-    .drop_slot      (wq.drop_slot),
+    .drop_slot      (wq.drop_slot[WQ_PTR_W-1:0]),
     .wr_issue       (wr_issue),
-    .wr_issue_slot  (col_cmd.tag[WQ_IDX_W-1:0]),
+    .wr_issue_slot  (col_cmd.tag[WQ_PTR_W-1:0]),
     .enc_valid      (ecc.enc_valid),
     .ret_valid      (ecc.ret_valid),
     .stray          (stray),
@@ -394,7 +403,7 @@ bind oxl_host oxl_host_chk u_host_chk (
     .fwd_launch_slot(fwd_launch_slot),
     .src_ready      (src_ready),
     .w_pending      (u_wq.w_pending),
-    .wr_fin         (wq.wr_fin),
+    .wr_fin         (wq.wr_fin[WQ_DEPTH_P-1:0]),
     .wbuf_count     (u_wq.wbuf_count),
     .wbuf_head_slot (u_wq.wbuf[u_wq.wbuf_rd_ptr].slot),
     .wbuf_next_slot (u_wq.wbuf[!u_wq.wbuf_rd_ptr].slot),
