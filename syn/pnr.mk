@@ -1,22 +1,36 @@
 # Place and route on ASAP7 with the stock OpenROAD flow, included by the top Makefile
 
 PNR_DIR := $(abspath $(BUILD)/pnr)
-PNR_UNITS := oxl_map oxl_regs oxl_scrub oxl_refresh oxl_timing oxl_ecc_enc oxl_ecc_lane \
-  oxl_sched oxl_host_ar oxl_host_aw oxl_host_rob oxl_host_wq oxl_host_ret
+PNR_UNITS := oxl_map oxl_regs oxl_scrub oxl_refresh oxl_timing oxl_ecc oxl_sched oxl_host
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_DIR)/$* OXL_TOP=$* NUM_CORES=2 \
   OXL_PARAMS='$(PNR_PARAMS_$*)'
 
 # Reduced sizes
 #
-# The ECC unit and the host have no size parameter. The ECC encoder and one of
-# the four identical decoder lanes are laid out on their own, and the host by
-# its queues and buffers, so the glue of oxl_host and of oxl_ecc_dec is not.
-#
+# The host is laid out whole with a smaller reorder buffer, write queue and
+# burst queue. Eight reorder-buffer slots are one for each requester, so the
+# split turn and the per-requester cap still meet all eight. Four write-queue
+# slots leave a second free slot behind the one chosen a cycle ahead. Four
+# bursts per requester leave a FIFO of three behind the head register, whose
+# pointers wrap at a depth that is not a power of two, as at full size. The
+# line-wide buffers, the return FIFO and the AW ring keep their full size and
+# are most of what remains. At these sizes make synth-unit-oxl_host with
+# OXL_PARAMS set to the line below gives 54,599 cells, above the 40,000 that
+# a layout is meant to stay under. A Yosys count of generic cells puts even
+# the smallest sizes allowed (two, two and three) only about a fifth lower,
+# which is still above 40,000.
+PNR_PARAMS_oxl_host := -G ROB_DEPTH_P=8 -G WQ_DEPTH_P=4 -G AR_QUEUE_DEPTH_P=4
+
+# The ECC unit is laid out whole, because it has no size to reduce. Its four
+# decoder lanes are the four codewords of a line, a number that the line
+# format fixes, so a lane count cannot be a parameter without changing what
+# the unit does.
+
 # The bank count sets the size of the scheduler and the timing unit. Two ranks
 # of two bank groups of two banks keep every same-group, other-group and
 # other-rank rule in play. The interface ports keep their full width, and the
-# bits of banks that do not exist are left unconnected.
+# bits of banks or slots that do not exist are left unconnected or tied low.
 PNR_PARAMS_oxl_sched := -G BANK_GROUPS_P=2 -G BANKS_PER_GROUP_P=2
 PNR_PARAMS_oxl_timing := -G BANK_GROUPS_P=2 -G BANKS_PER_GROUP_P=2
 
