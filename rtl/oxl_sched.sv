@@ -14,6 +14,7 @@ module oxl_sched
     parameter int unsigned RANKS_P = RANKS,
     parameter int unsigned BANK_GROUPS_P = BANK_GROUPS,
     parameter int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
+    parameter int unsigned AGE_TOP_P = AGE_TOP,
     localparam int unsigned RANK_BANKS = BANK_GROUPS_P * BANKS_PER_GROUP_P,
     localparam int unsigned NUM_BANKS = RANKS_P * RANK_BANKS
 ) (
@@ -41,6 +42,7 @@ module oxl_sched
   logic [NUM_BANKS-1:0] row_issue_hit;
   logic [NUM_BANKS-1:0] col_issue_hit;
   logic [NUM_BANKS-1:0] kill;
+  logic [NUM_BANKS-1:0] bank_issued;
   logic [NUM_BANKS-1:0] act_issue_hit;
   logic [RANKS_P-1:0] maint_issued;
   logic drop_valid_q;
@@ -58,7 +60,8 @@ module oxl_sched
       col_issue_hit[b] = cas_issued && bank_match(issue.slot[1].rank, issue.slot[1].bank, b);
       // A drop reloads the write head without a broadcast, and its slot can
       // be reused at once, so copies of the old head must die here as well.
-      kill[b] = row_issue_hit[b] || col_issue_hit[b] || (drop_valid_q && drop_bank_q[b]);
+      bank_issued[b] = row_issue_hit[b] || col_issue_hit[b];
+      kill[b] = bank_issued[b] || (drop_valid_q && drop_bank_q[b]);
       act_issue_hit[b] = row_issue_hit[b] && issue.slot[0].cmd == CMD_ACT;
     end
     for (int r = 0; r < RANKS_P; r++) begin
@@ -259,7 +262,9 @@ module oxl_sched
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    oxl_sched_cand u_cand (
+    oxl_sched_cand #(
+        .AGE_TOP_P(AGE_TOP_P)
+    ) u_cand (
         .clk          (clk),
         .rst_n        (rst_n),
         .rd_head      (rd_offer[b]),
@@ -343,6 +348,7 @@ module oxl_sched
         .rst_n      (rst_n),
         .cand       (bank_cand[r*RANK_BANKS+:RANK_BANKS]),
         .kill       (kill[r*RANK_BANKS+:RANK_BANKS]),
+        .issued     (bank_issued[r*RANK_BANKS+:RANK_BANKS]),
         .act_allowed(act_allowed),
         .cas_allowed(!cfg.commit_req && cfg.cfg.sched_enable),
         .wr_allowed (wr_allowed_now),

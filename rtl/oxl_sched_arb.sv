@@ -3,12 +3,15 @@
 // Bank candidates are reduced in two registered steps: the best row and
 // column candidate of each bank group, then across the groups the row best,
 // a row runner-up from another group and the column best. Every compare is
-// a full pairwise matrix, so each step is one comparator deep. A pending
-// maintenance command takes the row-best place and pushes the row best into
-// the runner-up place. A bank is masked while a column finalist without
-// auto-precharge is out. Other finalists are not masked, so a rejected
-// command is offered again in the next cycle and issues in its first legal
-// cycle.
+// a full pairwise matrix, so each step is one comparator deep. Equal
+// priorities go to the bank whose last command issued earliest, which we
+// keep as an order matrix over the rank's banks, so a bank that issues
+// cannot win a tie against a waiting bank again before that bank issues. A
+// pending maintenance command takes the row-best place and pushes the row
+// best into the runner-up place. A bank is masked while a column finalist
+// without auto-precharge is out. Other finalists are not masked, so a
+// rejected command is offered again in the next cycle and issues in its
+// first legal cycle.
 module oxl_sched_arb
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
@@ -23,6 +26,7 @@ module oxl_sched_arb
 
     input bank_cand_t [RANK_BANKS-1:0] cand,
     input logic       [RANK_BANKS-1:0] kill,
+    input logic       [RANK_BANKS-1:0] issued,
     input logic       [RANK_BANKS-1:0] act_allowed,
     input logic                        cas_allowed,
     input logic       [  WQ_DEPTH-1:0] wr_allowed,
@@ -38,6 +42,53 @@ module oxl_sched_arb
     bank_cand_t      cand;
     logic [BA_W-1:0] index;
   } group_best_t;
+
+  // Issue order
+  // One bit per pair of banks i < j, set while bank i's last command issued
+  // before bank j's. Banks that issue in one cycle keep bank order, and reset
+  // starts from bank order.
+  localparam int unsigned PAIRS = RANK_BANKS * (RANK_BANKS - 1) / 2;
+
+  function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
+    return i * (2 * RANK_BANKS - i - 1) / 2 + j - i - 1;
+  endfunction
+
+  logic [PAIRS-1:0] first;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < RANK_BANKS; i++) begin
+      for (int j = i + 1; j < RANK_BANKS; j++) begin
+        if (!rst_n) first[pair_index(i, j)] <= 1'b1;
+        else if (issued[i] != issued[j]) first[pair_index(i, j)] <= issued[j];
+      end
+    end
+  end
+
+  // Constant bank numbers only; the rank step selects among these by index
+  function automatic logic earlier(input int unsigned i, input int unsigned j);
+    if (i == j) return 1'b0;
+    if (i < j) return first[pair_index(i, j)];
+    return !first[pair_index(j, i)];
+  endfunction
+
+  function automatic logic earlier_in(input int unsigned group_a, input logic [BA_W-1:0] index_a,
+                                      input int unsigned group_b, input logic [BA_W-1:0] index_b);
+    logic result;
+    result = 1'b0;
+    for (int a = 0; a < BANKS_PER_GROUP_P; a++) begin
+      for (int b = 0; b < BANKS_PER_GROUP_P; b++) begin
+        if (index_a == BA_W'(a) && index_b == BA_W'(b)) begin
+          result = earlier(group_a * BANKS_PER_GROUP_P + a, group_b * BANKS_PER_GROUP_P + b);
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic beats(input logic [PRIO_W-1:0] prio_a, input logic [PRIO_W-1:0] prio_b,
+                                 input logic a_first);
+    return prio_a > prio_b || (prio_a == prio_b && a_first);
+  endfunction
 
   // Group step
   group_best_t [BANK_GROUPS_P-1:0] row_group;
@@ -65,12 +116,12 @@ module oxl_sched_arb
         row_best[i] = row_valid[i];
         col_best[i] = col_valid[i];
         for (int j = 0; j < BANKS_PER_GROUP_P; j++) begin
-          if (j < i) begin
-            row_best[i] &= !(row_valid[j] && prio[j] >= prio[i]);
-            col_best[i] &= !(col_valid[j] && prio[j] >= prio[i]);
-          end else if (j > i) begin
-            row_best[i] &= !(row_valid[j] && prio[j] > prio[i]);
-            col_best[i] &= !(col_valid[j] && prio[j] > prio[i]);
+          if (j != i) begin
+            logic j_wins;
+            j_wins = beats(prio[j], prio[i], earlier(g * BANKS_PER_GROUP_P + j,
+                                                     g * BANKS_PER_GROUP_P + i));
+            row_best[i] &= !(row_valid[j] && j_wins);
+            col_best[i] &= !(col_valid[j] && j_wins);
           end
         end
       end
@@ -123,6 +174,8 @@ module oxl_sched_arb
   logic [BANK_GROUPS_P-1:0] row_best;
   logic [BANK_GROUPS_P-1:0] row_second;
   logic [BANK_GROUPS_P-1:0] col_best;
+  logic [BANK_GROUPS_P-1:0][BANK_GROUPS_P-1:0] row_wins;
+  logic [BANK_GROUPS_P-1:0][BANK_GROUPS_P-1:0] col_wins;
   cand_t row_best_fin;
   cand_t row_second_fin;
   cand_t col_best_fin;
@@ -154,16 +207,20 @@ module oxl_sched_arb
     end
 
     for (int g = 0; g < BANK_GROUPS_P; g++) begin
+      for (int h = 0; h < BANK_GROUPS_P; h++) begin
+        row_wins[h][g] = h != g && beats(row_group_q[h].cand.prio, row_group_q[g].cand.prio,
+            earlier_in(h, row_group_q[h].index, g, row_group_q[g].index));
+        col_wins[h][g] = h != g && beats(col_group_q[h].cand.prio, col_group_q[g].cand.prio,
+            earlier_in(h, col_group_q[h].index, g, col_group_q[g].index));
+      end
+    end
+
+    for (int g = 0; g < BANK_GROUPS_P; g++) begin
       row_best[g] = row_valid[g];
       col_best[g] = col_valid[g];
       for (int h = 0; h < BANK_GROUPS_P; h++) begin
-        if (h < g) begin
-          row_best[g] &= !(row_valid[h] && row_group_q[h].cand.prio >= row_group_q[g].cand.prio);
-          col_best[g] &= !(col_valid[h] && col_group_q[h].cand.prio >= col_group_q[g].cand.prio);
-        end else if (h > g) begin
-          row_best[g] &= !(row_valid[h] && row_group_q[h].cand.prio > row_group_q[g].cand.prio);
-          col_best[g] &= !(col_valid[h] && col_group_q[h].cand.prio > col_group_q[g].cand.prio);
-        end
+        row_best[g] &= !(row_valid[h] && row_wins[h][g]);
+        col_best[g] &= !(col_valid[h] && col_wins[h][g]);
       end
     end
 
@@ -171,13 +228,7 @@ module oxl_sched_arb
     for (int g = 0; g < BANK_GROUPS_P; g++) begin
       row_second[g] = row_valid[g] && !row_best[g];
       for (int h = 0; h < BANK_GROUPS_P; h++) begin
-        if (h < g) begin
-          row_second[g] &= !(row_valid[h] && !row_best[h] &&
-                             row_group_q[h].cand.prio >= row_group_q[g].cand.prio);
-        end else if (h > g) begin
-          row_second[g] &= !(row_valid[h] && !row_best[h] &&
-                             row_group_q[h].cand.prio > row_group_q[g].cand.prio);
-        end
+        row_second[g] &= !(row_valid[h] && !row_best[h] && row_wins[h][g]);
       end
     end
 

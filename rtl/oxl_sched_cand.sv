@@ -15,7 +15,9 @@
 module oxl_sched_cand
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
-(
+#(
+    parameter int unsigned AGE_TOP_P = AGE_TOP
+) (
     input logic clk,
     input logic rst_n,
 
@@ -156,7 +158,7 @@ module oxl_sched_cand
     // so the blacklist cannot hold that request up behind it.
     cand.prio[PRIO_CLEAN] = !(have && (use_wr ? wr_demoted : rd_demoted) && !sel.shared);
     cand.prio[PRIO_PREFER] = drain ? use_wr || sel.merge || hold_writes : !use_wr;
-    cand.prio[PRIO_AGE_W-1:0] = age_bucket(sel.age);
+    cand.prio[PRIO_AGE_W-1:0] = age_bucket(sel.age, AGE_TOP_P);
     bare_pre = 1'b0;
 
     if (!open) begin

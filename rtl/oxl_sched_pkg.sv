@@ -45,10 +45,14 @@ package oxl_sched_pkg;
     return (&age) ? age : age + 1'b1;
   endfunction
 
-  // Eight-cycle buckets up to 120 cycles, so the three low bits go unused
+  // Eight-cycle buckets, and every request of at least top cycles shares the
+  // top bucket. The formal harness lowers top to reach that bucket early.
+  localparam int unsigned AGE_TOP = 120;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [PRIO_AGE_W-1:0] age_bucket(input logic [AGE_W-1:0] age);
-    return (|age[AGE_W-1:7]) ? {PRIO_AGE_W{1'b1}} : age[6:3];
+  function automatic logic [PRIO_AGE_W-1:0] age_bucket(input logic [AGE_W-1:0] age,
+                                                       input int unsigned top);
+    return (32'(age) >= top) ? {PRIO_AGE_W{1'b1}} : age[6:3];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

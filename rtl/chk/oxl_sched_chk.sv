@@ -6,6 +6,7 @@ module oxl_sched_chk
     parameter int unsigned RANKS_P = RANKS,
     parameter int unsigned BANK_GROUPS_P = BANK_GROUPS,
     parameter int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
+    parameter int unsigned AGE_TOP_P = AGE_TOP,
     parameter int unsigned MAX_WAIT = 100000,
     parameter int unsigned BL_SERVE_BOUND = 24,
     parameter int unsigned SEEN = 8,
@@ -63,7 +64,9 @@ module oxl_sched_chk
     input logic       [  RANKS_P-1:0]        maint_live,
     input logic       [          7:0]        maint_hit_limit,
     input logic       [          7:0]        row_hit_limit,
-    input bank_cand_t [NUM_BANKS-1:0]        bank_cand
+    input bank_cand_t [NUM_BANKS-1:0]        bank_cand,
+    input logic       [NUM_BANKS-1:0]        kill,
+    input logic       [NUM_BANKS-1:0]        pres
 );
 
   localparam int unsigned QUEUES = 2 * NUM_BANKS;
@@ -502,16 +505,22 @@ module oxl_sched_chk
   // below, in cycles that are counted. A cycle is not counted while
   // scheduling is disabled, in recovery or a commit, while maintenance is
   // requested in its rank or blocks its bank, or while its bank's candidate
-  // waits for timing or for a command slot that another command or a
-  // rejected finalist takes. The formal harness proves the same property.
+  // waits for timing or for a command slot that a rejected finalist takes.
+  // A cycle in which another bank's command takes the slot is counted when
+  // the bank's candidate was in the tree for that slot three cycles before,
+  // when that command was chosen, and the bound allows one such cycle per
+  // other bank of the rank and command of the bank. The formal harness
+  // proves the same property.
   localparam int unsigned CMD_CYCLES = 5;
+  localparam int unsigned TREE_CYCLES = 3;
 
   function automatic int unsigned bl_bound(input int unsigned ahead,
                                            input logic [AGE_W-1:0] read_age,
                                            input logic [AGE_W-1:0] demote_age);
-    int unsigned before_overdue;
-    before_overdue = (32'(read_age) + 2 > 32'(demote_age)) ? 32'(read_age) + 2 - 32'(demote_age) : 0;
-    return before_overdue + CMD_CYCLES * (1 + 6 * (ahead + 1));
+    int unsigned settled;
+    settled = ((32'(read_age) > AGE_TOP_P) ? 32'(read_age) : AGE_TOP_P) + 2;
+    settled = (settled > 32'(demote_age)) ? settled - 32'(demote_age) : 0;
+    return settled + (CMD_CYCLES + RANK_BANKS - 1) * (6 * ahead + 7);
   endfunction
 
   function automatic int unsigned flat_bank(input logic [RANK_W-1:0] rank_field,
@@ -527,6 +536,28 @@ module oxl_sched_chk
     end
     return index;
   endfunction
+
+  // Candidates in the tree, as the finalists now on the broadcast saw them
+  logic [TREE_CYCLES-1:0][NUM_BANKS-1:0] in_row_tree;
+  logic [TREE_CYCLES-1:0][NUM_BANKS-1:0] in_col_tree;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_row_tree <= '0;
+      in_col_tree <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic present;
+        present = bank_cand[b].valid && bank_cand[b].prio[PRIO_READY] && !kill[b] && !pres[b];
+        in_row_tree[0][b] <= present && is_row_cmd(bank_cand[b].cmd);
+        in_col_tree[0][b] <= present && is_cas_cmd(bank_cand[b].cmd);
+      end
+      for (int d = 1; d < TREE_CYCLES; d++) begin
+        in_row_tree[d] <= in_row_tree[d-1];
+        in_col_tree[d] <= in_col_tree[d-1];
+      end
+    end
+  end
 
   logic row_rejected;
   logic col_rejected;
@@ -544,9 +575,10 @@ module oxl_sched_chk
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic lost_row;
       logic lost_col;
-      lost_row = (slot[0].valid && (is_maint_cmd(slot[0].cmd) || row_issue_bank != b)) ||
-          row_rejected;
-      lost_col = (slot[1].valid && !col_issue_hit[b]) || col_rejected;
+      lost_row = (slot[0].valid && (is_maint_cmd(slot[0].cmd) || row_issue_bank != b) &&
+                  !in_row_tree[TREE_CYCLES-1][b]) || row_rejected;
+      lost_col = (slot[1].valid && !col_issue_hit[b] && !in_col_tree[TREE_CYCLES-1][b]) ||
+          col_rejected;
       bank_excused[b] = !sched_enable || recovery || commit_req || maint_live[b/RANK_BANKS] ||
           maint_pending[b] || act_block[b] ||
           (bank_cand[b].valid && (!bank_cand[b].prio[PRIO_READY] ||
@@ -770,7 +802,8 @@ endmodule
 bind oxl_sched oxl_sched_chk #(
     .RANKS_P          (RANKS_P),
     .BANK_GROUPS_P    (BANK_GROUPS_P),
-    .BANKS_PER_GROUP_P(BANKS_PER_GROUP_P)
+    .BANKS_PER_GROUP_P(BANKS_PER_GROUP_P),
+    .AGE_TOP_P        (AGE_TOP_P)
 ) u_sched_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -812,5 +845,7 @@ bind oxl_sched oxl_sched_chk #(
     .maint_live     (maint_live),
     .maint_hit_limit(cfg.cfg.maint_hit_limit),
     .row_hit_limit  (cfg.cfg.row_hit_limit),
-    .bank_cand      (bank_cand)
+    .bank_cand      (bank_cand),
+    .kill           (kill),
+    .pres           (pres)
 );
