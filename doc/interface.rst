@@ -677,6 +677,16 @@ any other request, and the same demoted bit decides the drain's read-age
 exit and the overdue rule above. A demoted request still issues when no
 other request can.
 
+Age is compared in buckets of eight cycles, and every request that has been
+in the scheduler 120 cycles or more is in the top bucket. Candidates whose
+priority is equal, the age bucket included, go to the bank of the rank whose
+last ACT, PRE, RD or WR issued earliest, and banks that issued in the same
+cycle, or none since reset, go in bank order. A bank that wins such a tie and
+issues therefore ranks behind every bank of its rank that has waited since,
+and it cannot win a tie against one of them again until that bank has
+issued a command too. Each rank offers its own finalists, and the choice
+between ranks is left to the issue stage.
+
 The blacklist demotes a bank queue head only while every request in that
 queue (the bank's read queue or its write queue) belongs to the head's
 requester. A head that a request of another requester waits behind keeps
@@ -690,18 +700,21 @@ bank they share, but only those queued ahead of their own.
 A read of a blacklisted requester that has Q reads ahead of it in its
 bank's read queue when it arrives takes its RD within
 
-  ``B = BL_AGE_LIMIT + max(0, RD_AGE_LIMIT + 2 - BL_AGE_LIMIT) + 5 x (6Q + 7)``
+  ``B = BL_AGE_LIMIT + max(0, max(RD_AGE_LIMIT, 120) + 2 - BL_AGE_LIMIT) + (5 + N - 1) x (6Q + 7)``
 
-counted cycles, plus the maintenance time M below. The terms come from the
-rules above:
+counted cycles, plus the maintenance time M below, where N is the number of
+banks in a rank (32). The terms come from the rules above:
 
 - The read is demoted for its first BL_AGE_LIMIT cycles, whatever else is
   queued.
 - Then it is not demoted, but until it is overdue its bank can still be in a
-  drain. The head register and the candidate add a cycle each, so the bank
-  is overdue at most RD_AGE_LIMIT + 2 - BL_AGE_LIMIT cycles later. Every read
-  ahead of it is older, so it is neither demoted nor under the limit, and
-  the bank offers only reads from then on.
+  drain, and until it is in the top age bucket older requests of other
+  banks win over it. The head register and the candidate add a cycle each,
+  so both have happened at most max(RD_AGE_LIMIT, 120) + 2 - BL_AGE_LIMIT
+  cycles later. Every read ahead of it is older, so it is neither demoted
+  nor under the limit, and the bank offers only reads from then on, in the
+  top bucket and with the preferred kind's priority, which only urgent
+  maintenance can pass.
 - The overdue bank then needs at most 6Q + 7 commands: one that was already
   chosen (a WR, say), a PRE for the open row, and for each of the Q + 1
   reads an ACT, the RD and a PRE where the last hit allowed by ROW_HIT was
@@ -717,16 +730,27 @@ rules above:
 - Each command takes 5 cycles from the bank state that it needs to the
   issue broadcast that updates it: the candidate, the two tree steps, the
   finalist and the issue cycle.
+- Each command can also lose its slot to at most N - 1 commands of other
+  banks of its rank, one for each bank, by the tie rule above. A bank that
+  takes the slot was ahead in the issue order and falls behind when its
+  command issues, and it stays behind until the read's bank issues its next
+  command.
 
 A cycle is not counted while ``CTRL.SCHED_ENABLE`` is clear, in recovery or
 in a timing commit, nor while the bank's candidate waits for a DRAM timing
 rule (it is not ready, or its finalist is rejected), nor while the command
-slot that the candidate needs carries a command of another bank or a
-rejected finalist. The last exclusion has no bound of its own. Requests
-older than 120 cycles share the top age bucket, and the tree breaks their
-ties by bank number, so a bank can lose its slot for as long as banks with
-lower numbers keep such requests ready. Traffic that does this keeps other
-requests waiting past 120 cycles in several banks at once.
+slot that the candidate needs carries a rejected finalist. A cycle in which
+that slot carries a command of another bank is counted when the candidate
+was ready in the tree for that slot three cycles earlier, when the tree
+chose the command, and it is one of the lost slots of the last term.
+Otherwise the cycle is not counted, because the candidate was not there to
+be chosen. Commands of the other rank never count, because the rank's own
+finalist for the slot is then rejected.
+
+Lost slots depend on the tie rule only. A bank whose finalist wins a tie
+and is then rejected keeps its place, so it can take the slot more than
+once before it issues, but each of those cycles carries a rejected
+finalist and is not counted.
 
 M covers maintenance. A refresh, RFM or DRFM request blocks ACTs in its
 banks from the cycle it is shown until it issues. In that time each open
@@ -737,8 +761,10 @@ these waits over the requests that fall into B, which for refresh is at
 most ``REF_CFG.POSTPONE`` + 1 plus one per tREFI of the wait.
 
 At the reset values (BL_AGE_LIMIT 256, RD_AGE_LIMIT 256) a read with no
-read ahead of it in its bank takes its RD within 256 + 2 + 35 = 293
-counted cycles, and one with three reads ahead within 256 + 2 + 125 = 383.
+read ahead of it in its bank takes its RD within 256 + 2 + 36 x 7 = 510
+counted cycles, and one with three reads ahead within 256 + 2 + 36 x 25 =
+1,158. Of these, the lost slots of other banks make up 31 x 7 = 217 and
+31 x 25 = 775 cycles.
 
 The top-level tests check B in every run. ``make formal`` checks it by
 bounded model checking to depth 37 at one rank of two banks, with

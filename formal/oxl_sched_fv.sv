@@ -41,6 +41,11 @@ module oxl_sched_fv
   localparam int unsigned PER_GROUP_FV = 2;
   localparam int unsigned BANKS_FV = GROUPS_FV * PER_GROUP_FV;
 
+  // Requests share the top age bucket from this age on, so a watched read
+  // is there soon after the blacklist age limit, as it is at full size with
+  // the reset limits
+  localparam int unsigned AGE_TOP_FV = 3;
+
   // Fairness of the abstract timing unit and drain bound; a request may
   // need a PRE, an ACT and its column command, each taken on the second try
   localparam int unsigned FAIR_K = 2;
@@ -144,7 +149,8 @@ module oxl_sched_fv
   oxl_sched #(
       .RANKS_P          (RANKS_FV),
       .BANK_GROUPS_P    (GROUPS_FV),
-      .BANKS_PER_GROUP_P(PER_GROUP_FV)
+      .BANKS_PER_GROUP_P(PER_GROUP_FV),
+      .AGE_TOP_P        (AGE_TOP_FV)
   ) u_sched (
       .clk  (clk),
       .rst_n(rst_n),
@@ -386,16 +392,20 @@ module oxl_sched_fv
   // arrives or while it waits. Once the read has reached the blacklist age
   // limit it is not demoted, and it takes its RD within bl_bound counted
   // cycles. A cycle is not counted during recovery, or while its bank's
-  // candidate waits for timing or for a command slot that another bank's
-  // command or a rejected finalist takes. The checker counts the same way.
+  // candidate waits for timing or for a command slot that a rejected
+  // finalist takes. A slot that the other bank's command takes is counted
+  // when the candidate was in the tree for it three cycles before. The
+  // checker counts the same way.
   localparam int unsigned CMD_CYCLES = 5;
+  localparam int unsigned TREE_CYCLES = 3;
   localparam int unsigned RD_AGE = int'(CFG_FV.rd_age_limit);
   localparam int unsigned BL_AGE = int'(CFG_FV.bl_age_limit);
+  localparam int unsigned SETTLED = ((RD_AGE > AGE_TOP_FV) ? RD_AGE : AGE_TOP_FV) + 2;
 
   function automatic int unsigned bl_bound(input int unsigned ahead);
-    int unsigned before_overdue;
-    before_overdue = (RD_AGE + 2 > BL_AGE) ? RD_AGE + 2 - BL_AGE : 0;
-    return before_overdue + CMD_CYCLES * (1 + 6 * (ahead + 1));
+    int unsigned before_settled;
+    before_settled = (SETTLED > BL_AGE) ? SETTLED - BL_AGE : 0;
+    return before_settled + (CMD_CYCLES + BANKS_FV - 1) * (6 * ahead + 7);
   endfunction
 
   logic [TAG_W-1:0] watch_tag_q;
@@ -412,10 +422,35 @@ module oxl_sched_fv
   logic lost_col;
   logic watch_excused;
 
+  // Candidates in the tree, as the finalists now taken saw them
+  logic [TREE_CYCLES-1:0][BANKS_FV-1:0] in_row_tree_q;
+  logic [TREE_CYCLES-1:0][BANKS_FV-1:0] in_col_tree_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_row_tree_q <= '0;
+      in_col_tree_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS_FV; b++) begin
+        logic present;
+        present = u_sched.bank_cand[b].valid && u_sched.bank_cand[b].prio[PRIO_READY] &&
+            !u_sched.kill[b] && !u_sched.pres[b];
+        in_row_tree_q[0][b] <= present && is_row_cmd(u_sched.bank_cand[b].cmd);
+        in_col_tree_q[0][b] <= present && is_cas_cmd(u_sched.bank_cand[b].cmd);
+      end
+      for (int d = 1; d < TREE_CYCLES; d++) begin
+        in_row_tree_q[d] <= in_row_tree_q[d-1];
+        in_col_tree_q[d] <= in_col_tree_q[d-1];
+      end
+    end
+  end
+
   assign watch_cand = u_sched.bank_cand[watch_bank_q];
-  assign lost_row = (issue.slot[0].valid && issue.slot[0].bank[0] != watch_bank_q) ||
+  assign lost_row = (issue.slot[0].valid && issue.slot[0].bank[0] != watch_bank_q &&
+                     !in_row_tree_q[TREE_CYCLES-1][watch_bank_q]) ||
       cand.rejected[0][FIN_ROW] || cand.rejected[0][FIN_ALT];
-  assign lost_col = (issue.slot[1].valid && issue.slot[1].bank[0] != watch_bank_q) ||
+  assign lost_col = (issue.slot[1].valid && issue.slot[1].bank[0] != watch_bank_q &&
+                     !in_col_tree_q[TREE_CYCLES-1][watch_bank_q]) ||
       cand.rejected[0][FIN_COL];
   assign watch_excused = cfg.sched_st.recovery || (watch_cand.valid &&
       (!watch_cand.prio[PRIO_READY] || (is_cas_cmd(watch_cand.cmd) ? lost_col : lost_row)));
@@ -478,6 +513,16 @@ module oxl_sched_fv
     assert property (@(posedge clk) !checking || 32'(stopped_cycles_q) < DRAIN_M || outstanding_q == '0);
   end
 
+  // A slot lost to the other bank is counted, so the tie rule is exercised
+  logic watch_lost;
+
+  assign watch_lost = watch_q && 32'(watch_age_q) >= BL_AGE && !watch_excused &&
+      watch_cand.valid && (is_cas_cmd(watch_cand.cmd) ?
+      issue.slot[1].valid && issue.slot[1].bank[0] != watch_bank_q :
+      issue.slot[0].valid && issue.slot[0].bank[0] != watch_bank_q);
+
+  c_watch_lost :
+  cover property (@(posedge clk) checking && watch_lost);
   c_watch_served :
   cover property (@(posedge clk) checking && watch_q && cas_valid && cas_tag == watch_tag_q);
   c_drained :
