@@ -680,8 +680,9 @@ other request can.
 Age is compared in buckets of eight cycles, and every request that has been
 in the scheduler 120 cycles or more is in the top bucket. Candidates whose
 priority is equal, the age bucket included, go to the bank of the rank whose
-last ACT, PRE, RD or WR issued earliest, and banks that issued in the same
-cycle, or none since reset, go in bank order. A bank that wins such a tie and
+last ACT, PRE, RD or WR issued earliest. Two banks that issued in the same
+cycle keep their order from before, and banks that have not issued since
+reset go in bank order. A bank that wins such a tie and
 issues therefore ranks behind every bank of its rank that has waited since,
 and it cannot win a tie against one of them again until that bank has
 issued a command too. Each rank offers its own finalists, and the choice
@@ -767,15 +768,15 @@ counted cycles, and one with three reads ahead within 256 + 2 + 36 x 25 =
 31 x 25 = 775 cycles.
 
 The top-level tests check B in every run. ``make formal`` checks it by
-bounded model checking to depth 37 at one rank of two banks, with
-BL_AGE_LIMIT 2, RD_AGE_LIMIT 3, at most one read per bank and two writes
-queued, so free requests include a writer that keeps the read's bank at the
-high watermark. The bound there is 38 counted cycles, which a read can
-reach no earlier than 40 cycles after its arrival, so depth 37 does not
-reach it, and the bound itself is checked only in simulation. (Before the
-write turn the bound was 23 counted cycles, which depth 37 covered for a
-read arriving in the first few cycles after reset.) Both leave out every cycle in which maintenance is requested in the
-read's rank, or blocks its bank, instead of adding M. A request in a bank
+bounded model checking to depth 60 at one rank of two banks (N = 2), with
+BL_AGE_LIMIT 2, RD_AGE_LIMIT 3, the top age bucket from 3 cycles instead of
+120, at most one read per bank and two writes queued, so free requests
+include a writer that keeps the read's bank at the high watermark. The
+bound there is 3 + 6 x 7 = 45 counted cycles, which a read can pass no
+earlier than 49 cycles after its arrival, so depth 60 covers the whole
+bound for a read arriving in the first ten cycles after reset. Both leave
+out every cycle in which maintenance is requested in the read's rank, or
+blocks its bank, instead of adding M. A request in a bank
 queue shared with another requester is not demoted (see above), so it waits
 as any other request does.
 

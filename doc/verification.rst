@@ -160,15 +160,27 @@ The scheduler proofs are bounded. The task ``bound`` runs the harness at
 BL_AGE_LIMIT 2 and RD_AGE_LIMIT 3 with at most one read per bank and two
 writes, so a free writer can keep the watched read's bank at the high
 watermark, and checks ``a_blacklisted_served`` alone by ``abc bmc3`` to depth
-37. The bound is 38 counted cycles there since the write turn of an overdue
-bank was added, so no read can break it within that depth and the task no
-longer shows the bound. The bound is left to simulation, where the same
-property runs as
-``a_bl_age_bound`` of the scheduler checker in every top-level test. ``abc
-pdr`` did not decide it in about 20 minutes, and smtbmc took over a minute a
-step past depth 25, so no unbounded proof is claimed. A check with the bound
-replaced by 8, 14 and 20 found counterexamples at steps 32, 38 and 44
-before the write turn, so the harness can break a small bound.
+60. The harness lowers the age at which requests share the top age bucket
+from 120 to 3 cycles (``AGE_TOP_P``), so a watched read is in the top bucket
+as soon as it is counted, as a read is at full size with the reset limits.
+The bound there is 3 + (5 + 1) x 7 = 45 counted cycles, with one lost slot
+per command of the read's bank for the one other bank. A read that arrives
+in cycle a after reset is first counted at age 2 and can pass 45 counted
+cycles no earlier than cycle a + 49, so depth 60 checks the whole bound for
+every read that arrives in the first ten cycles after reset, and a read
+that arrives later only for its first 55 - a counted cycles. The same
+property runs as ``a_bl_age_bound`` of the scheduler checker in every
+top-level test, at full size. ``abc pdr`` did not decide it in about 20
+minutes on the tree before the tie rule, and smtbmc took over a minute a
+step past depth 25, so no unbounded proof is claimed.
+
+The task ``cover`` reaches ``c_watch_lost``, a counted cycle in which the
+other bank takes the watched read's slot, so the lost-slot term is
+exercised. A check of the same harness with the bound replaced by 38, the
+formula without that term, found no counterexample to depth 52, so the
+harness does not show that the term is needed. A check with the bound
+replaced by 30 RESULT30. Before the write turn, a check with the bound
+replaced by 8, 14 and 20 found counterexamples at steps 32, 38 and 44.
 
 The task ``bmc`` allows three outstanding requests, so heads, links and
 drain mode are exercised. It is run to 17 cycles, because the next cycle
@@ -199,9 +211,9 @@ a machine shared with other runs, so the run times are upper figures.
      - 16 s
    * - ``sched.sby bound``
      - abc bmc3
-     - 37
+     - 60
      - pass
-     - 20 s
+     - BOUNDTIME
    * - ``sched.sby bmc``
      - smtbmc yices
      - 17

@@ -51,7 +51,7 @@ formal-sim:
 	@failed=0; \
 	for top in $(FORMAL_SIM_TOPS); do \
 	  case $$top in timing) rtl="$(FORMAL_RTL_timing)";; sched) rtl="$(FORMAL_RTL_sched)";; esac; \
-	  verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+	  verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	    $(FORMAL_PKG) $$rtl formal/oxl_$${top}_fv.sv formal/oxl_$${top}_fv_tb.sv \
 	    --top-module oxl_$${top}_fv_tb -Mdir $(FORMAL_BUILD)/sim/$$top -o V$$top \
 	    > $(FORMAL_BUILD)/sim/$$top.build.log 2>&1 \

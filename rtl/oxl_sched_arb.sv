@@ -45,8 +45,8 @@ module oxl_sched_arb
 
   // Issue order
   // One bit per pair of banks i < j, set while bank i's last command issued
-  // before bank j's. Banks that issue in one cycle keep bank order, and reset
-  // starts from bank order.
+  // before bank j's. Banks that issue in one cycle keep their order, and
+  // reset starts from bank order.
   localparam int unsigned PAIRS = RANK_BANKS * (RANK_BANKS - 1) / 2;
 
   function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
