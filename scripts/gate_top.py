@@ -12,6 +12,12 @@ CHECK_CYCLES = 2000
 # Top outputs that carry data and no control; the write-data pipeline has no reset
 DATA_OUTPUTS = {"s_axi_rdata", "prdata", "phy_wr_data"}
 
+# AXI payload that the protocol reads only with its valid, so it is compared
+# only in cycles where that valid is set
+QUALIFIED = {"s_axi_bid": "s_axi_bvalid", "s_axi_bresp": "s_axi_bvalid",
+             "s_axi_rid": "s_axi_rvalid", "s_axi_rresp": "s_axi_rvalid",
+             "s_axi_rlast": "s_axi_rvalid"}
+
 
 def port_list_end(text, start):
     """Index just past the ');' that closes the port list of the module at start."""
@@ -188,14 +194,23 @@ def compare(args):
         runs[log] = cycles
     first_log, first = next(iter(runs.items()))
     unknown = {}
+    held = {}
     for log, cycles in runs.items():
         for cycle in range(CHECK_CYCLES):
             for name, value in first[cycle].items():
-                if cycles[cycle].get(name) != value and name not in unknown:
-                    unknown[name] = (cycle, log)
+                if cycles[cycle].get(name) == value:
+                    continue
+                valid = QUALIFIED.get(name)
+                if valid and first[cycle][valid] == "0" and cycles[cycle][valid] == "0":
+                    held.setdefault(name, (cycle, log))
+                else:
+                    unknown.setdefault(name, (cycle, log))
     outputs = len(first[0])
     print(f"reset check: {outputs} control outputs of oxl_top, {CHECK_CYCLES} cycles after "
           f"reset, {len(runs)} runs from other random initial values")
+    for name, (cycle, log) in sorted(held.items()):
+        print(f"  {name} differs from {first_log} in {log} while {QUALIFIED[name]} is low, "
+              f"first at cycle {cycle} (not counted)")
     for name, (cycle, log) in sorted(unknown.items()):
         print(f"  {name} differs from {first_log} in {log}, first at cycle {cycle}")
     if unknown:

@@ -56,7 +56,8 @@ $(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%: syn-sources
 # those units look inside them, so they are left out of this build. Verilator
 # has no unknown value, so the reset check runs oxl_top with the same netlists
 # from four random initial states and fails on any control output that
-# differs between them after reset.
+# differs between them after reset. The AXI B and R payload counts only in
+# cycles where its valid is set.
 PNR_GATE_UNITS := oxl_map oxl_regs oxl_refresh oxl_scrub oxl_ecc
 PNR_GATE_DIR := $(abspath $(BUILD)/gate_top)
 PNR_GATE_SEEDS := 1 2 3 4
