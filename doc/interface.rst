@@ -682,11 +682,11 @@ in the scheduler 120 cycles or more is in the top bucket. Candidates whose
 priority is equal, the age bucket included, go to the bank of the rank whose
 last ACT, PRE, RD or WR issued earliest. Two banks that issued in the same
 cycle keep their order from before, and banks that have not issued since
-reset go in bank order. A bank that wins such a tie and
-issues therefore ranks behind every bank of its rank that has waited since,
-and it cannot win a tie against one of them again until that bank has
-issued a command too. Each rank offers its own finalists, and the choice
-between ranks is left to the issue stage.
+reset go in bank order. A bank that wins such a tie and issues therefore
+ranks behind every bank of its rank that has waited since, and it cannot
+win a tie against one of them again until that bank has issued a command
+too. Each rank offers its own finalists, and the choice between ranks is
+left to the issue stage.
 
 The blacklist demotes a bank queue head only while every request in that
 queue (the bank's read queue or its write queue) belongs to the head's
