@@ -178,9 +178,10 @@ The task ``cover`` reaches ``c_watch_lost``, a counted cycle in which the
 other bank takes the watched read's slot, so the lost-slot term is
 exercised. A check of the same harness with the bound replaced by 38, the
 formula without that term, found no counterexample to depth 52, so the
-harness does not show that the term is needed. A check with the bound
-replaced by 30 RESULT30. Before the write turn, a check with the bound
-replaced by 8, 14 and 20 found counterexamples at steps 32, 38 and 44.
+harness does not show that the term is needed. With the bound replaced by
+12, ``abc bmc3`` found a counterexample at step 23, so the harness can
+break a small bound. With the bound replaced by 30 it passed step 48 and
+did not finish step 49 within 20 minutes, so that check is undecided.
 
 The task ``bmc`` allows three outstanding requests, so heads, links and
 drain mode are exercised. It is run to 17 cycles, because the next cycle
