@@ -768,13 +768,13 @@ counted cycles, and one with three reads ahead within 256 + 2 + 36 x 25 =
 31 x 25 = 775 cycles.
 
 The top-level tests check B in every run. ``make formal`` checks it by
-bounded model checking to depth 60 at one rank of two banks (N = 2), with
+bounded model checking to depth 58 at one rank of two banks (N = 2), with
 BL_AGE_LIMIT 2, RD_AGE_LIMIT 3, the top age bucket from 3 cycles instead of
 120, at most one read per bank and two writes queued, so free requests
 include a writer that keeps the read's bank at the high watermark. The
 bound there is 3 + 6 x 7 = 45 counted cycles, which a read can pass no
-earlier than 49 cycles after its arrival, so depth 60 covers the whole
-bound for a read arriving in the first ten cycles after reset. Both leave
+earlier than 49 cycles after its arrival, so depth 58 covers the whole
+bound for a read arriving in the first eight cycles after reset. Both leave
 out every cycle in which maintenance is requested in the read's rank, or
 blocks its bank, instead of adding M. A request in a bank
 queue shared with another requester is not demoted (see above), so it waits

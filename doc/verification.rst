@@ -160,15 +160,17 @@ The scheduler proofs are bounded. The task ``bound`` runs the harness at
 BL_AGE_LIMIT 2 and RD_AGE_LIMIT 3 with at most one read per bank and two
 writes, so a free writer can keep the watched read's bank at the high
 watermark, and checks ``a_blacklisted_served`` alone by ``abc bmc3`` to depth
-60. The harness lowers the age at which requests share the top age bucket
+58. The harness lowers the age at which requests share the top age bucket
 from 120 to 3 cycles (``AGE_TOP_P``), so a watched read is in the top bucket
 as soon as it is counted, as a read is at full size with the reset limits.
 The bound there is 3 + (5 + 1) x 7 = 45 counted cycles, with one lost slot
 per command of the read's bank for the one other bank. A read that arrives
 in cycle a after reset is first counted at age 2 and can pass 45 counted
-cycles no earlier than cycle a + 49, so depth 60 checks the whole bound for
-every read that arrives in the first ten cycles after reset, and a read
-that arrives later only for its first 55 - a counted cycles. The same
+cycles no earlier than cycle a + 49, so depth 58 checks the whole bound for
+every read that arrives in the first eight cycles after reset, and a read
+that arrives later only for its first 54 - a counted cycles. One more step
+took the solver over 400 seconds on its own, which is why the depth stops
+there. The same
 property runs as ``a_bl_age_bound`` of the scheduler checker in every
 top-level test, at full size. ``abc pdr`` did not decide it in about 20
 minutes on the tree before the tie rule, and smtbmc took over a minute a
@@ -189,8 +191,10 @@ alone took the solver more than four minutes. It checks the four tag
 assertions to that depth. The task ``cover`` reaches a watched request
 being issued and a drained scheduler, so the assumptions are not vacuous.
 
-The table gives the runs of ``make formal-ci`` on the present tree, made on
-a machine shared with other runs, so the run times are upper figures.
+The table gives the runs of ``make formal-ci`` on a machine shared with
+other runs, so the run times are upper figures. The three scheduler rows
+were run again, with ``make formal-proofs`` and the same tasks, after the
+tie rule of the scheduler tree was added.
 
 .. list-table::
    :header-rows: 1
@@ -212,19 +216,19 @@ a machine shared with other runs, so the run times are upper figures.
      - 16 s
    * - ``sched.sby bound``
      - abc bmc3
-     - 60
+     - 58
      - pass
-     - BOUNDTIME
+     - 188 s
    * - ``sched.sby bmc``
      - smtbmc yices
      - 17
      - pass, all assertions
-     - 9 s
+     - 10 s
    * - ``sched.sby cover``
      - smtbmc yices
      - 40
-     - pass, both covers
-     - 11 s
+     - pass, all three covers
+     - 16 s
 
 Planted faults
 ~~~~~~~~~~~~~~

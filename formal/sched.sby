@@ -8,7 +8,7 @@ cover
 bmc: mode bmc
 bmc: depth 17
 bound: mode bmc
-bound: depth 60
+bound: depth 58
 cover: mode cover
 cover: depth 40
 
