@@ -188,7 +188,7 @@ did not finish step 49 within 20 minutes, so that check is undecided.
 The task ``bmc`` allows three outstanding requests, so heads, links and
 drain mode are exercised. It is run to 17 cycles, because the next cycle
 alone took the solver more than four minutes. It checks the four tag
-assertions to that depth. The task ``cover`` reaches a watched request
+assertions to that depth. The task ``cover`` also reaches a watched request
 being issued and a drained scheduler, so the assumptions are not vacuous.
 
 The table gives the runs of ``make formal-ci`` on a machine shared with
