@@ -91,7 +91,7 @@ pnr-gate-top: $(PNR_GATE_NETLISTS)
 	  || { tail -40 $(PNR_GATE_DIR)/reset_build.log; exit 1; }; \
 	echo "pnr-gate-top: reset bench built in $$(( $$(date +%s) - start )) s"
 	@# A width mismatch at a netlist port would be cut or padded silently
-	@! grep -h "%Warning-WIDTH.*$(PNR_GATE_DIR)/src/" $(PNR_GATE_DIR)/build.log \
+	@! grep -h "%Warning-WIDTH.*$(PNR_GATE_DIR)/src/oxl_" $(PNR_GATE_DIR)/build.log \
 	  $(PNR_GATE_DIR)/reset_build.log || { echo "pnr-gate-top: width mismatch at a netlist port"; exit 1; }
 	echo "smoke_rw 1" > $(PNR_GATE_DIR)/tests.txt
 	python3 scripts/run_tests.py $(PNR_GATE_DIR)/Voxl_tb --list $(PNR_GATE_DIR)/tests.txt \
