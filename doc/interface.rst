@@ -2045,43 +2045,6 @@ Counters saturate at their maximum. Timing registers, in nCK:
 
 Reset values are the default set given under `DRAM timing rules`_.
 
-Timing commit
-~~~~~~~~~~~~~
-
-Writing COMMIT makes the scheduler stop new activations and column commands,
-finish the commands already chosen, precharge every bank and wait until
-every timing counter has expired. The shadow set then becomes active in one
-cycle, no command issues in the two cycles after it, and scheduling resumes.
-Queued requests are kept.
-
-While COMMIT reads 1, each rank finishes the maintenance command it shows
-when the commit starts, and after it takes only urgent refreshes. An RFM or
-DRFM that is not yet shown waits until the new set is active, however
-urgent it is. Otherwise a rank that has many RFMs owed, as it does after a
-reset, or a guard DRFM for every ACT, would never fall idle, and the commit
-would never end. Holding them back keeps every hammer bound, because no ACT
-issues during the commit other than those already chosen, a bank set whose
-RAA count has reached RAAMMT takes no ACT until its RFM, and a bank with a
-pending DRFM takes no ACT until its DRFM. Urgent refreshes still issue, so
-the postponement bound of `Refresh`_ holds through the commit.
-
-COMMIT reads 0 at most
-
-  T_commit = 80 + ceil((max(tRAS, tCWL + 4 + tWR) + tRP + tM + 2 x tP) / 4)
-
-cycles after the APB write of COMMIT, where tM = max(tRFC, tRFCsb, tRFM,
-tDRFM) is the maintenance command in progress and tP is one refresh
-payment, tRFC in all-bank mode and 4 x tRFCsb in same-bank mode. The 80
-cycles cover the commands already chosen (8), one PRE per bank in the row
-slot (64), the settle window and the swap (8). At most two refresh payments
-per rank fall into a commit, one urgent when it starts and one that falls
-due during it, as long as 4 x T_commit is shorter than the programmed tREFI
-and no recovery refreshes are owed when COMMIT is written (every rank owes
-at most ``REF_CFG.POSTPONE`` + 1). At the default set T_commit is 650 cycles
-in all-bank mode and 920 cycles in same-bank mode at tREFI2 (4,680 nCK),
-so both conditions hold there. A commit written during recovery waits for
-the recovery refreshes as well.
-
 Interrupt sources (bit of INT_STATUS and INT_ENABLE):
 
 .. list-table::
@@ -2178,6 +2141,43 @@ full is dropped and counted in DROP_COUNT, and it sets OVERFLOW and
 ``IRQ_REC_OVERFLOW``. A write to REC_POP when the FIFO is empty only clears
 OVERFLOW. ``IRQ_SEED_ZERO`` is set by every write of a zero seed to SEED_A
 or SEED_B.
+
+Timing commit
+~~~~~~~~~~~~~
+
+Writing COMMIT makes the scheduler stop new activations and column commands,
+finish the commands already chosen, precharge every bank and wait until
+every timing counter has expired. The shadow set then becomes active in one
+cycle, no command issues in the two cycles after it, and scheduling resumes.
+Queued requests are kept.
+
+While COMMIT reads 1, each rank finishes the maintenance command it shows
+when the commit starts, and after it takes only urgent refreshes. An RFM or
+DRFM that is not yet shown waits until the new set is active, however
+urgent it is. Otherwise a rank that has many RFMs owed, as it does after a
+reset, or a guard DRFM for every ACT, would never fall idle, and the commit
+would never end. Holding them back keeps every hammer bound, because no ACT
+issues during the commit other than those already chosen, a bank set whose
+RAA count has reached RAAMMT takes no ACT until its RFM, and a bank with a
+pending DRFM takes no ACT until its DRFM. Urgent refreshes still issue, so
+the postponement bound of `Refresh`_ holds through the commit.
+
+COMMIT reads 0 at most
+
+  T_commit = 80 + ceil((max(tRAS, tCWL + 4 + tWR) + tRP + tM + 2 x tP) / 4)
+
+cycles after the APB write of COMMIT, where tM = max(tRFC, tRFCsb, tRFM,
+tDRFM) is the maintenance command in progress and tP is one refresh
+payment, tRFC in all-bank mode and 4 x tRFCsb in same-bank mode. The 80
+cycles cover the commands already chosen (8), one PRE per bank in the row
+slot (64), the settle window and the swap (8). At most two refresh payments
+per rank fall into a commit, one urgent when it starts and one that falls
+due during it, as long as 4 x T_commit is shorter than the programmed tREFI
+and no recovery refreshes are owed when COMMIT is written (every rank owes
+at most ``REF_CFG.POSTPONE`` + 1). At the default set T_commit is 650 cycles
+in all-bank mode and 920 cycles in same-bank mode at tREFI2 (4,680 nCK),
+so both conditions hold there. A commit written during recovery waits for
+the recovery refreshes as well.
 
 Writing the shadow set while COMMIT reads 1 is not allowed, because the copy
 can happen in any cycle of the commit. Writing COMMIT while it reads 1 has

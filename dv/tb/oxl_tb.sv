@@ -1044,6 +1044,7 @@ module oxl_tb;
   // Hammer guard and owed refresh across restarts
   `include "hammer_restart.svh"
   `include "owed_refresh_reset.svh"
+  `include "act_loss.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
