@@ -2151,31 +2151,33 @@ every timing counter has expired. The shadow set then becomes active in one
 cycle, no command issues in the two cycles after it, and scheduling resumes.
 Queued requests are kept.
 
-While COMMIT reads 1, each rank finishes the maintenance command it shows
-when the commit starts, and after it takes only urgent refreshes. An RFM or
-DRFM that is not yet shown waits until the new set is active, however
-urgent it is. Otherwise a rank that has many RFMs owed, as it does after a
-reset, or a guard DRFM for every ACT, would never fall idle, and the commit
-would never end. Holding them back keeps every hammer bound, because no ACT
+While COMMIT reads 1, a rank issues the maintenance command it shows when
+the commit starts if that command is urgent, and after it takes only urgent
+refreshes. An RFM or DRFM that is not yet shown waits until the new set is
+active, however urgent it is, and a shown command that is not urgent stays
+shown until then. We hold them back because a rank with many RFMs owed, as
+after a reset, or with a guard DRFM posted for every ACT, would otherwise
+never fall idle, and the commit would never end. Holding them back keeps every hammer bound, because no ACT
 issues during the commit other than those already chosen, a bank set whose
 RAA count has reached RAAMMT takes no ACT until its RFM, and a bank with a
 pending DRFM takes no ACT until its DRFM. Urgent refreshes still issue, so
 the postponement bound of `Refresh`_ holds through the commit.
 
-COMMIT reads 0 at most
+COMMIT reads 0 at most T_commit cycles after the APB write of COMMIT::
 
-  T_commit = 80 + ceil((max(tRAS, tCWL + 4 + tWR) + tRP + tM + 2 x tP) / 4)
+  T_commit = 80 + ceil((max(tRAS, tCWL + 4 + tWR) + tRP + 2 x tM + 2 x tP) / 4)
 
-cycles after the APB write of COMMIT, where tM = max(tRFC, tRFCsb, tRFM,
-tDRFM) is the maintenance command in progress and tP is one refresh
-payment, tRFC in all-bank mode and 4 x tRFCsb in same-bank mode. The 80
+Here tM = max(tRFC, tRFCsb, tRFM,
+tDRFM) is taken once for the maintenance command in progress when the
+commit starts and once for the one shown, and tP is one refresh payment,
+tRFC in all-bank mode and 4 x tRFCsb in same-bank mode. The 80
 cycles cover the commands already chosen (8), one PRE per bank in the row
 slot (64), the settle window and the swap (8). At most two refresh payments
 per rank fall into a commit, one urgent when it starts and one that falls
 due during it, as long as 4 x T_commit is shorter than the programmed tREFI
 and no recovery refreshes are owed when COMMIT is written (every rank owes
-at most ``REF_CFG.POSTPONE`` + 1). At the default set T_commit is 650 cycles
-in all-bank mode and 920 cycles in same-bank mode at tREFI2 (4,680 nCK),
+at most ``REF_CFG.POSTPONE`` + 1). At the default set T_commit is 827 cycles
+in all-bank mode and 1,097 cycles in same-bank mode at tREFI2 (4,680 nCK),
 so both conditions hold there. A commit written during recovery waits for
 the recovery refreshes as well.
 
