@@ -2169,16 +2169,16 @@ COMMIT reads 0 at most T_commit cycles after the APB write of COMMIT::
 
 Here tM = max(tRFC, tRFCsb, tRFM,
 tDRFM) is taken once for the maintenance command in progress when the
-commit starts and once for the one shown, and tP is one refresh payment,
-tRFC in all-bank mode and 4 x tRFCsb in same-bank mode. The 80
+commit starts and once for the one shown, and tP = max(tRFC, 4 x tRFCsb)
+is one refresh payment in either mode, because a rank may still be in its
+old mode during a commit that comes with a change of REF_SAME_BANK. The 80
 cycles cover the commands already chosen (8), one PRE per bank in the row
 slot (64), the settle window and the swap (8). At most two refresh payments
 per rank fall into a commit, one urgent when it starts and one that falls
 due during it, as long as 4 x T_commit is shorter than the programmed tREFI
 and no recovery refreshes are owed when COMMIT is written (every rank owes
-at most ``REF_CFG.POSTPONE`` + 1). At the default set T_commit is 827 cycles
-in all-bank mode and 1,097 cycles in same-bank mode at tREFI2 (4,680 nCK),
-so both conditions hold there. A commit written during recovery waits for
+at most ``REF_CFG.POSTPONE`` + 1). At the default set T_commit is 1,097
+cycles, so the condition holds there, and also at tREFI2 (4,680 nCK). A commit written during recovery waits for
 the recovery refreshes as well.
 
 Writing the shadow set while COMMIT reads 1 is not allowed, because the copy

@@ -393,10 +393,13 @@ module oxl_refresh
     // the command is on the broadcast.
     // In the cycle after a covering command the RFM request has not caught
     // up with the lowered counts, so only an urgent refresh is taken there.
+    // A timing commit also takes only urgent refreshes, because RFMs owed
+    // after a reset or guard DRFMs would otherwise keep the rank from ever
+    // falling idle. No ACT issues meanwhile, so holding them is safe.
     always_comb begin
       if (ref_req[r].level == MAINT_URGENT) begin
         choice = SEL_REF;
-      end else if (rfm_stale) begin
+      end else if (rfm_stale || cfg.commit_req) begin
         choice = SEL_NONE;
       end else if (rfm_req[r].level == MAINT_URGENT) begin
         choice = SEL_RFM;
@@ -541,12 +544,11 @@ module oxl_refresh
     cfg.refresh_st.frt_sat_count    = sat_count_q;
   end
 
-  // Maintenance commands run through the commit, and the column slot, the
-  // command fields past the row and the other settings are not needed here.
-  // The refresh set, RFM request, requested refresh and guard start are read
-  // only by the bound checker.
+  // The column slot, the command fields past the row and the other settings
+  // are not needed here. The refresh set, RFM request, requested refresh and
+  // guard start are read only by the bound checker.
   logic unused;
-  assign unused = ^{cfg.commit_req, issue.slot[1], row_cmd.col, row_cmd.ap, row_cmd.phase,
+  assign unused = ^{issue.slot[1], row_cmd.col, row_cmd.ap, row_cmd.phase,
                     row_cmd.tag, cfg.cfg, cfg.tim, cfg.pulse, gold, ref_set, rfm_pending,
                     rfm_pending_set, ref_active, guard_begin};
 
