@@ -96,6 +96,25 @@ module oxl_timing
     end
   end
 
+  // Activation-bound set: the ranks' ACT rate under tFAW and tRRD_S lies
+  // below one burst per burst and rank turnaround on the data bus. Only the
+  // issue stage's choice of phases depends on it, never legality, so it may
+  // lag a commit.
+  logic        act_first_q;
+  logic [11:0] act_window;
+  logic [11:0] bus_window;
+
+  assign act_window = (12'(t.faw) > 12'(t.rrd_s) * 12'd4) ? 12'(t.faw) : 12'(t.rrd_s) * 12'd4;
+  assign bus_window = 12'd4 * 12'(RANKS_P) * (12'(BURST_NCK) + 12'(t.rank_turn));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_first_q <= 1'b0;
+    end else begin
+      act_first_q <= bus_window < act_window;
+    end
+  end
+
   // Current broadcast
   issue_t [SLOTS-1:0] slot_q;
   issue_t             row_cmd;
@@ -461,6 +480,7 @@ module oxl_timing
       .clk              (clk),
       .rst_n            (rst_n),
       .enable           (issue_enable),
+      .act_first        (act_first_q),
       .fin              (cand.fin),
       .bubble_req       (issue.bubble_req),
       .wr_inflight      (wq.inflight),
@@ -487,7 +507,7 @@ module oxl_timing
       .rejected_q       (cand.rejected)
   );
 
-  assign issue.slot = slot_q;
+  assign issue.slot   = slot_q;
   assign issue.bubble = bubble_q;
 
   // Readiness toward the scheduler. Bit MASK_AHEAD of each mask tells whether

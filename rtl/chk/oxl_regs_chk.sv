@@ -2,25 +2,25 @@
 module oxl_regs_chk
   import oxl_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  psel,
-    input logic                  penable,
-    input logic                  pready,
-    input logic                  pslverr,
-    input logic [APB_DATA_W-1:0] prdata,
-    input logic                  irq,
-    input logic [     IRQ_W-1:0] int_status,
-    input logic [     IRQ_W-1:0] int_enable,
-    input logic                  commit_req,
-    input logic                  quiet,
-    input logic [           7:0] raaimt,
-    input logic [          19:0] post_level,
-    input timing_t               tim,
-    input logic [           3:0] postpone,
-    input logic [           3:0] owed_r0,
-    input logic [           3:0] owed_r1,
-    input logic                  recovery
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     psel,
+    input logic                     penable,
+    input logic                     pready,
+    input logic                     pslverr,
+    input logic    [APB_DATA_W-1:0] prdata,
+    input logic                     irq,
+    input logic    [     IRQ_W-1:0] int_status,
+    input logic    [     IRQ_W-1:0] int_enable,
+    input logic                     commit_req,
+    input logic                     quiet,
+    input logic    [           7:0] raaimt,
+    input logic    [          19:0] post_level,
+    input timing_t                  tim,
+    input logic    [           3:0] postpone,
+    input logic    [           3:0] owed_r0,
+    input logic    [           3:0] owed_r1,
+    input logic                     recovery
 );
 
   // APB response
@@ -65,7 +65,7 @@ module oxl_regs_chk
     if (32'(tim.rfcsb) > maint_nck) maint_nck = 32'(tim.rfcsb);
     if (32'(tim.rfm) > maint_nck) maint_nck = 32'(tim.rfm);
     if (32'(tim.drfm) > maint_nck) maint_nck = 32'(tim.drfm);
-    payment_nck = (32'(tim.rfc) > 4 * 32'(tim.rfcsb)) ? 32'(tim.rfc) : 4 * 32'(tim.rfcsb);
+    payment_nck  = (32'(tim.rfc) > 4 * 32'(tim.rfcsb)) ? 32'(tim.rfc) : 4 * 32'(tim.rfcsb);
     commit_bound = 80 + (close_nck + 2 * maint_nck + 2 * payment_nck + 3) / 4;
   end
 
@@ -97,8 +97,8 @@ module oxl_regs_chk
   a_commit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_req && commit_armed_q |-> commit_cycles_q + 1 <= commit_limit_q)
-  else $error("COMMIT still pending after %0d cycles, bound %0d", commit_cycles_q + 1,
-              commit_limit_q);
+  else
+    $error("COMMIT still pending after %0d cycles, bound %0d", commit_cycles_q + 1, commit_limit_q);
 
   // Settings that writes may never reach
   a_raaimt_nonzero :
