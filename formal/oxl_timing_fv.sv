@@ -18,7 +18,8 @@ module oxl_timing_fv
     input logic                     phy_init_done,
     input cand_t [FIN_PER_RANK-1:0] fin_in,
     input logic                     bubble_req_in,
-    input logic  [    WQ_DEPTH-1:0] inflight_in
+    input logic  [    WQ_DEPTH-1:0] inflight_in,
+    input logic                     act_bound_in
 );
 
   localparam int unsigned RANKS_FV = 1;
@@ -114,8 +115,24 @@ module oxl_timing_fv
   oxl_wq_if wq ();
   oxl_cfg_if cfg ();
 
+  // The set is taken with tRANK 0 or 1, fixed at reset. At tRANK 0 the
+  // activation bound of one rank lies below the data-bus ceiling, so both
+  // phase policies of the issue stage are proved. One rank never uses tRANK
+  // for a rule.
+  logic    act_bound_q;
+  timing_t timing_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) act_bound_q <= act_bound_in;
+  end
+
+  always_comb begin
+    timing_set = TIMING_FV;
+    if (act_bound_q) timing_set.rank_turn = 8'd0;
+  end
+
   assign cand.fin[0] = fin_in;
-  assign cfg.tim = TIMING_FV;
+  assign cfg.tim = timing_set;
   assign cfg.tim_swap = 1'b0;
   assign issue.bubble_req = bubble_req_in;
   assign wq.inflight = inflight_in;
@@ -485,9 +502,9 @@ module oxl_timing_fv
       bubble_prev_q <= 1'b0;
       wr_held_q     <= 1'b0;
     end else begin
-      bubble_req_q  <= bubble_req_in;
+      bubble_req_q <= bubble_req_in;
       bubble_prev_q <= issue.bubble;
-      wr_held_q     <= fin_in[FIN_COL].cmd == CMD_WR && inflight_in[fin_in[FIN_COL].tag[WQ_IDX_W-1:0]];
+      wr_held_q <= fin_in[FIN_COL].cmd == CMD_WR && inflight_in[fin_in[FIN_COL].tag[WQ_IDX_W-1:0]];
     end
   end
 

@@ -10,6 +10,7 @@ module oxl_timing_fv_tb;
   cand_t       [FIN_PER_RANK-1:0] fin = '0;
   logic                           bubble_req = 1'b0;
   logic        [    WQ_DEPTH-1:0] inflight = '0;
+  logic                           act_bound = 1'b0;
   int unsigned                    bubbles = 0;
   int unsigned                    issued_row = 0;
   int unsigned                    issued_col = 0;
@@ -20,7 +21,8 @@ module oxl_timing_fv_tb;
       .phy_init_done(phy_init_done),
       .fin_in       (fin),
       .bubble_req_in(bubble_req),
-      .inflight_in  (inflight)
+      .inflight_in  (inflight),
+      .act_bound_in (act_bound)
   );
 
   always #5 clk = ~clk;
@@ -54,6 +56,7 @@ module oxl_timing_fv_tb;
   end
 
   initial begin
+    act_bound = ^32'($urandom);
     @(negedge clk);
     rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
@@ -67,8 +70,9 @@ module oxl_timing_fv_tb;
       else if (($urandom % 32) == 0) bubble_req = 1'b1;
       inflight = WQ_DEPTH'($urandom) & WQ_DEPTH'($urandom);
     end
-    $display("timing harness: %0d cycles, %0d row and %0d column commands issued, %0d bubbles",
-             CYCLES, issued_row, issued_col, bubbles);
+    $display(
+        "timing harness: %0d cycles, %0d row and %0d column commands issued, %0d bubbles, ACT phase first %0b",
+        CYCLES, issued_row, issued_col, bubbles, u_fv.u_timing.act_first_q);
     if (issued_row < CYCLES / 20 || issued_col < CYCLES / 50 || bubbles == 0) begin
       $error("too few commands issued for the run to mean anything");
     end
