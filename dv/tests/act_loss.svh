@@ -5,13 +5,16 @@
 // being decided. Every such cycle without an ACT of the rank is charged to
 // the first reason that applies, and an ACT placed after its earliest legal
 // phase is charged the nCK it gave away. Only cycles with reads waiting at
-// the AXI port are counted, so idle stretches of a test stay out.
+// the AXI port are counted, so idle stretches of a test stay out, and the
+// counts are printed once the port has been idle for a while after a long
+// window, because a failing test stops before the final block.
 typedef enum int {
   LOSS_ISSUED,
   LOSS_BUS,
   LOSS_NO_FINALIST,
   LOSS_OTHER_ROW_FINALIST,
   LOSS_BANK,
+  LOSS_BANK_OTHER_READY,
   LOSS_PAIR_SAME_RANK_CAS,
   LOSS_PAIR_OTHER_RANK_CAS,
   LOSS_ROW_TO_OTHER_RANK_ACT,
@@ -23,6 +26,34 @@ longint unsigned act_loss_count     [RANKS][LOSS_REASONS];
 longint unsigned act_loss_drift_nck [RANKS];
 longint unsigned act_loss_drift_acts[RANKS];
 longint unsigned act_loss_cycles;
+int unsigned     act_loss_idle;
+bit              act_loss_shown;
+
+task automatic act_loss_show();
+  if (act_loss_shown || !$test$plusargs("ACT_LOSS")) return;
+  act_loss_shown = 1;
+  for (int r = 0; r < RANKS; r++) begin
+    $display("ACT_LOSS rank %0d over %0d cycles: eligible and issued %0d, bus %0d, no ACT finalist %0d, other row finalist %0d, bank not ready %0d (another bank with a ready ACT %0d), no phase beside the CAS of the same rank %0d, of the other rank %0d, row slot to the other rank's ACT %0d, to another command %0d, late phase %0d ACTs %0d nCK",
+             r, act_loss_cycles, act_loss_count[r][LOSS_ISSUED], act_loss_count[r][LOSS_BUS],
+             act_loss_count[r][LOSS_NO_FINALIST], act_loss_count[r][LOSS_OTHER_ROW_FINALIST],
+             act_loss_count[r][LOSS_BANK] + act_loss_count[r][LOSS_BANK_OTHER_READY],
+             act_loss_count[r][LOSS_BANK_OTHER_READY],
+             act_loss_count[r][LOSS_PAIR_SAME_RANK_CAS],
+             act_loss_count[r][LOSS_PAIR_OTHER_RANK_CAS],
+             act_loss_count[r][LOSS_ROW_TO_OTHER_RANK_ACT],
+             act_loss_count[r][LOSS_ROW_TO_OTHER_CMD], act_loss_drift_acts[r],
+             act_loss_drift_nck[r]);
+  end
+endtask
+
+always @(posedge clk) begin
+  if (rst_n && u_axi.ar_backlog() == 0) begin
+    act_loss_idle++;
+    if (act_loss_idle == 500 && act_loss_cycles > 10_000) act_loss_show();
+  end else begin
+    act_loss_idle = 0;
+  end
+end
 
 always @(posedge clk) begin
   if (rst_n && u_axi.ar_backlog() != 0 && u_dut.u_timing.issue_enable) begin
@@ -74,7 +105,16 @@ always @(posedge clk) begin
         if (issued) reason = LOSS_ISSUED;
         else if ((rank_ok & u_dut.u_timing.bus_mask[NCK_PER_CYCLE-1:0]) == '0) reason = LOSS_BUS;
         else if (!fin_act) reason = fin_other ? LOSS_OTHER_ROW_FINALIST : LOSS_NO_FINALIST;
-        else if (!act_legal) reason = LOSS_BANK;
+        else if (!act_legal) begin
+          reason = LOSS_BANK;
+          for (int b = 0; b < BANKS_PER_RANK; b++) begin
+            if (u_dut.u_sched.bank_cand[r*BANKS_PER_RANK+b].valid &&
+                u_dut.u_sched.bank_cand[r*BANKS_PER_RANK+b].cmd == CMD_ACT &&
+                u_dut.u_timing.u_issue.bank_act[r][b] != '0) begin
+              reason = LOSS_BANK_OTHER_READY;
+            end
+          end
+        end
         else if (!act_fits) begin
           reason = (int'(u_dut.u_timing.u_issue.slot_d[1].rank) == r) ?
               LOSS_PAIR_SAME_RANK_CAS : LOSS_PAIR_OTHER_RANK_CAS;
@@ -100,17 +140,4 @@ always @(posedge clk) begin
   end
 end
 
-final begin
-  if ($test$plusargs("ACT_LOSS")) begin
-    for (int r = 0; r < RANKS; r++) begin
-      $display("ACT_LOSS rank %0d over %0d cycles: eligible and issued %0d, bus %0d, no ACT finalist %0d, other row finalist %0d, bank not ready %0d, no phase beside the CAS of the same rank %0d, of the other rank %0d, row slot to the other rank's ACT %0d, to another command %0d, late phase %0d ACTs %0d nCK",
-               r, act_loss_cycles, act_loss_count[r][LOSS_ISSUED], act_loss_count[r][LOSS_BUS],
-               act_loss_count[r][LOSS_NO_FINALIST], act_loss_count[r][LOSS_OTHER_ROW_FINALIST],
-               act_loss_count[r][LOSS_BANK], act_loss_count[r][LOSS_PAIR_SAME_RANK_CAS],
-               act_loss_count[r][LOSS_PAIR_OTHER_RANK_CAS],
-               act_loss_count[r][LOSS_ROW_TO_OTHER_RANK_ACT],
-               act_loss_count[r][LOSS_ROW_TO_OTHER_CMD], act_loss_drift_acts[r],
-               act_loss_drift_nck[r]);
-    end
-  end
-end
+final act_loss_show();
