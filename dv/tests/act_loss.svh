@@ -141,3 +141,20 @@ always @(posedge clk) begin
 end
 
 final act_loss_show();
+
+// Timing commit trace, printed with +COMMIT_TRACE: the state at the request
+// and every row command issued while it is pending
+always @(posedge clk) begin
+  if (rst_n && $test$plusargs("COMMIT_TRACE")) begin
+    if (u_dut.u_regs.commit_req_q && !u_dut.u_regs.u_regs_chk.commit_req_q) begin
+      $display("[%0d] commit request: owed %0d and %0d, postpone %0d, recovery %0b, bound %0d",
+               cycle, u_dut.u_regs.regs.refresh_st.owed_r0, u_dut.u_regs.regs.refresh_st.owed_r1,
+               u_dut.u_regs.cfg_q.ref_postpone, u_dut.u_regs.regs.sched_st.recovery,
+               u_dut.u_regs.u_regs_chk.commit_bound);
+    end
+    if (u_dut.u_regs.commit_req_q && phy_cmd0_valid === 1'b1) begin
+      $display("[%0d] during commit: %s rank %0d bank %0d", cycle, cmd_e'(phy_cmd0_cmd).name(),
+               phy_cmd0_rank, phy_cmd0_bank);
+    end
+  end
+end
