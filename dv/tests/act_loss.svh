@@ -153,8 +153,10 @@ always @(posedge clk) begin
                u_dut.u_regs.u_regs_chk.commit_bound);
     end
     if (u_dut.u_regs.commit_req_q && phy_cmd0_valid === 1'b1) begin
-      $display("[%0d] during commit: %s rank %0d bank %0d", cycle, cmd_e'(phy_cmd0_cmd).name(),
-               phy_cmd0_rank, phy_cmd0_bank);
+      cmd_e command;
+      command = cmd_e'(phy_cmd0_cmd);
+      $display("[%0d] during commit: %s rank %0d bank %0d", cycle, command.name(), phy_cmd0_rank,
+               phy_cmd0_bank);
     end
   end
 end
