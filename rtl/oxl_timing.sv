@@ -513,6 +513,11 @@ module oxl_timing
   // Readiness toward the scheduler. Bit MASK_AHEAD of each mask tells whether
   // the command may go in the cycle after next, which is the cycle the
   // scheduler's next finalists will be placed in.
+  // At an activation-bound set tFAW and tRRD hold every bank of the rank
+  // back alike in most cycles, so the tree would see no ACT ready and pick
+  // by age alone, often a bank still within its tRC when the rank frees up.
+  // Those rank and group bounds are left out of act_ok there, and the tree
+  // then prefers banks that are ready by their own timing.
   logic idle_q;
 
   always_ff @(posedge clk) begin
@@ -534,7 +539,8 @@ module oxl_timing
           bank.open[flat] <= open_now[r][b];
           bank.row[flat] <= row_now[r][b];
           bank.act_ok[flat] <= !open_now[r][b] && act_mask[r][b][MASK_AHEAD] &&
-              group_act_mask[r][g][MASK_AHEAD] && rank_act_mask[r][MASK_AHEAD];
+              rank_any_mask[r][MASK_AHEAD] && (act_first_q || (group_act_mask[r][g][MASK_AHEAD] &&
+              rank_act_mask[r][MASK_AHEAD]));
           bank.rd_ok[flat] <= open_now[r][b] && known_now[r][b] && cas_mask[r][b][MASK_AHEAD] &&
               group_rd_mask[r][g][MASK_AHEAD] && rank_rd_mask[r][MASK_AHEAD] &&
               rank_any_mask[r][MASK_AHEAD];
