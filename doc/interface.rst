@@ -2174,7 +2174,8 @@ RAA count has reached RAAMMT takes no ACT until its RFM, and a bank with a
 pending DRFM takes no ACT until its DRFM. Urgent refreshes still issue, so
 the postponement bound of `Refresh`_ holds through the commit.
 
-COMMIT reads 0 at most T_commit cycles after the APB write of COMMIT::
+COMMIT reads 0 at most T_commit cycles after the APB write of COMMIT, or
+after the end of recovery for a commit written during recovery::
 
   T_commit = 80 + ceil((max(tRAS, tCWL + 4 + tWR) + tRP + 2 x tM + 2 x tP) / 4)
 
@@ -2189,8 +2190,14 @@ per rank fall into a commit, one urgent when it starts and one that falls
 due during it, as long as 4 x T_commit is shorter than the programmed tREFI
 and no recovery refreshes are owed when COMMIT is written (every rank owes
 at most ``REF_CFG.POSTPONE`` + 1). At the default set T_commit is 1,097
-cycles, so the condition holds there, and also at tREFI2 (4,680 nCK). A commit written during recovery waits for
-the recovery refreshes as well.
+cycles, so the condition holds there, and also at tREFI2 (4,680 nCK).
+
+A commit written during recovery first waits for the end of recovery,
+which comes when STATUS.RECOVERY reads 0 and no rank owes more than
+``POSTPONE`` + 1 refreshes, because the recovery PREs and the refreshes owed
+above the limit are urgent and issue during the commit. The refresh rules
+bound that wait (see `Reset and recovery`_), and T_commit counts from its
+end.
 
 Writing the shadow set while COMMIT reads 1 is not allowed, because the copy
 can happen in any cycle of the commit. Writing COMMIT while it reads 1 has

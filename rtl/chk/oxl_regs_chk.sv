@@ -69,18 +69,26 @@ module oxl_regs_chk
     commit_bound = 80 + (close_nck + 2 * maint_nck + 2 * payment_nck + 3) / 4;
   end
 
+  // A commit written during recovery is counted from the end of recovery
+  logic commit_waits;
+  logic commit_waits_q;
+
+  assign commit_waits = recovery || 32'(owed_r0) > 32'(postpone) + 1 ||
+      32'(owed_r1) > 32'(postpone) + 1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_req_q    <= 1'b0;
+      commit_waits_q  <= 1'b0;
       commit_armed_q  <= 1'b0;
       commit_limit_q  <= 0;
       commit_cycles_q <= 0;
     end else begin
-      commit_req_q <= commit_req;
-      if (commit_req && !commit_req_q) begin
-        commit_armed_q <= !recovery && 32'(owed_r0) <= 32'(postpone) + 1 &&
-            32'(owed_r1) <= 32'(postpone) + 1 && 4 * commit_bound < 32'(tim.refi);
-        commit_limit_q <= commit_bound;
+      commit_req_q   <= commit_req;
+      commit_waits_q <= commit_waits;
+      if (commit_req && (!commit_req_q || commit_waits_q)) begin
+        commit_armed_q  <= !commit_waits && 4 * commit_bound < 32'(tim.refi);
+        commit_limit_q  <= commit_bound;
         commit_cycles_q <= 1;
       end else if (commit_req) begin
         commit_cycles_q <= commit_cycles_q + 1;
