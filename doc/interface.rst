@@ -265,6 +265,17 @@ in either slot and in any cycles, start at least 2 nCK apart. In particular
 the two slots of one cycle differ in phase by at least 2, and a command at
 phase 3 leaves only phases 1 to 3 of the next cycle.
 
+Within the rules, the choice of command and phase is free, and tests must
+not depend on it. We place each command at its earliest legal phase. When a
+row and a column command share a cycle, the column command normally keeps
+its earliest phase and the row command takes the earliest one left. At a set
+whose activation bound lies below the data-bus ceiling, which is when
+4 x RANKS x (4 + tRANK) < max(tFAW, 4 x tRRD_S), ACT slots are the scarce
+resource instead. There an ACT keeps its earliest phase, the column command
+takes the earliest phase left, and a column command that would leave the
+best ACT finalist no phase at all stays unissued in that cycle. At tFAW 64,
+tRRD_S 16 and tRANK 2 nCK with two ranks, 48 < 64, so the ACT goes first.
+
 Slot 1 stays empty in a cycle given to a column bubble, which a forward copy
 asks for after HOST_CFG.FWD_WAIT cycles (counted in CNT_BUBBLE). A bubble is
 granted in the first cycle in which it is asked for, except directly after
@@ -2095,12 +2106,7 @@ Counters saturate at their maximum. Timing registers, in nCK:
      - T_REFI
      - 15:0 tREFI
 
-Reset values are the default set given under `DRAM timing rules`_. Writing
-COMMIT makes the scheduler stop new activations, finish the column commands
-already chosen, precharge every bank and wait until every timing counter has
-expired. The shadow set then becomes active in one cycle, no command issues
-in the two cycles after it, and scheduling resumes. Queued requests are kept, and maintenance that turns urgent during
-the update still issues.
+Reset values are the default set given under `DRAM timing rules`_.
 
 Interrupt sources (bit of INT_STATUS and INT_ENABLE):
 
@@ -2198,6 +2204,52 @@ full is dropped and counted in DROP_COUNT, and it sets OVERFLOW and
 ``IRQ_REC_OVERFLOW``. A write to REC_POP when the FIFO is empty only clears
 OVERFLOW. ``IRQ_SEED_ZERO`` is set by every write of a zero seed to SEED_A
 or SEED_B.
+
+Timing commit
+~~~~~~~~~~~~~
+
+Writing COMMIT makes the scheduler stop new activations and column commands,
+finish the commands already chosen, precharge every bank and wait until
+every timing counter has expired. The shadow set then becomes active in one
+cycle, no command issues in the two cycles after it, and scheduling resumes.
+Queued requests are kept.
+
+While COMMIT reads 1, a rank issues the maintenance command it shows when
+the commit starts if that command is urgent, and after it takes only urgent
+refreshes. An RFM or DRFM that is not yet shown waits until the new set is
+active, however urgent it is, and a shown command that is not urgent stays
+shown until then. We hold them back because a rank with many RFMs owed, as
+after a reset, or with a guard DRFM posted for every ACT, would otherwise
+never fall idle, and the commit would never end. Holding them back keeps every hammer bound, because no ACT
+issues during the commit other than those already chosen, a bank set whose
+RAA count has reached RAAMMT takes no ACT until its RFM, and a bank with a
+pending DRFM takes no ACT until its DRFM. Urgent refreshes still issue, so
+the postponement bound of `Refresh`_ holds through the commit.
+
+COMMIT reads 0 at most T_commit cycles after the APB write of COMMIT, or
+after the end of recovery for a commit written during recovery::
+
+  T_commit = 80 + ceil((max(tRAS, tCWL + 4 + tWR) + tRP + 2 x tM + 2 x tP) / 4)
+
+Here tM = max(tRFC, tRFCsb, tRFM,
+tDRFM) is taken once for the maintenance command in progress when the
+commit starts and once for the one shown, and tP = max(tRFC, 4 x tRFCsb)
+is one refresh payment in either mode, because a rank may still be in its
+old mode during a commit that comes with a change of REF_SAME_BANK. The 80
+cycles cover the commands already chosen (8), one PRE per bank in the row
+slot (64), the settle window and the swap (8). At most two refresh payments
+per rank fall into a commit, one urgent when it starts and one that falls
+due during it, as long as 4 x T_commit is shorter than the programmed tREFI
+and no recovery refreshes are owed when COMMIT is written (every rank owes
+at most ``REF_CFG.POSTPONE`` + 1). At the default set T_commit is 1,097
+cycles, so the condition holds there, and also at tREFI2 (4,680 nCK).
+
+A commit written during recovery first waits for the end of recovery,
+which comes when STATUS.RECOVERY reads 0 and no rank owes more than
+``POSTPONE`` + 1 refreshes, because the recovery PREs and the refreshes owed
+above the limit are urgent and issue during the commit. The refresh rules
+bound that wait (see `Reset and recovery`_), and T_commit counts from its
+end.
 
 Writing the shadow set while COMMIT reads 1 is not allowed, because the copy
 can happen in any cycle of the commit. Writing COMMIT while it reads 1 has
