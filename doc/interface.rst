@@ -911,6 +911,20 @@ its bank and row even if a lower-numbered bank posts while it waits. A post
 can be offered from the sixth cycle after the broadcast cycle of its ACT. A
 held RFM is shown urgent while the rank's refresh is urgent.
 
+A held DRFM is the one request that gives way. In the cycle in which the
+rank's refresh turns urgent, a shown DRFM is replaced by that refresh, and
+the rank is free again once the refresh has issued (in same-bank mode, once
+per REFsb), so it then takes the DRFM of its lowest-numbered pending bank.
+The bank's DRFM pending register stays set all the while, so the bank takes
+no ACT and no victim of its row gains a count. A DRFM that the scheduler had
+chosen before the change can still issue in the next cycle, and it then
+clears its register as usual. We need this because a DRFM can only issue
+once its bank has closed, which takes up to tRAS and tRP after the ACT that
+posted it, and under the hammer guard a new DRFM is posted after every ACT.
+A rank that kept its DRFM would therefore owe one refresh past the bound in
+same-bank mode at a short tREFI. A rank never shows a DRFM while it owes
+``POSTPONE`` + 1 refreshes or more.
+
 A request that waits behind the shown one still closes its banks, because
 the scheduler learns of it only through act_block. In every cycle act_block
 is set for every bank covered by a pending refresh of its rank (the whole
