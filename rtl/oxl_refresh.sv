@@ -411,7 +411,14 @@ module oxl_refresh
       end
     end
 
-    assign sel_now = (sel_q == SEL_NONE) ? choice : sel_q;
+    // A held DRFM gives way once the refresh turns urgent, because its bank
+    // may need tRAS and tRP before it can issue, and under the guard another
+    // DRFM is always waiting. The pending register keeps the bank blocked,
+    // and the rank picks its lowest pending bank again afterwards.
+    logic drfm_yield;
+
+    assign drfm_yield = drfm_held && ref_req[r].level == MAINT_URGENT;
+    assign sel_now = drfm_yield ? SEL_REF : (sel_q == SEL_NONE) ? choice : sel_q;
 
     // A held RFM turns urgent while a refresh is urgent behind it, so the
     // scheduler closes its banks instead of letting row hits delay the

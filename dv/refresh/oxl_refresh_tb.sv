@@ -638,6 +638,8 @@ module oxl_refresh_tb;
     // Scheduler of the bench: maintenance after a random delay, ACTs from the patterns
 
     int unsigned maint_delay_max = 4;
+    int unsigned drfm_delay = 0;
+    int unsigned drfm_yields = 0;
     bit lazy_refresh = 1'b0;
     bit check_choice = 1'b1;
     bit trust_dut_posts = 1'b0;
@@ -729,6 +731,9 @@ module oxl_refresh_tb;
           shown[r] = 1'b1;
           shown_req[r] = q;
           issue_at[r] = now + rand_below(maint_delay_max + 1);
+          // A DRFM waits for its bank to close after the posting ACT
+          if (q.cmd == CMD_DRFM && issue_at[r] < pending_since[bank_index(r, q.bank)] + drfm_delay)
+            issue_at[r] = pending_since[bank_index(r, q.bank)] + drfm_delay;
 
           // Higher classes and lower pending banks that were due in every cycle of the history
           for (int unsigned h = 0; h < HISTORY; h++) begin
@@ -768,12 +773,23 @@ module oxl_refresh_tb;
               fail($sformatf("rank %0d asks for %s, the reference asks for set %0d", r,
                              request_text(q), rfm_history[r][0]));
           end
+        end else if (shown_req[r].cmd == CMD_DRFM && class_of(q) == CLASS_URGENT_REF) begin
+          // The held DRFM gave way, and its bank stays pending
+          drfm_yields++;
+          shown_req[r] = q;
+          issue_at[r] = now + rand_below(maint_delay_max + 1);
+          if (q.cmd == CMD_REFSB && q.bank[BA_W-1:0] != refsb_next[r])
+            fail($sformatf("rank %0d asks for %s, set %0d is next", r, request_text(q),
+                           refsb_next[r]));
         end else if (q.cmd != shown_req[r].cmd || q.bank != shown_req[r].bank
                      || (q.cmd == CMD_DRFM && q.row != shown_req[r].row)) begin
           fail($sformatf("rank %0d changed its request from %s to %s before issue", r,
                          request_text(shown_req[r]), request_text(q)));
           shown_req[r] = q;
         end
+        if (q.cmd == CMD_DRFM && cfg.ref_enable && owed >= limit_of_postpone())
+          fail($sformatf("rank %0d shows %s with %0d refreshes owed, limit %0d", r,
+                         request_text(q), owed, limit_of_postpone()));
       end
 
       // A bank whose DRFM has been pending a few cycles takes no ACT
@@ -1266,8 +1282,9 @@ module oxl_refresh_tb;
     end
   endtask
 
-  // A refresh batch that starts while the rank shows a DRFM is pending all the same. The rank
-  // shows one request, so act_block must close every bank of the rank while the DRFM waits.
+  // A refresh that falls due while the rank shows a DRFM is pending all the same. The rank
+  // shows one request, so act_block must close every bank of the rank while the DRFM waits. Once
+  // the refresh turns urgent the DRFM gives way, and its bank stays blocked until it issues.
   task automatic test_refresh_behind_drfm();
     int unsigned guard = 0;
     int unsigned open = 0;
@@ -1286,7 +1303,7 @@ module oxl_refresh_tb;
     bench.directed.push_back(act_of(0, 5, 300));
     play_directed();
     bench.assume_sampled = 1'b0;
-    while (bench.owed_status(0) < bench.limit_of_postpone() && guard < 10_000) begin
+    while (bench.owed_status(0) < bench.limit_of_postpone() - 1 && guard < 10_000) begin
       step();
       guard++;
     end
@@ -1298,15 +1315,67 @@ module oxl_refresh_tb;
       open += !maint_bus.act_block[k] && !bench.request_covers(maint_bus.req[0], k);
     $display("RESULT refresh_behind_drfm: rank 0 owes %0d, shows %s, %0d banks open to ACTs",
              bench.owed_status(0), bench.request_text(maint_bus.req[0]), open);
-    if (bench.owed_status(0) < bench.limit_of_postpone())
-      bench.fail("the refresh never reached the limit while the DRFM waited");
+    if (bench.owed_status(0) < bench.limit_of_postpone() - 1)
+      bench.fail("the refresh never came within one of the limit while the DRFM waited");
     else if (open != 0)
       bench.fail($sformatf("rank 0 owes %0d refreshes, but %0d of its banks are open to ACTs (act_block 0x%08h)",
                      bench.owed_status(0), open, maint_bus.act_block[BANKS_PER_RANK-1:0]));
 
+    // The next tick makes the refresh urgent
+    guard = 0;
+    while (bench.owed_status(0) < bench.limit_of_postpone() && guard < 10_000) begin
+      step();
+      guard++;
+    end
+    run(2);
+    $display("RESULT refresh_behind_drfm: rank 0 owes %0d, shows %s, bank 5 act_block %0d, %0d yields",
+             bench.owed_status(0), bench.request_text(maint_bus.req[0]), maint_bus.act_block[5],
+             bench.drfm_yields);
+    if (maint_bus.req[0].cmd != CMD_REFAB || maint_bus.req[0].level != MAINT_URGENT)
+      bench.fail($sformatf("rank 0 owes %0d and shows %s, expected the urgent REFab",
+                     bench.owed_status(0), bench.request_text(maint_bus.req[0])));
+    if (bench.drfm_yields != 1) bench.fail($sformatf("%0d DRFM yields, expected 1", bench.drfm_yields));
+    if (!maint_bus.act_block[5] || !bench.pending[5])
+      bench.fail("bank 5 lost its DRFM block when the DRFM gave way");
+
     bench.release_maint();
     bench.maint_delay_max = 0;
     run(20);
+    drain();
+    bench.check_posts();
+  endtask
+
+  // Same-bank mode under the guard, where every ACT posts. Each DRFM waits 250 cycles after its
+  // post, as if its bank were slow to close, and tREFI2 is 32 cycles, so a DRFM that kept its
+  // place would let the owed count pass the limit.
+  task automatic test_drfm_yield();
+    int unsigned guard = 0;
+    default_config();
+    tim.refi = 16'd128;
+    reset_unit(1'b1);
+    bench.maint_delay_max = 0;
+    drain_reset_counts();
+    cfg.ref_same_bank = 1'b1;
+    while (!(bench.mode_settled(0) && bench.mode_settled(1)) && guard < 5000) begin
+      step();
+      guard++;
+    end
+    if (guard == 5000) bench.fail("the ranks never took same-bank mode");
+    run(200);
+    expect_guard('1, "after the mode change");
+
+    bench.drfm_delay = 250;
+    bench.maint_delay_max = 1;
+    bench.background_pct = 30;
+    run(8000);
+    $display("RESULT drfm_yield: %0d ACT, %0d guard posts, %0d DRFM, %0d yields, most owed %0d and %0d, limit %0d",
+             bench.acts, bench.guard_posts, bench.drfm_issued, bench.drfm_yields,
+             bench.max_owed_seen[0], bench.max_owed_seen[1], bench.limit_of_postpone());
+    if (bench.drfm_yields == 0) bench.fail("no DRFM gave way, so the stimulus missed its purpose");
+    if (bench.drfm_issued < 10) bench.fail("too few DRFMs issued");
+
+    bench.drfm_delay = 0;
+    bench.background_pct = 0;
     drain();
     bench.check_posts();
   endtask
@@ -1667,6 +1736,7 @@ module oxl_refresh_tb;
       "hammer_saturated": test_hammer(0, 1);
       "refresh_behind_drfm": test_refresh_behind_drfm();
       "rfm_behind_refresh": test_rfm_behind_refresh();
+      "drfm_yield": test_drfm_yield();
       "raa": test_raa();
       "sampler": test_sampler();
       "guard_reset": test_guard_reset();

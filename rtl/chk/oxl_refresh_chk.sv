@@ -204,17 +204,34 @@ module oxl_refresh_chk
     a_disabled_idle :
     assert property (@(posedge clk) disable iff (!rst_n) !ref_enable |=> owed[r] == '0);
 
-    // A posted request keeps its command until that command issues
+    // A posted request keeps its command until that command issues, except
+    // a DRFM that gives way to an urgent refresh
+    logic drfm_shown_q;
+    logic yielded;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) drfm_shown_q <= 1'b0;
+      else drfm_shown_q <= req[r].level != MAINT_IDLE && req[r].cmd == CMD_DRFM;
+    end
+
+    assign yielded = drfm_shown_q && req[r].level == MAINT_URGENT &&
+        req[r].cmd inside {CMD_REFAB, CMD_REFSB};
+
     a_request_held :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         req[r].level
-    ) != MAINT_IDLE && !seen_q && req[r].level != MAINT_IDLE |-> req[r].cmd == $past(
+    ) != MAINT_IDLE && !seen_q && req[r].level != MAINT_IDLE && !yielded |-> req[r].cmd == $past(
         req[r].cmd
     ) && req[r].bank == $past(
         req[r].bank
     ) && req[r].row == $past(
         req[r].row
     ));
+
+    a_drfm_yields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req[r].level != MAINT_IDLE && req[r].cmd == CMD_DRFM |-> owed[r] < bound)
+    else $error("rank %0d shows a DRFM with %0d refreshes owed, bound %0d", r, owed[r], bound);
 
     // A refresh is requested whenever one is owed
     a_ref_requested :
