@@ -571,10 +571,21 @@ them. We tried paying every refresh in batches from the limit down to zero,
 which closes the rows once per batch, but a rank that starts its batch at
 the limit has no interval left to close its rows in, so a short tREFI pushed
 the owed count past the bound, and the gain at tFAW 64 and tRRD_S 16 nCK was
-below one percent. In same-bank mode the refresh of set s is pending while the rank owes
-more refreshes than set s has REFsb beyond the smallest REFsb count of the
-four sets. In either mode the refresh turns urgent when the owed count
-reaches the limit.
+below one percent.
+
+In same-bank mode the refresh of the next bank set (in the order 0 to 3) is
+pending while one refresh is owed, and the refresh of every set is pending
+while two or more are owed. For example, a rank that owes one refresh and
+has just taken the REFsb of set 1 keeps set 2 closed to ACTs while sets 0, 1
+and 3 take them, and a tick that raises the count to two closes all four
+sets until the REFsb of set 3 brings it back to one. Closing only the next
+set at one owed refresh keeps three sets open, which is what same-bank mode
+is for. The whole rank is closed from two on because a set that takes an ACT
+and a few writes just after its REFsb stays open for tRAS and write
+recovery, about 70 cycles at the reset values, and at a short tREFI2 a rank
+that allowed this in every round would fall one refresh further behind each
+time. In either mode the refresh turns urgent when the owed count reaches
+the limit.
 
 Scheduling
 ----------
@@ -928,8 +939,8 @@ same-bank mode at a short tREFI. A rank never shows a DRFM while it owes
 A request that waits behind the shown one still closes its banks, because
 the scheduler learns of it only through act_block. In every cycle act_block
 is set for every bank covered by a pending refresh of its rank (the whole
-rank in all-bank mode, the next bank set in same-bank mode, see
-`Refresh`_), by a requested RFM and by a pending DRFM register, whether or
+rank in all-bank mode, and in same-bank mode the next bank set or, from two
+owed refreshes on, the whole rank, see `Refresh`_), by a requested RFM and by a pending DRFM register, whether or
 not that request is shown. For example, a refresh that falls due while
 rank 0 shows the DRFM of bank 5 sets act_block for all 32 banks of rank 0 in
 the cycle its owed count rises. Blocked banks close as
