@@ -1,24 +1,43 @@
 # Ordering models, checked with rumur outside CI
 
+SHELL := /bin/bash
 MODEL_BUILD := build/model
 MODEL_RUN := model/run_model.sh
-
-.PHONY: model model-clean
+MODEL_JOBS ?= 2
 
 # The whole pipeline model runs past five minutes, so it runs without the DRAM fault, without
 # the scrub, and with the merge fills of another line's slot in place of both.
+MODEL_CONFIGS := ordering_msg.m ordering_pipe.m:FAULTS=0 ordering_pipe.m:SCRUBS=0 \
+  ordering_pipe.m:FILLS=1
+MODEL_CONFIG_IDS := $(shell seq 1 $(words $(MODEL_CONFIGS)))
+MODEL_WEAKENED := $(shell sed -n 's/^\([a-z0-9_]*\)@.*/\1/p' model/weakened.txt)
+MODEL_VERDICTS := $(MODEL_CONFIG_IDS:%=config-%) $(MODEL_WEAKENED:%=weakened-%)
+
+.PHONY: model model-clean
+
+# Each run leaves one verdict file, so the runs can go side by side. A run
+# without a verdict file, or whose file has no PASS line, counts as failed.
 model:
+	@rm -rf $(MODEL_BUILD)/verdict
+	@mkdir -p $(MODEL_BUILD)/verdict
+	@$(MAKE) --no-print-directory -f model/model.mk -k -j$(MODEL_JOBS) \
+	  $(MODEL_VERDICTS:%=$(MODEL_BUILD)/verdict/%) || true
 	@failed=0; \
-	for config in ordering_msg.m ordering_pipe.m:FAULTS=0 ordering_pipe.m:SCRUBS=0 \
-	  ordering_pipe.m:FILLS=1; do \
-	  $(MODEL_RUN) $(MODEL_BUILD) "model/$$config" || failed=$$((failed + 1)); \
+	for verdict in $(MODEL_VERDICTS); do \
+	  grep -q '^PASS ' $(MODEL_BUILD)/verdict/$$verdict 2>/dev/null || failed=$$((failed + 1)); \
 	done; \
-	grep -v '^#' model/weakened.txt | grep -v '^$$' > $(MODEL_BUILD)/weakened.list; \
-	while IFS='@' read -r name file line old new expect; do \
-	  $(MODEL_RUN) $(MODEL_BUILD) "model/$$file" "$$name" "$$line" "$$old" "$$new" "$$expect" \
-	    || failed=$$((failed + 1)); \
-	done < $(MODEL_BUILD)/weakened.list; \
-	test $$failed -eq 0 || { echo "FAIL model: $$failed of the runs above failed"; exit 1; }
+	test $$failed -eq 0 || { echo "FAIL model: $$failed of $(words $(MODEL_VERDICTS)) runs failed"; exit 1; }; \
+	echo "PASS model: $(words $(MODEL_VERDICTS)) runs"
+
+$(MODEL_BUILD)/verdict/config-%:
+	@$(MODEL_RUN) $(MODEL_BUILD) "model/$(word $*,$(MODEL_CONFIGS))" > $@.log 2>&1; \
+	status=$$?; cat $@.log; test $$status -eq 0 && mv $@.log $@
+
+$(MODEL_BUILD)/verdict/weakened-%:
+	@IFS='@' read -r name file line old new expect < <(grep "^$*@" model/weakened.txt); \
+	$(MODEL_RUN) $(MODEL_BUILD) "model/$$file" "$$name" "$$line" "$$old" "$$new" "$$expect" \
+	  > $@.log 2>&1; \
+	status=$$?; cat $@.log; test $$status -eq 0 && mv $@.log $@
 
 model-clean:
 	rm -rf $(MODEL_BUILD)

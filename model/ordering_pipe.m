@@ -5,12 +5,14 @@ const
   HOT: LINES-1;
   SLOTS: 2;
   TAGS: 1;
-  RTAGS: TAGS+SLOTS;
+  OTHER: TAGS+SLOTS;
+  RTAGS: OTHER+1;
   WRITES: 2;
   READ_LINES: 2;
   FILLS: 0;
   SCRUBS: 1 - FILLS;
   FAULTS: 1 - FILLS;
+  OTHERS: 1;
   JUNK: 7;
   FWD_WAIT: 1;
   COPY_BOUND: FWD_WAIT + 4;
@@ -127,6 +129,7 @@ type
     scrubs_done: 0..SCRUBS;
     faults_done: 0..FAULTS;
     fills_done: 0..FILLS;
+    others_done: 0..OTHERS;
     fill_hold: boolean;
     split_block: boolean;
   end;
@@ -137,7 +140,7 @@ var
   in_ar: 0..2;
   in_w: 0..3;
   in_split: boolean;
-  in_env: 0..3;
+  in_env: 0..4;
 
 -- Helpers on the registered state
 
@@ -169,6 +172,11 @@ end;
 function tag_of(c: cand_t): rtag_t;
 begin
   return c - 1;
+end;
+
+function is_merge(r: rtag_t): boolean;
+begin
+  return r >= TAGS & r < OTHER;
 end;
 
 -- A slot whose WR is on the broadcast is freed this cycle, so the compares
@@ -270,10 +278,11 @@ begin
   return st.bubble_req & !st.bubble;
 end;
 
--- A decoded line of an AXI read takes the reorder-buffer write port
+-- A decoded line of an AXI read takes the reorder-buffer write port, and
+-- so does the read of another requester
 function rob_busy(): boolean;
 begin
-  return st.ret.valid & !st.ret.bubble & st.ret.tag < TAGS;
+  return st.ret.valid & !st.ret.bubble & !is_merge(st.ret.tag);
 end;
 
 function busy(c: cand_t): boolean;
@@ -286,7 +295,7 @@ end;
 -- cycle and the next.
 function fill_now(): boolean;
 begin
-  return st.ret.valid & !st.ret.bubble & st.ret.tag >= TAGS & st.ret.status != ST_UNCORR
+  return st.ret.valid & !st.ret.bubble & is_merge(st.ret.tag) & st.ret.status != ST_UNCORR
        | choice_valid & in_env = 3 | st.fill_hold;
 end;
 
@@ -404,7 +413,11 @@ end;
 
 -- Host side inputs of the cycle, picked before the scheduler side to keep
 -- the rule count low
-ruleset ar: 0..2; w_new: 0..3; split_go: boolean; env: 0..3 do
+--
+-- A read of another requester enters only while a forward waits, because
+-- only a copy can meet it at the reorder-buffer port. One such read is
+-- enough to put an older line in the correction stage ahead of a bubble.
+ruleset ar: 0..2; w_new: 0..3; split_go: boolean; env: 0..4 do
   rule "host inputs"
     !choice_valid
     & (ar = 0 | !st.burst_valid & st.reads_done + (ar = 1 ? LINES : 1) <= READ_LINES)
@@ -416,6 +429,8 @@ ruleset ar: 0..2; w_new: 0..3; split_go: boolean; env: 0..3 do
     & (env != 2 | st.faults_done < FAULTS & !st.bad[HOT])
     & (env != 3 | st.fills_done < FILLS & !st.ret.valid & !st.slow.valid & !is_read(st.broadcast)
        & (st.w_valid | st.beat_valid))
+    & (env != 4 | st.others_done < OTHERS & st.broadcast = 0 & !st.bubble
+       & exists t: tag_t do st.reads[t].state = READ_FWD end)
   ==>
   begin
     choice_valid := true;
@@ -435,9 +450,11 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
          & !st.slots[slot_of(pick)].locked & !busy(pick))
     & (issue = 0 | st.finalist != 0 & !bubble_grant())
     & (issue = 0 | !wr_blocked(st.finalist))
-    & (issue != 2 | st.finalist > TAGS & st.finalist <= RTAGS & st.slots[st.finalist - TAGS - 1].scrub)
+    & (issue != 2 | is_read(st.finalist) & is_merge(tag_of(st.finalist))
+       & st.slots[st.finalist - TAGS - 1].scrub)
     & (!fwd_go | exists t: tag_t do fwd_ready(t) end & !rob_busy())
-    & (!slow | (is_read(st.broadcast) | st.bubble) & !st.slow.valid & !st.broadcast_corrected)
+    & (!slow | (is_read(st.broadcast) | st.bubble | in_env = 4) & !st.slow.valid
+       & !st.broadcast_corrected)
   ==>
   var n: state_t; s: -1..SLOTS-1; t: -1..TAGS-1; id: write_count_t; line: line_t;
       status: status_t; w_accept: boolean; fetch: boolean; hit: -1..SLOTS-1;
@@ -631,6 +648,16 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
       entry.data := st.dram[line];
     end;
 
+    -- Read of another requester in a free column slot, which takes only the
+    -- decoder and the reorder-buffer write port
+    if in_env = 4 then
+      n.others_done := st.others_done + 1;
+      entry.valid := true;
+      entry.tag := OTHER;
+      entry.status := ST_CLEAN;
+      entry.data := st.dram[0];
+    end;
+
     -- Bubble: an empty entry into the decoder, and the waiting copy reads
     -- its line into the holding register at the free WR-fetch cycle
     n.hold_due := false;
@@ -719,7 +746,7 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
           error "read return for a tag without an issued RD";
         end;
         complete_read(n, t, st.ret.status = ST_UNCORR, st.ret.data);
-      else
+      elsif is_merge(st.ret.tag) then
         s := st.ret.tag - TAGS;
         if st.slots[s].state != SLOT_LIVE | st.slots[s].merge != MERGE_ISSUED then
           error "merge return for a slot that does not wait for it";
@@ -750,6 +777,7 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
 
     -- Held copy into the reorder buffer as the bubble's entry leaves the decoder
     if st.hold_valid & st.ret.valid & st.ret.bubble then
+      assert !rob_busy() "reorder-buffer write port taken twice";
       t := st.hold_tag;
       s := st.reads[t].source;
       complete_read(n, t, st.hold_poison, st.hold_data);
@@ -892,6 +920,7 @@ begin
   st.scrubs_done := 0;
   st.faults_done := 0;
   st.fills_done := 0;
+  st.others_done := 0;
   st.fill_hold := false;
   st.split_block := false;
 end;
