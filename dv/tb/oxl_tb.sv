@@ -1044,6 +1044,9 @@ module oxl_tb;
   // Hammer guard and owed refresh across restarts
   `include "hammer_restart.svh"
   `include "owed_refresh_reset.svh"
+  `include "mark_during_reads.svh"
+  `include "scrub_uncorrectable_lines.svh"
+  `include "refresh_urgent_drain.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
@@ -1157,6 +1160,9 @@ module oxl_tb;
       "hammer_reset_samebank": test_hammer_restart(GUARD_RESET_SAME_BANK, test_name);
       "hammer_two_resets": test_hammer_restart(GUARD_TWO_RESETS, test_name);
       "owed_refresh_reset": test_owed_refresh_reset();
+      "mark_during_reads": test_mark_during_reads();
+      "scrub_uncorrectable_lines": test_scrub_uncorrectable_lines();
+      "refresh_urgent_drain": test_refresh_urgent_drain();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
