@@ -1044,6 +1044,7 @@ module oxl_tb;
   // Hammer guard and owed refresh across restarts
   `include "hammer_restart.svh"
   `include "owed_refresh_reset.svh"
+  `include "forward_hold_dense.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
@@ -1121,6 +1122,8 @@ module oxl_tb;
 
       "forward_hold_bound": test_forward_hold_bound(0);
       "forward_hold_bound_marked": test_forward_hold_bound(1);
+      "forward_hold_dense": test_forward_hold_dense(0);
+      "forward_hold_dense_marked": test_forward_hold_dense(1);
       "tag_block_hold_start": test_tag_block(0);
       "tag_block_count_zero": test_tag_block(1);
       "wr_choice_sweep": test_wr_choice_sweep();

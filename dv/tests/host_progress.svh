@@ -1,18 +1,30 @@
 // Writes into a buffer that is always being re-read, and a copy engine that holds R
 
-// Longest time from a write's hand-over to the BFM to its B response
-localparam int unsigned REREAD_WRITE_LIMIT = 256;
-
+// The specification bounds a W beat's forward hold, at most (N + 2) x P + 2 cycles with
+// P = max(FWD_WAIT, RD_LATENCY + 8) + RD_LATENCY + 11, and states no limit on the time from a
+// write to its B response. Only requester 0 reads, so at most ROB_CAP reads forward (N). Each
+// beat's hold is checked against that bound, and the hand-over to B time is reported.
 task automatic test_reread_buffer_writes();
   line_t buffer = make_line(0, 9, 12000, 0);
   bit stop = 0;
   int unsigned bursts = 0;
+  int unsigned fwd_wait;
+  int unsigned rob_cap;
+  int unsigned period;
+  int unsigned hold_limit;
   longint unsigned worst = 0;
+  logic [31:0] host_cfg;
 
   watchdog_limit = 200_000;
   start();
+  reg_read(REG_HOST_CFG, host_cfg);
+  fwd_wait = host_cfg[31:24];  // FWD_WAIT
+  rob_cap = host_cfg[HOST_CFG_ROB_CAP+:7];
+  period = ((fwd_wait > rd_latency + 8) ? fwd_wait : rd_latency + 8) + rd_latency + 11;
+  hold_limit = (rob_cap + 2) * period + 2;
   for (int unsigned col = 0; col < 64; col++) write_line(8'h01, buffer + line_t'(col), random_data());
   wait_host_idle();
+  u_sb.clear_w_holds();
 
   fork
     // Requester 0 keeps two or more 4 KB reads of the buffer outstanding
@@ -36,7 +48,7 @@ task automatic test_reread_buffer_writes();
         write_line(8'h01, line, random_data(), (n % 4 == 3) ? random_strb() : STRB_FULL);
         while (model.b_count == b_before) begin
           @(posedge clk);
-          if (cycle - begin_cycle > 4 * REREAD_WRITE_LIMIT) break;
+          if (cycle - begin_cycle > 4 * hold_limit) break;
         end
         if (cycle - begin_cycle > worst) worst = cycle - begin_cycle;
         if (model.b_count == b_before) break;
@@ -46,14 +58,13 @@ task automatic test_reread_buffer_writes();
     end
   join
 
-  $display("RESULT reread_buffer_writes: longest write %0d cycles (limit %0d) with %0d reads of the buffer",
-           worst, REREAD_WRITE_LIMIT, bursts);
-  if (worst > REREAD_WRITE_LIMIT)
-    fail($sformatf(
-         "a write into the re-read buffer took %0d cycles to its B response, limit %0d",
-         worst,
-         REREAD_WRITE_LIMIT
-         ));
+  $display("RESULT reread_buffer_writes: longest W beat hold %0d cycles against the forward-hold bound of %0d (N = ROB_CAP %0d, FWD_WAIT %0d, RD_LATENCY %0d), longest hand-over to B %0d cycles, %0d reads of the buffer",
+           u_sb.w_hold_max, hold_limit, rob_cap, fwd_wait, rd_latency, worst, bursts);
+  if (u_sb.w_hold_max > hold_limit)
+    fail($sformatf("a W beat into the re-read buffer was held %0d cycles, bound %0d",
+                   u_sb.w_hold_max, hold_limit));
+  if (worst > 4 * hold_limit)
+    fail($sformatf("a write into the re-read buffer had no B response after %0d cycles", worst));
   wait_quiet();
   wait_host_idle();
   check_backdoor();

@@ -1,4 +1,4 @@
-// Reads of a line split around a W beat's forward hold, swept over offsets and burst lengths
+// Reads of a line tagged at the two edges of a W beat's forward hold
 
 typedef struct {
   data_t      data;
@@ -6,8 +6,6 @@ typedef struct {
 } tag_beat_t;
 
 bit              tag_log = 0;
-bit              tag_stop;
-int unsigned     tag_load;
 longint unsigned tag_ar_cycle[logic [7:0]];
 tag_beat_t       tag_beats[logic [7:0]][$];
 
@@ -16,21 +14,6 @@ always @(posedge clk) begin
   if (tag_log && s_axi_rvalid && s_axi_rready)
     tag_beats[s_axi_rid].push_back('{s_axi_rdata, s_axi_rresp});
 end
-
-// Reads of other lines on both ranks. Their returns take the reorder-buffer write port, so
-// forward copies wait a varying number of cycles, and they keep every WR in read mode waiting.
-task automatic tag_background();
-  int unsigned n = 0;
-  while (!tag_stop) begin
-    if (u_axi.ar_backlog() == 0 && model.outstanding_reads() < tag_load) begin
-      read_line(8'(n % 4) | 8'(rand_below(8) << 3),
-                make_line(n % 2, rand_below(BANKS_PER_RANK), 52000 + rand_below(512),
-                          rand_below(128)));
-      n++;
-    end
-    @(posedge clk);
-  end
-endtask
 
 // Cycle of the k-th accepted beat to a line since a point in the hold log, or 0
 function automatic bit tag_w_hold(line_t line, int unsigned from, int unsigned k,
@@ -48,135 +31,236 @@ function automatic bit tag_w_hold(line_t line, int unsigned from, int unsigned k
   return 0;
 endfunction
 
-// One trial: write W1 to L, a read R1 of L that forwards from W1's slot, then the second write
-// B to L and a read R2 of a burst that ends at L. With count_zero clear, R2 is swept around
-// B's first presented cycle, so that L is tagged in the first cycle of B's forward hold in
-// some trials. With count_zero set, B follows R1 at once and R2 is swept over the cycles after
-// R1, so that R1's copy finishes while L of R2 is in the split stage in some trials. No merge,
-// scrub or full queue is in play, so a hold of B is its forward hold, and a read accepted
-// after B's first held cycle must then see B, because the splitter tags no read of L from the
-// cycle after the hold starts until the cycle after it ends.
-task automatic test_tag_block(bit count_zero);
-  localparam int unsigned LENGTHS = 4;
-  int unsigned offsets = count_zero ? 12 : 9;
-  int unsigned rounds = count_zero ? 2 : 3;
-  int unsigned trials = 0;
-  int unsigned held = 0;
-  int unsigned checked_new = 0;
-  int unsigned skipped = 0;
-  int unsigned near[int];
-  int unsigned t = 0;
-  string name = count_zero ? "tag_block_count_zero" : "tag_block_hold_start";
+task automatic tag_wait_until(longint unsigned at);
+  while (cycle < at) @(posedge clk);
+endtask
 
-  watchdog_limit = 400_000;
+// One trial places a read R2 of L and a second write B to L around the forward hold of B.
+//
+// L first holds D0 in the DRAM. A partial write W1 to L then waits for its merge read, and a
+// read R1 of L forwards from W1's slot, so W1's WR is not eligible and R1's copy waits for the
+// merge. The merge RD at the PHY in cycle r is the anchor: the merge data and R1's copy follow
+// it at fixed offsets in an otherwise idle controller, so the first cycle z in which R1's
+// forward count reads zero is r + K. K is measured on calibration trials as B's accept cycle
+// less r, with B presented early and held, because B is accepted in the first cycle the count
+// reads zero. A burst of len lines ending at L is first tagged at L in cycle a + len, where a
+// is its AR handshake, so a read with a + len past B's first held cycle p is tagged after the
+// hold started and must return B.
+//
+// The hold-start case is a read of L tagged in p itself. With a + len = p, a read that returns
+// the data without B can only have been tagged in p, because from p + 1 until the cycle
+// after the hold no read of L is tagged, and a later tag sees B.
+//
+// The count-zero case is a read of L in the split stage in z, so tagged in z - 1, with B
+// presented in z - 1 or z. With a + len = z - 1, a read without B and a hold of B past z show
+// exactly that: the hold past z can only come from a read of L in the split stage in z.
+task automatic test_tag_block(bit count_zero);
+  localparam int unsigned CALIBRATION = 4;
+  localparam int unsigned TRIALS = 96;
+  string           name = count_zero ? "tag_block_count_zero" : "tag_block_hold_start";
+  int              settle[$];
+  int              anchor_k = 0;
+  int              ar_lag = 1;
+  int              w_lag = 2;
+  int unsigned     trials = 0;
+  int unsigned     hits = 0;
+  int unsigned     held = 0;
+  int unsigned     checked_new = 0;
+  int unsigned     skipped = 0;
+  int unsigned     near[int];
+
+  watchdog_limit = 600_000;
   start();
   wait_recovered();
   tag_log = 1;
-  tag_stop = 0;
   u_sb.clear_w_holds();
   u_sb.w_hold_log = 1;
-  fork
-    tag_background();
-    begin
-      for (int unsigned i = 0; i < rounds * LENGTHS * offsets; i++) begin
-        int unsigned     offset = i % offsets;
-        int unsigned     len = 1 + (i / offsets) % LENGTHS;
-        int unsigned     round = i / (offsets * LENGTHS);
-        line_t           line = make_line(t % 2, (7 * t) % BANKS_PER_RANK, 50000 + t, 8 + t % 48);
-        logic      [7:0] id_r1 = 8'h04 | 8'((t % 32) << 3);
-        logic      [7:0] id_r2 = 8'h05 | 8'((t % 32) << 3);
-        data_t           first = random_data();
-        data_t           second = random_data();
-        strb_t           strb = (t % 3 == 0) ? STRB_FULL : random_strb();
-        data_t           merged = (first & ~strb_to_bits(strb)) | (second & strb_to_bits(strb));
-        int unsigned     from = u_sb.w_holds.size();
-        int unsigned     b_delay;
-        int unsigned     r_delay;
-        longint unsigned begin_cycle = cycle;
-        longint unsigned present;
-        longint unsigned accept;
-        longint unsigned w1_present;
-        longint unsigned w1_accept;
-        longint unsigned a2;
-        int              tag_offset;
-        bit              accepted;
 
-        tag_load = 8 + 8 * (t % 5);
-        tag_ar_cycle.delete(id_r1);
-        tag_ar_cycle.delete(id_r2);
-        tag_beats.delete(id_r1);
-        tag_beats.delete(id_r2);
+  for (int unsigned t = 0; t < CALIBRATION + TRIALS && !verdict_given; t++) begin
+    bit              calibrating = (t < CALIBRATION);
+    int unsigned     sweep = t - CALIBRATION;
+    int unsigned     len = (!count_zero && sweep % 8 >= 6) ? 2 : 1;
+    line_t           line = make_line(t % 2, (7 * t + 2) % BANKS_PER_RANK, 50000 + t, 8 + t % 48);
+    logic      [7:0] id_r1 = 8'h04 | 8'((t % 32) << 3);
+    logic      [7:0] id_r2 = 8'h05 | 8'((t % 32) << 3);
+    data_t           base = random_data();
+    data_t           first = random_data();
+    data_t           second = random_data();
+    strb_t           first_strb = random_strb();
+    strb_t           second_strb = (t % 3 == 0) ? STRB_FULL : random_strb();
+    data_t           old_data;
+    data_t           new_data;
+    int unsigned     from = u_sb.w_holds.size();
+    longint unsigned begin_cycle = cycle;
+    longint unsigned present;
+    longint unsigned accept;
+    longint unsigned w1_present;
+    longint unsigned w1_accept;
+    longint unsigned merge_rd = 0;
+    longint unsigned zero_cycle;
+    longint unsigned b_call;
+    longint unsigned r_call;
+    longint unsigned a2;
+    longint unsigned earliest;
+    longint unsigned wr;
+    int              r_offset;
+    int              b_offset;
+    tag_beat_t       r2_beat;
+    bit              accepted;
+    int unsigned     reads_at_accept = 0;
 
-        write_line(8'h07, line, first);
-        do begin
-          @(posedge clk);
-          accepted = tag_w_hold(line, from, 0, w1_present, w1_accept);
-        end while (!accepted && cycle - begin_cycle < 2000);
-        read_line(id_r1, line);
-        while (!tag_ar_cycle.exists(id_r1) && cycle - begin_cycle < 4000) @(posedge clk);
+    if (first_strb == STRB_FULL || first_strb == '0) first_strb = 64'h0000_0000_FFFF_FFFF;
+    old_data = (base & ~strb_to_bits(first_strb)) | (first & strb_to_bits(first_strb));
+    new_data = (old_data & ~strb_to_bits(second_strb)) | (second & strb_to_bits(second_strb));
+    tag_ar_cycle.delete(id_r1);
+    tag_ar_cycle.delete(id_r2);
+    tag_beats.delete(id_r1);
+    tag_beats.delete(id_r2);
 
-        // B and R2 handed to the BFM at their delays from R1's handshake
-        if (count_zero) begin
-          b_delay = 0;
-          r_delay = offset;
-        end else begin
-          b_delay = 3 + round % 2;
-          r_delay = b_delay + offset;
-          r_delay = (r_delay >= 3) ? r_delay - 3 : 0;
-        end
-        fork
-          begin
-            wait_cycles(b_delay);
-            write_line(8'h07, line, second, strb);
-          end
-          begin
-            wait_cycles(r_delay);
-            u_axi.read(id_r2, line_addr(line - line_t'(len - 1)), 8'(len - 1));
-          end
-        join
-        while ((tag_beats[id_r2].size() < len || tag_beats[id_r1].size() < 1 ||
-                !tag_w_hold(line, from, 1, present, accept)) && cycle - begin_cycle < 10_000)
-          @(posedge clk);
-        if (!tag_w_hold(line, from, 1, present, accept) || tag_beats[id_r2].size() < len) begin
-          fail($sformatf("%s: trial %0d did not complete in 10000 cycles", name, t));
-          break;
-        end
-        trials++;
-        a2 = tag_ar_cycle[id_r2];
+    // D0 in the DRAM, so that W1's slot frees and W1 takes a slot of its own
+    write_line(8'h07, line, base);
+    while (u_mon.writes_of(line) == 0 && cycle - begin_cycle < 4000) @(posedge clk);
+    wait_cycles(4);
 
-        // A trial whose R1 went to the DRAM, or whose slot's WR issued during B's hold, has no
-        // forward hold to speak of
-        if (u_mon.reads_of(line) != 0 || (u_mon.first_wr_after(line, present) != 0 &&
-                                          u_mon.first_wr_after(line, present) < accept)) begin
-          skipped++;
-        end else if (accept > present) begin
-          held++;
-          tag_offset = int'(a2) + int'(len) - int'(count_zero ? accept : present);
-          near[tag_offset] = near.exists(tag_offset) ? near[tag_offset] + 1 : 1;
-          if (a2 > present) begin
-            tag_beat_t beat = tag_beats[id_r2][len-1];
-            checked_new++;
-            if (beat.resp != RESP_OKAY || beat.data != merged)
-              fail($sformatf(
-                   "%s: read of line 0x%07h accepted in cycle %0d, after the W beat to it was first held in cycle %0d (accepted %0d), returned resp %0d without that write (bytes 0x%016h differ)",
-                   name,
-                   line,
-                   a2,
-                   present,
-                   accept,
-                   beat.resp,
-                   model.byte_diff(
-                       beat.data, merged
-                   )
-                   ));
-          end
-        end
-        t++;
-        if (verdict_given) break;
-      end
-      tag_stop = 1;
+    // W1 and R1, then the merge RD
+    write_line(8'h07, line, first, first_strb);
+    do begin
+      @(posedge clk);
+      accepted = tag_w_hold(line, from, 1, w1_present, w1_accept);
+    end while (!accepted && cycle - begin_cycle < 6000);
+    read_line(id_r1, line);
+    while (merge_rd == 0 && cycle - begin_cycle < 8000) begin
+      @(posedge clk);
+      merge_rd = u_mon.first_rd_after(line, w1_accept);
     end
-  join
+    if (merge_rd == 0) begin
+      fail($sformatf("%s: trial %0d saw no merge RD of line 0x%07h", name, t, line));
+      break;
+    end
+
+    // B and R2 at their offsets from the anchor. Calibration presents B early and keeps R2
+    // until B is accepted.
+    zero_cycle = merge_rd + longint'(anchor_k);
+    if (calibrating) begin
+      b_offset = 6;
+      r_offset = 0;
+      b_call   = merge_rd + longint'(b_offset - w_lag);
+    end else if (count_zero) begin
+      // B in z - 1 or z, R2's earliest tag from z - 3 to z
+      b_offset = int'(anchor_k) - 1 + int'(sweep % 2);
+      r_offset = int'(anchor_k) - 3 + int'((sweep / 2) % 4);
+      b_call   = merge_rd + longint'(b_offset - w_lag);
+    end else begin
+      // B a few cycles into R1's wait, R2's earliest tag from p - 2 to p + 1
+      b_offset = 6 + int'(sweep % 3);
+      r_offset = b_offset - 2 + int'((sweep / 3) % 4);
+      b_call   = merge_rd + longint'(b_offset - w_lag);
+    end
+    r_call = merge_rd + longint'(r_offset - ar_lag - int'(len));
+    if (calibrating) begin
+      tag_wait_until(b_call);
+      write_line(8'h07, line, second, second_strb);
+      while (!tag_w_hold(line, from, 2, present, accept) && cycle - begin_cycle < 10_000)
+        @(posedge clk);
+      reads_at_accept = u_mon.reads_of(line);
+      wait_cycles(3);
+      r_call = cycle;
+      u_axi.read(id_r2, line_addr(line - line_t'(len - 1)), 8'(len - 1));
+    end else if (b_call <= r_call) begin
+      tag_wait_until(b_call);
+      write_line(8'h07, line, second, second_strb);
+      tag_wait_until(r_call);
+      u_axi.read(id_r2, line_addr(line - line_t'(len - 1)), 8'(len - 1));
+    end else begin
+      tag_wait_until(r_call);
+      u_axi.read(id_r2, line_addr(line - line_t'(len - 1)), 8'(len - 1));
+      tag_wait_until(b_call);
+      write_line(8'h07, line, second, second_strb);
+    end
+
+    while ((tag_beats[id_r2].size() < len || tag_beats[id_r1].size() < 1 ||
+            !tag_w_hold(line, from, 2, present, accept)) && cycle - begin_cycle < 12_000)
+      @(posedge clk);
+    if (!tag_w_hold(line, from, 2, present, accept) || tag_beats[id_r2].size() < len ||
+        !tag_ar_cycle.exists(id_r2)) begin
+      fail($sformatf("%s: trial %0d did not complete in 12000 cycles", name, t));
+      break;
+    end
+    wait_host_idle();
+    a2 = tag_ar_cycle[id_r2];
+    earliest = a2 + longint'(len);
+    r2_beat = tag_beats[id_r2][len-1];
+    ar_lag = int'(a2 - r_call);
+    w_lag = int'(present - b_call);
+    trials++;
+
+    // Calibration: B held on R1's count alone
+    if (calibrating) begin
+      if (accept <= present || reads_at_accept != 1)
+        fail($sformatf(
+             "%s: calibration trial %0d found B unheld or L read from the DRAM (B presented %0d, accepted %0d, merge RD %0d, %0d RDs of L)",
+             name,
+             t,
+             present,
+             accept,
+             merge_rd,
+             reads_at_accept
+             ));
+      settle.push_back(int'(accept - merge_rd));
+      if (t == CALIBRATION - 1) begin
+        foreach (settle[i])
+        if (settle[i] != settle[0])
+          fail($sformatf("%s: the count-zero cycle is not reproducible (%0d and %0d cycles after the merge RD)",
+                         name, settle[0], settle[i]));
+        anchor_k = settle[0];
+        $display("%s: R1's count reads zero %0d cycles after the merge RD, AR lag %0d, W lag %0d",
+                 name, anchor_k, ar_lag, w_lag);
+      end
+      continue;
+    end
+
+    // Only L's merge read goes to the DRAM, and the slot's WR waits for B
+    wr = u_mon.first_wr_after(line, w1_accept);
+    if (u_mon.reads_of(line) != 1 || (wr != 0 && wr < accept)) begin
+      skipped++;
+      continue;
+    end
+    if (tag_beats[id_r1][0].resp != RESP_OKAY || tag_beats[id_r1][0].data != old_data)
+      fail($sformatf("%s: trial %0d, R1 of line 0x%07h returned resp %0d, bytes 0x%016h differ from W1 over D0",
+                     name, t, line, tag_beats[id_r1][0].resp,
+                     model.byte_diff(tag_beats[id_r1][0].data, old_data)));
+    if (accept > present) begin
+      int key = count_zero ? int'(earliest) - int'(zero_cycle) : int'(earliest) - int'(present);
+      held++;
+      near[key] = near.exists(key) ? near[key] + 1 : 1;
+
+      // A read first tagged after B's first held cycle waits for the hold and must see B
+      if (earliest > present) begin
+        checked_new++;
+        if (r2_beat.resp != RESP_OKAY || r2_beat.data != new_data)
+          fail($sformatf(
+               "%s: trial %0d, read of line 0x%07h accepted in cycle %0d, first taggable in %0d, after the W beat to it was first held in %0d (accepted %0d), returned resp %0d without that write (bytes 0x%016h differ)",
+               name,
+               t,
+               line,
+               a2,
+               earliest,
+               present,
+               accept,
+               r2_beat.resp,
+               model.byte_diff(
+                   r2_beat.data, new_data
+               )
+               ));
+      end
+    end
+    if (r2_beat.resp == RESP_OKAY && r2_beat.data == old_data && accept > present) begin
+      if (!count_zero && earliest == present) hits++;
+      if (count_zero && earliest + 1 == zero_cycle && present + 1 >= zero_cycle &&
+          present <= zero_cycle && accept > zero_cycle)
+        hits++;
+    end
+  end
   tag_log = 0;
   u_sb.w_hold_log = 0;
   wait_quiet(100_000);
@@ -185,17 +269,14 @@ task automatic test_tag_block(bit count_zero);
 
   begin
     string histogram = "";
-    int unsigned in_window = 0;
-    foreach (near[k]) begin
-      histogram = {histogram, $sformatf(" %0d:%0d", k, near[k])};
-      if (count_zero ? (k >= -3 && k <= 0) : (k >= -1 && k <= 1)) in_window += near[k];
-    end
-    $display("RESULT %s: %0d trials, %0d with B held on the forward count, %0d skipped (R1 from the DRAM or a WR during the hold), %0d reads accepted after the hold started checked for B",
-             name, trials, held, skipped, checked_new);
-    $display("RESULT %s: L's earliest tag less B's %s cycle, per held trial (offset:trials):%s",
-             name, count_zero ? "accept" : "first held", histogram);
-    if (in_window == 0)
-      fail($sformatf("%s: no held trial put L's tag near the %s, so the stimulus missed", name,
-                     count_zero ? "end of the hold" : "start of the hold"));
+    foreach (near[k]) histogram = {histogram, $sformatf(" %0d:%0d", k, near[k])};
+    $display("RESULT %s: %0d trials after %0d calibration trials, %0d with B held, %0d skipped (a RD of L other than the merge, or a WR of L during the hold), %0d reads first taggable after B's first held cycle checked for B, %0d hits of the case",
+             name, trials - CALIBRATION, CALIBRATION, held, skipped, checked_new, hits);
+    $display("RESULT %s: L's earliest tag less %s, per held trial (offset:trials):%s", name,
+             count_zero ? "the cycle R1's count reads zero" : "B's first held cycle", histogram);
+    if (hits == 0)
+      fail($sformatf("%s: no trial reached its case (%s)", name,
+                     count_zero ? "a read of L in the split stage as the count reaches zero" :
+                                  "a read of L tagged in the first cycle of the hold"));
   end
 endtask

@@ -6,12 +6,26 @@
 // WR_CHOICE_EARLY before to WR_CHOICE_LATE after is then tried until it has been hit with both
 // kinds of W2 or the trials run out. Every line must read back W2 over W1, and the DRAM must
 // hold it at the end.
+//
+// A W2 that is accepted where it is first presented cannot sit 5 or 6 cycles before the WR.
+// The WR reaches the PHY four cycles after its bank candidate is formed from the host's
+// eligibility register (bank candidate, group step, rank step and issue stage, as for a read in
+// the interface specification's read latency table), and a beat's compare in cycle x clears
+// that register in x + 1 and x + 2, so a coalescing beat there moves the WR later. A second
+// phase reaches those offsets with a W2 that the write queue holds because every slot is in
+// use: row-miss writes to one bank of the other rank fill the queue ahead of W1, and W2 waits
+// for the slot that W1's WR frees.
 localparam int WR_CHOICE_EARLY = 10;
 localparam int WR_CHOICE_LATE = 6;
+localparam int WR_CHOICE_FULL_FIRST = -6;
+localparam int WR_CHOICE_FULL_LAST = -5;
 
 task automatic test_wr_choice_sweep();
   localparam int unsigned CALIBRATION = 4;
   localparam int unsigned TRIALS = 240;
+  localparam int unsigned FULL_CALIBRATION = 2;
+  localparam int unsigned FULL_TRIALS = 40;
+  localparam int unsigned FULL_FILLERS = 34;
   int              delay = 0;
   int unsigned     lead = 2;
   int unsigned     hits[WR_CHOICE_EARLY + WR_CHOICE_LATE + 1][2];
@@ -20,13 +34,19 @@ task automatic test_wr_choice_sweep();
   int unsigned     missing = 0;
   int unsigned     trial;
   line_t           lines[$];
+  line_t           fillers[$];
+  int              full_delay = 0;
+  int unsigned     full_hits[WR_CHOICE_FULL_LAST - WR_CHOICE_FULL_FIRST + 1][2];
+  int unsigned     full_trials = 0;
+  int unsigned     full_early = 0;
 
-  watchdog_limit = 400_000;
+  watchdog_limit = 700_000;
   start();
   wait_recovered();
   u_sb.clear_w_holds();
   u_sb.w_hold_log = 1;
   foreach (hits[o, k]) hits[o][k] = 0;
+  foreach (full_hits[o, k]) full_hits[o][k] = 0;
 
   // W1 handshake to its WR at the PHY, and hand-over to handshake of a lone write
   for (trial = 0; trial < CALIBRATION; trial++) begin
@@ -94,6 +114,67 @@ task automatic test_wr_choice_sweep();
     if (u_mon.writes_of(line) < 1 || u_mon.writes_of(line) > 2)
       fail($sformatf("line 0x%07h took %0d WRs for two writes", line, u_mon.writes_of(line)));
   end
+  wait_host_idle();
+
+  // Full write queue: W1's handshake to its WR, then W2 presented 6 or 5 cycles before it
+  for (int unsigned n = 0; n < FULL_TRIALS && !verdict_given; n++) begin
+    int          target = (n < FULL_CALIBRATION) ? -12 :
+        WR_CHOICE_FULL_FIRST + int'(n % (WR_CHOICE_FULL_LAST - WR_CHOICE_FULL_FIRST + 1));
+    bit          full = 1'((n / 2) % 2);
+    line_t       line = make_line(0, (3 * n + 1) % 16, 2000 + n, (5 * n) % 128);
+    int unsigned from;
+    int unsigned free_slots;
+    int          wait_for;
+    int          offset;
+    longint unsigned accept;
+    longint unsigned present;
+    longint unsigned second_accept;
+    longint unsigned wr;
+    longint unsigned last_filler_wr;
+
+    if (n >= FULL_CALIBRATION &&
+        full_hits[target-WR_CHOICE_FULL_FIRST][full] != 0) continue;
+    lines.push_back(line);
+    for (int unsigned f = 0; f < FULL_FILLERS; f++) begin
+      line_t filler = make_line(1, 21, 3000 + 2 * n * FULL_FILLERS + f, f % 128);
+      lines.push_back(filler);
+      fillers.push_back(filler);
+      write_line(8'h04, filler, random_data());
+    end
+    write_line(8'h01, line, random_data());
+    do wait_w_handshake(accept); while (u_sb.w_holds[u_sb.w_holds.size()-1].line != line);
+
+    wait_for = full_delay + target - int'(lead);
+    if (wait_for > 0) wait_cycles(wait_for);
+    from = u_sb.w_holds.size();
+    write_line(8'h02, line, random_data(), full ? STRB_FULL : random_strb());
+    wait_w_handshake(second_accept);
+    wait_host_idle(40_000);
+    read_line(8'h03, line);
+    wait_host_idle();
+
+    wr = u_mon.first_wr_after(line, accept);
+    present = second_accept;
+    for (int unsigned i = from; i < u_sb.w_holds.size(); i++)
+      if (u_sb.w_holds[i].line == line) present = u_sb.w_holds[i].present;
+    if (wr == 0) begin
+      missing++;
+      continue;
+    end
+    offset = int'(present) - int'(wr);
+    if (n < FULL_CALIBRATION) full_delay = int'(wr - accept);
+    else full_delay -= offset - target;
+    full_trials++;
+
+    // W2 counts only when it was held from its first cycle to W1's WR, so the queue was full
+    // and its compares did not move the WR
+    if (offset >= WR_CHOICE_FULL_FIRST && offset <= WR_CHOICE_FULL_LAST && second_accept > wr)
+      full_hits[offset-WR_CHOICE_FULL_FIRST][full]++;
+    else if (offset >= WR_CHOICE_FULL_FIRST && offset <= WR_CHOICE_FULL_LAST)
+      full_early++;
+    if (u_mon.writes_of(line) < 1 || u_mon.writes_of(line) > 2)
+      fail($sformatf("line 0x%07h took %0d WRs for two writes", line, u_mon.writes_of(line)));
+  end
   u_sb.w_hold_log = 0;
   wait_host_idle();
   check_backdoor();
@@ -103,18 +184,30 @@ task automatic test_wr_choice_sweep();
     string partial_list = "";
     string full_list = "";
     int unsigned unhit = 0;
+    string full_list_queue = "";
     for (int o = -WR_CHOICE_EARLY; o <= WR_CHOICE_LATE; o++) begin
       partial_list = {partial_list, $sformatf(" %0d:%0d", o, hits[o+WR_CHOICE_EARLY][0])};
       full_list = {full_list, $sformatf(" %0d:%0d", o, hits[o+WR_CHOICE_EARLY][1])};
-      if (hits[o+WR_CHOICE_EARLY][0] == 0 || hits[o+WR_CHOICE_EARLY][1] == 0) unhit++;
+      if ((hits[o+WR_CHOICE_EARLY][0] == 0 || hits[o+WR_CHOICE_EARLY][1] == 0) &&
+          (o < WR_CHOICE_FULL_FIRST || o > WR_CHOICE_FULL_LAST))
+        unhit++;
+    end
+    for (int o = WR_CHOICE_FULL_FIRST; o <= WR_CHOICE_FULL_LAST; o++) begin
+      full_list_queue = {full_list_queue, $sformatf(" %0d:%0d/%0d", o,
+                         full_hits[o-WR_CHOICE_FULL_FIRST][0], full_hits[o-WR_CHOICE_FULL_FIRST][1])};
+      if (full_hits[o-WR_CHOICE_FULL_FIRST][0] == 0 || full_hits[o-WR_CHOICE_FULL_FIRST][1] == 0)
+        unhit++;
     end
     $display("RESULT wr_choice_sweep: %0d trials, %0d pairs coalesced into one WR, %0d WRs, %0d trials with no WR after W1",
              trial, coalesced, wrs, missing);
     $display("RESULT wr_choice_sweep: W2 first presented less W1's WR cycle, partial W2 (offset:trials):%s",
              partial_list);
     $display("RESULT wr_choice_sweep: the same, full W2:%s", full_list);
+    $display("RESULT wr_choice_sweep: full write queue, %0d trials, W2 held from 6 or 5 cycles before W1's WR until after it (offset:partial/full):%s, %0d more W2 presented there but accepted before the WR",
+             full_trials, full_list_queue, full_early);
     if (unhit != 0)
-      fail($sformatf("%0d offsets from %0d to %0d around the WR were not hit with both kinds of W2",
-                     unhit, -WR_CHOICE_EARLY, WR_CHOICE_LATE));
+      fail($sformatf("%0d offsets from %0d to %0d around the WR were not hit with both kinds of W2 (%0d and %0d with a full write queue)",
+                     unhit, -WR_CHOICE_EARLY, WR_CHOICE_LATE, WR_CHOICE_FULL_FIRST,
+                     WR_CHOICE_FULL_LAST));
   end
 endtask

@@ -1,0 +1,238 @@
+// W beats held on forward copies while read returns and WR fetches take every port cycle
+
+localparam int unsigned DENSE_WINDOW = 20_000;
+localparam int unsigned DENSE_TARGET_GAP = 40;
+localparam int unsigned DENSE_ROB_CAP = 12;
+localparam int unsigned DENSE_READERS = 4;
+localparam int unsigned DENSE_BUS_GOAL_PCT = 90;
+localparam int unsigned DENSE_ROB_LINES = 64;
+
+int unsigned dense_run;
+int unsigned dense_run_max;
+int unsigned dense_runs_past_wait;
+int unsigned dense_wait_bound;
+longint unsigned dense_wait_max;
+
+// Busy runs of the data bus, and every beat's WREADY wait against the bound at the most
+// forwarding reads the reorder buffer can hold
+always @(posedge clk) begin
+  if (hold_measure) begin
+    if (phy_rd_valid || phy_wr_valid) begin
+      dense_run++;
+      if (dense_run > dense_run_max) dense_run_max = dense_run;
+      if (dense_run == hold_fwd_wait + 1) dense_runs_past_wait++;
+    end else begin
+      dense_run = 0;
+    end
+  end
+  if (dense_wait_bound != 0 && u_sb.w_presented) begin
+    if (u_sb.w_hold_now() > dense_wait_max) dense_wait_max = u_sb.w_hold_now();
+    if (u_sb.w_hold_now() > dense_wait_bound)
+      fail($sformatf("WREADY low for %0d cycles under a presented W beat to line 0x%07h, bound %0d",
+                     u_sb.w_hold_now(), model.next_w_line(), dense_wait_bound));
+  end
+end
+
+// Row-hit read bursts of 16 lines on both ranks, bank groups 0 to 3, two bursts outstanding
+// per requester
+task automatic dense_read_streams();
+  localparam int unsigned STREAMS = 2 * DENSE_READERS;
+  int unsigned column[STREAMS];
+  int unsigned row[STREAMS];
+  int unsigned next = 0;
+  for (int unsigned s = 0; s < STREAMS; s++) begin
+    column[s] = 0;
+    row[s] = 24000 + 64 * s;
+  end
+  while (!hold_stop) begin
+    for (int unsigned r = 0; r < DENSE_READERS; r++) begin
+      if (model.outstanding_reads_of(r) < 2 && u_axi.ar_backlog() < 2) begin
+        int unsigned s = 2 * r + next % 2;
+        u_axi.read(8'(r) | 8'(rand_below(4) << 3),
+                   line_addr(make_line(s % 2, 4 * (s / 2), row[s], column[s])), 8'd15);
+        column[s] += 16;
+        if (column[s] == 128) begin
+          column[s] = 0;
+          row[s]++;
+        end
+        next++;
+      end
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Row-hit write bursts of 8 full lines on both ranks, bank groups 4 to 7
+task automatic dense_write_stream();
+  int unsigned n = 0;
+  while (!hold_stop) begin
+    if (u_axi.aw_backlog() < 2) begin
+      data_t data_list[$];
+      strb_t strb_list[$];
+      int unsigned stream = n % 8;
+      int unsigned base = (n / 8) * 8;
+      for (int unsigned k = 0; k < 8; k++) begin
+        data_list.push_back(random_data());
+        strb_list.push_back(STRB_FULL);
+      end
+      u_axi.write(8'h07, line_addr(make_line(stream % 2, 16 + 4 * (stream / 2),
+                                             32000 + base / 128, base % 128)),
+                  8'd7, BURST_INCR, data_list, strb_list);
+      n++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// A write, a read that forwards from its slot, and a second write to the line
+task automatic dense_targets();
+  int unsigned k = 0;
+  while (!hold_stop) begin
+    line_t line = make_line(k % 2, 2 + 4 * (k % 8), 41000 + k, (5 * k) % 128);
+    int unsigned from = u_sb.w_holds.size();
+    longint unsigned begin_cycle = cycle;
+    bit accepted = 0;
+    hold_target_lines.push_back(line);
+    write_line(8'h0F, line, random_data());
+    while (!accepted && !hold_stop && cycle - begin_cycle < 4000) begin
+      @(posedge clk);
+      for (int unsigned i = from; i < u_sb.w_holds.size(); i++)
+        if (u_sb.w_holds[i].line == line) accepted = 1;
+    end
+    read_line(8'(HOLD_TARGET_REQ) | 8'((k % 32) << 3), line);
+    wait_cycles(2 + k % 4);
+    hold_second_beat[line] = 1;
+    write_line(8'h0F, line, random_data(), (k % 2 == 0) ? STRB_FULL : random_strb());
+    k++;
+    wait_cycles(DENSE_TARGET_GAP);
+  end
+endtask
+
+// The densest traffic we can make: the smallest rank turnaround, no refresh, long read and
+// write phases, read streams on both ranks and write bursts on both ranks. Refresh is off
+// because a REFab takes one rank out for 177 cycles, and one rank alone fills only every
+// second burst slot.
+task automatic test_forward_hold_dense(bit marked);
+  timing_t         dense = TIMING_DEFAULT;
+  line_t           targets[$];
+  logic     [31:0] host_cfg;
+  logic     [31:0] drain_cfg;
+  logic     [31:0] bubbles;
+  logic     [31:0] mark;
+  bit              bubble_error;
+  int unsigned     forwarded = 0;
+  int unsigned     second_beats = 0;
+  int unsigned     held_beats = 0;
+  int unsigned     worst_bound;
+  real             bus_pct;
+  longint unsigned target_max = 0;
+  longint unsigned other_max = 0;
+  string           name = marked ? "forward_hold_dense_marked" : "forward_hold_dense";
+
+  watchdog_limit = 200_000;
+  start();
+  wait_recovered();
+  set_refresh(0, 0, ref_postpone);
+  dense.rank_turn = 8'd0;
+  commit_timing(dense);
+
+  // Reset FWD_WAIT, a reorder-buffer cap that leaves the target requester its slots, and
+  // read phases of at least 64 reads between drains of up to 64 WRs
+  reg_read(REG_HOST_CFG, host_cfg);
+  host_cfg[HOST_CFG_ROB_CAP+:7] = 7'(DENSE_ROB_CAP);
+  reg_write(REG_HOST_CFG, host_cfg);
+  hold_fwd_wait = host_cfg[HOST_CFG_FWD_WAIT+:8];
+  drain_cfg = DRAIN_CFG_RESET;
+  drain_cfg[DRAIN_CFG_WR_MAX+:8] = 8'd64;
+  drain_cfg[DRAIN_CFG_RD_MIN+:8] = 8'd64;
+  reg_write(REG_DRAIN_CFG, drain_cfg);
+
+  if (marked) begin
+    reg_write(REG_BUCKET_CFG, 32'h0);
+    reg_write(REG_MARK, (32'h1 << MARK_SET) | (32'h0 << MARK_RANK) | (32'h3 << MARK_DEVICE));
+    u_dram.set_dead_device(0, 3, 1);
+    reg_read(REG_MARK, mark);
+    if (!mark[0] || mark[7:4] != 4'd3) fail($sformatf("MARK reads 0x%04h after marking", mark));
+  end
+
+  hold_worst_forwards = 0;
+  hold_bound = forward_hold_bound(hold_fwd_wait, rd_latency, 1);
+  hold_stop = 0;
+  hold_second_beat.delete();
+  hold_target_lines.delete();
+  hold_bus_cycles = 0;
+  hold_rd_valids = 0;
+  hold_wr_valids = 0;
+  dense_run = 0;
+  dense_run_max = 0;
+  dense_runs_past_wait = 0;
+  dense_wait_max = 0;
+  dense_wait_bound = forward_hold_bound(hold_fwd_wait, rd_latency, DENSE_ROB_LINES);
+  u_sb.clear_w_holds();
+  u_sb.w_hold_log = 1;
+  reg_write(REG_CNT_CLEAR, 32'h0);
+  hold_measure = 1;
+  fork
+    dense_read_streams();
+    dense_write_stream();
+    dense_targets();
+    begin
+      wait_cycles(DENSE_WINDOW);
+      hold_stop = 1;
+    end
+  join
+  hold_measure = 0;
+  targets = hold_target_lines;
+  wait_quiet(100_000);
+  wait_host_idle();
+  u_sb.w_hold_log = 0;
+  dense_wait_bound = 0;
+
+  foreach (targets[i]) if (u_mon.reads_of(targets[i]) == 0) forwarded++;
+  begin
+    int unsigned seen[line_t];
+    foreach (u_sb.w_holds[i]) begin
+      longint unsigned hold = u_sb.w_holds[i].accept - u_sb.w_holds[i].present;
+      line_t line = u_sb.w_holds[i].line;
+      if (hold_second_beat.exists(line)) begin
+        longint unsigned wr = u_mon.first_wr_after(line, 0);
+        seen[line] = seen.exists(line) ? seen[line] + 1 : 1;
+        if (seen[line] >= 2 && (wr == 0 || wr >= u_sb.w_holds[i].accept)) begin
+          second_beats++;
+          if (hold != 0) held_beats++;
+          if (hold > target_max) target_max = hold;
+          continue;
+        end
+      end
+      if (hold > other_max) other_max = hold;
+    end
+  end
+  u_apb.read_err(REG_CNT_BUBBLE, bubbles, bubble_error);
+  worst_bound = forward_hold_bound(hold_fwd_wait, rd_latency, hold_worst_forwards);
+  bus_pct = 100.0 * real'(hold_bus_cycles) / real'(DENSE_WINDOW);
+
+  $display(
+      "RESULT %s: longest hold %0d cycles on a beat with a forward copy waiting (bound %0d at N = %0d, the most reads forwarding during a hold), %0d of %0d such beats held, %0d of %0d target reads forwarded, longest hold of other beats %0d cycles, longest WREADY wait %0d against %0d at N = %0d",
+      name, target_max, worst_bound, hold_worst_forwards, held_beats, second_beats, forwarded,
+      targets.size(), other_max, dense_wait_max,
+      forward_hold_bound(hold_fwd_wait, rd_latency, DENSE_ROB_LINES), DENSE_ROB_LINES);
+  $display(
+      "RESULT %s: data bus in use in %0.1f%% of %0d cycles (%0d read returns, %0d write beats), longest busy run %0d cycles, %0d runs longer than FWD_WAIT %0d, tRANK 0, refresh off, CNT_BUBBLE %0d%s",
+      name, bus_pct, DENSE_WINDOW, hold_rd_valids, hold_wr_valids, dense_run_max,
+      dense_runs_past_wait, hold_fwd_wait, bubbles[15:0], bubble_error ? " (PSLVERR)" : "");
+
+  if (target_max > worst_bound)
+    fail($sformatf("a W beat with a forward copy waiting was held %0d cycles, bound %0d",
+                   target_max, worst_bound));
+  if (forwarded < targets.size() / 2)
+    fail($sformatf("only %0d of %0d target reads forwarded, so the stimulus missed", forwarded,
+                   targets.size()));
+  if (bus_pct < real'(DENSE_BUS_GOAL_PCT))
+    fail($sformatf("the data bus was in use in only %0.1f%% of cycles, below the %0d%% this test needs to starve forward copies",
+                   bus_pct, DENSE_BUS_GOAL_PCT));
+  if (bubble_error) fail("CNT_BUBBLE answers PSLVERR");
+  else if (bubbles[15:0] == 0) fail("CNT_BUBBLE reads 0, so no forward copy took a column bubble");
+  hold_bound = 0;
+  if (marked) u_dram.set_dead_device(0, 3, 0);
+  check_backdoor();
+endtask
