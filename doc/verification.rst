@@ -298,8 +298,11 @@ the second design review round and check the host and the targets.
    * - test
      - check
    * - ``reread_buffer_writes``
-     - writes into a 4 KB buffer that one requester always keeps two or more
-       bursts of get their B response within 256 cycles
+     - every W beat into a 4 KB buffer that one requester always keeps two
+       or more bursts of is held no longer than the forward-hold bound of the
+       Ordering contract at N = ROB_CAP (920 cycles at the reset values), and
+       every write gets its B response. The specification states no limit on
+       the time to a B response, so the test reports it
    * - ``copy_engine_r_stall``
      - 48 W beats to lines of untagged bursts are accepted within 5,000
        cycles while RREADY is held low

@@ -62,11 +62,12 @@ task automatic dense_read_streams();
   end
 endtask
 
-// Row-hit write bursts of 8 full lines on both ranks, bank groups 4 to 7
+// Row-hit write bursts of 8 full lines on both ranks, bank groups 4 to 7, with at most one
+// burst of W beats queued ahead of a target's beat
 task automatic dense_write_stream();
   int unsigned n = 0;
   while (!hold_stop) begin
-    if (u_axi.aw_backlog() < 2) begin
+    if (u_axi.aw_backlog() < 2 && u_axi.w_queue.size() < 8) begin
       data_t data_list[$];
       strb_t strb_list[$];
       int unsigned stream = n % 8;

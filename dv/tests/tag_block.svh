@@ -142,7 +142,7 @@ task automatic test_tag_block(bit count_zero);
     // until B is accepted.
     zero_cycle = merge_rd + longint'(anchor_k);
     if (calibrating) begin
-      b_offset = 6;
+      b_offset = 8;
       r_offset = 0;
       b_call   = merge_rd + longint'(b_offset - w_lag);
     end else if (count_zero) begin
@@ -152,13 +152,14 @@ task automatic test_tag_block(bit count_zero);
       b_call   = merge_rd + longint'(b_offset - w_lag);
     end else begin
       // B a few cycles into R1's wait, R2's earliest tag from p - 2 to p + 1
-      b_offset = 6 + int'(sweep % 3);
+      b_offset = 8 + int'(sweep % 3);
       r_offset = b_offset - 2 + int'((sweep / 3) % 4);
       b_call   = merge_rd + longint'(b_offset - w_lag);
     end
     r_call = merge_rd + longint'(r_offset - ar_lag - int'(len));
     if (calibrating) begin
       tag_wait_until(b_call);
+      b_call = cycle;
       write_line(8'h07, line, second, second_strb);
       while (!tag_w_hold(line, from, 2, present, accept) && cycle - begin_cycle < 10_000)
         @(posedge clk);
@@ -168,13 +169,17 @@ task automatic test_tag_block(bit count_zero);
       u_axi.read(id_r2, line_addr(line - line_t'(len - 1)), 8'(len - 1));
     end else if (b_call <= r_call) begin
       tag_wait_until(b_call);
+      b_call = cycle;
       write_line(8'h07, line, second, second_strb);
       tag_wait_until(r_call);
+      r_call = cycle;
       u_axi.read(id_r2, line_addr(line - line_t'(len - 1)), 8'(len - 1));
     end else begin
       tag_wait_until(r_call);
+      r_call = cycle;
       u_axi.read(id_r2, line_addr(line - line_t'(len - 1)), 8'(len - 1));
       tag_wait_until(b_call);
+      b_call = cycle;
       write_line(8'h07, line, second, second_strb);
     end
 
