@@ -2,10 +2,15 @@
 
 localparam int unsigned DENSE_WINDOW = 20_000;
 localparam int unsigned DENSE_TARGET_GAP = 40;
-localparam int unsigned DENSE_ROB_CAP = 12;
-localparam int unsigned DENSE_READERS = 4;
+localparam int unsigned DENSE_MAX_READERS = 6;
 localparam int unsigned DENSE_BUS_GOAL_PCT = 90;
 localparam int unsigned DENSE_ROB_LINES = 64;
+
+// Stimulus knobs, with plusargs of the same names for exploring denser mixes
+int unsigned dense_readers = 4;
+int unsigned dense_rob_cap = 12;
+int unsigned dense_wr_max = 64;
+int unsigned dense_rd_min = 64;
 
 int unsigned dense_run;
 int unsigned dense_run_max;
@@ -33,19 +38,18 @@ always @(posedge clk) begin
   end
 end
 
-// Row-hit read bursts of 16 lines on both ranks, bank groups 0 to 3, two bursts outstanding
-// per requester
+// Row-hit read bursts of 16 lines on both ranks, one bank group per requester from group 0,
+// two bursts outstanding per requester
 task automatic dense_read_streams();
-  localparam int unsigned STREAMS = 2 * DENSE_READERS;
-  int unsigned column[STREAMS];
-  int unsigned row[STREAMS];
+  int unsigned column[2 * DENSE_MAX_READERS];
+  int unsigned row[2 * DENSE_MAX_READERS];
   int unsigned next = 0;
-  for (int unsigned s = 0; s < STREAMS; s++) begin
+  for (int unsigned s = 0; s < 2 * DENSE_MAX_READERS; s++) begin
     column[s] = 0;
     row[s] = 24000 + 64 * s;
   end
   while (!hold_stop) begin
-    for (int unsigned r = 0; r < DENSE_READERS; r++) begin
+    for (int unsigned r = 0; r < dense_readers; r++) begin
       if (model.outstanding_reads_of(r) < 2 && u_axi.ar_backlog() < 2) begin
         int unsigned s = 2 * r + next % 2;
         u_axi.read(8'(r) | 8'(rand_below(4) << 3),
@@ -62,7 +66,7 @@ task automatic dense_read_streams();
   end
 endtask
 
-// Row-hit write bursts of 8 full lines on both ranks, bank groups 4 to 7, with at most one
+// Row-hit write bursts of 8 full lines on both ranks, bank 1 of groups 4 to 7, with at most one
 // burst of W beats queued ahead of a target's beat
 task automatic dense_write_stream();
   int unsigned n = 0;
@@ -76,7 +80,7 @@ task automatic dense_write_stream();
         data_list.push_back(random_data());
         strb_list.push_back(STRB_FULL);
       end
-      u_axi.write(8'h07, line_addr(make_line(stream % 2, 16 + 4 * (stream / 2),
+      u_axi.write(8'h07, line_addr(make_line(stream % 2, 17 + 4 * (stream / 2),
                                              32000 + base / 128, base % 128)),
                   8'd7, BURST_INCR, data_list, strb_list);
       n++;
@@ -130,6 +134,12 @@ task automatic test_forward_hold_dense(bit marked);
   longint unsigned other_max = 0;
   string           name = marked ? "forward_hold_dense_marked" : "forward_hold_dense";
 
+  void'($value$plusargs("DENSE_READERS=%d", dense_readers));
+  void'($value$plusargs("DENSE_ROB_CAP=%d", dense_rob_cap));
+  void'($value$plusargs("DENSE_WR_MAX=%d", dense_wr_max));
+  void'($value$plusargs("DENSE_RD_MIN=%d", dense_rd_min));
+  if (dense_readers > DENSE_MAX_READERS) dense_readers = DENSE_MAX_READERS;
+
   watchdog_limit = 200_000;
   start();
   wait_recovered();
@@ -138,14 +148,14 @@ task automatic test_forward_hold_dense(bit marked);
   commit_timing(dense);
 
   // Reset FWD_WAIT, a reorder-buffer cap that leaves the target requester its slots, and
-  // read phases of at least 64 reads between drains of up to 64 WRs
+  // long read phases and drains
   reg_read(REG_HOST_CFG, host_cfg);
-  host_cfg[HOST_CFG_ROB_CAP+:7] = 7'(DENSE_ROB_CAP);
+  host_cfg[HOST_CFG_ROB_CAP+:7] = 7'(dense_rob_cap);
   reg_write(REG_HOST_CFG, host_cfg);
   hold_fwd_wait = host_cfg[HOST_CFG_FWD_WAIT+:8];
   drain_cfg = DRAIN_CFG_RESET;
-  drain_cfg[DRAIN_CFG_WR_MAX+:8] = 8'd64;
-  drain_cfg[DRAIN_CFG_RD_MIN+:8] = 8'd64;
+  drain_cfg[DRAIN_CFG_WR_MAX+:8] = 8'(dense_wr_max);
+  drain_cfg[DRAIN_CFG_RD_MIN+:8] = 8'(dense_rd_min);
   reg_write(REG_DRAIN_CFG, drain_cfg);
 
   if (marked) begin
@@ -218,9 +228,10 @@ task automatic test_forward_hold_dense(bit marked);
       targets.size(), other_max, dense_wait_max,
       forward_hold_bound(hold_fwd_wait, rd_latency, DENSE_ROB_LINES), DENSE_ROB_LINES);
   $display(
-      "RESULT %s: data bus in use in %0.1f%% of %0d cycles (%0d read returns, %0d write beats), longest busy run %0d cycles, %0d runs longer than FWD_WAIT %0d, tRANK 0, refresh off, CNT_BUBBLE %0d%s",
+      "RESULT %s: data bus in use in %0.1f%% of %0d cycles (%0d read returns, %0d write beats), longest busy run %0d cycles, %0d runs longer than FWD_WAIT %0d, tRANK 0, refresh off, %0d read requesters, ROB_CAP %0d, WR_MAX %0d, RD_MIN %0d, CNT_BUBBLE %0d%s",
       name, bus_pct, DENSE_WINDOW, hold_rd_valids, hold_wr_valids, dense_run_max,
-      dense_runs_past_wait, hold_fwd_wait, bubbles[15:0], bubble_error ? " (PSLVERR)" : "");
+      dense_runs_past_wait, hold_fwd_wait, dense_readers, dense_rob_cap, dense_wr_max,
+      dense_rd_min, bubbles[15:0], bubble_error ? " (PSLVERR)" : "");
 
   if (target_max > worst_bound)
     fail($sformatf("a W beat with a forward copy waiting was held %0d cycles, bound %0d",
