@@ -25,7 +25,6 @@ task automatic test_wr_choice_sweep();
   localparam int unsigned TRIALS = 240;
   localparam int unsigned FULL_CALIBRATION = 2;
   localparam int unsigned FULL_TRIALS = 40;
-  localparam int unsigned FULL_FILLERS = 34;
   int              delay = 0;
   int unsigned     lead = 2;
   int unsigned     hits[WR_CHOICE_EARLY + WR_CHOICE_LATE + 1][2];
@@ -36,10 +35,12 @@ task automatic test_wr_choice_sweep();
   line_t           lines[$];
   line_t           fillers[$];
   int              full_delay = 0;
+  int unsigned     full_fillers = 34;
   int unsigned     full_hits[WR_CHOICE_FULL_LAST - WR_CHOICE_FULL_FIRST + 1][2];
   int unsigned     full_trials = 0;
   int unsigned     full_early = 0;
 
+  void'($value$plusargs("WR_CHOICE_FILLERS=%d", full_fillers));
   watchdog_limit = 700_000;
   start();
   wait_recovered();
@@ -135,8 +136,8 @@ task automatic test_wr_choice_sweep();
     if (n >= FULL_CALIBRATION &&
         full_hits[target-WR_CHOICE_FULL_FIRST][full] != 0) continue;
     lines.push_back(line);
-    for (int unsigned f = 0; f < FULL_FILLERS; f++) begin
-      line_t filler = make_line(1, 21, 3000 + 2 * n * FULL_FILLERS + f, f % 128);
+    for (int unsigned f = 0; f < full_fillers; f++) begin
+      line_t filler = make_line(1, 21, 3000 + 2 * n * full_fillers + f, f % 128);
       lines.push_back(filler);
       fillers.push_back(filler);
       write_line(8'h04, filler, random_data());
