@@ -13,6 +13,8 @@ task automatic test_reread_buffer_writes();
   int unsigned period;
   int unsigned hold_limit;
   longint unsigned worst = 0;
+  longint unsigned worst_accept = 0;
+  bit worst_partial = 0;
   logic [31:0] host_cfg;
 
   watchdog_limit = 200_000;
@@ -50,7 +52,11 @@ task automatic test_reread_buffer_writes();
           @(posedge clk);
           if (cycle - begin_cycle > 4 * hold_limit) break;
         end
-        if (cycle - begin_cycle > worst) worst = cycle - begin_cycle;
+        if (cycle - begin_cycle > worst) begin
+          worst = cycle - begin_cycle;
+          worst_accept = u_sb.last_w_cycle - begin_cycle;
+          worst_partial = (n % 4 == 3);
+        end
         if (model.b_count == b_before) break;
         wait_cycles(rand_below(20));
       end
@@ -58,8 +64,9 @@ task automatic test_reread_buffer_writes();
     end
   join
 
-  $display("RESULT reread_buffer_writes: longest W beat hold %0d cycles against the forward-hold bound of %0d (N = ROB_CAP %0d, FWD_WAIT %0d, RD_LATENCY %0d), longest hand-over to B %0d cycles, %0d reads of the buffer",
-           u_sb.w_hold_max, hold_limit, rob_cap, fwd_wait, rd_latency, worst, bursts);
+  $display("RESULT reread_buffer_writes: longest W beat hold %0d cycles against the forward-hold bound of %0d (N = ROB_CAP %0d, FWD_WAIT %0d, RD_LATENCY %0d), longest hand-over to B %0d cycles (%s write, W handshake after %0d), %0d reads of the buffer",
+           u_sb.w_hold_max, hold_limit, rob_cap, fwd_wait, rd_latency, worst,
+           worst_partial ? "partial" : "full", worst_accept, bursts);
   if (u_sb.w_hold_max > hold_limit)
     fail($sformatf("a W beat into the re-read buffer was held %0d cycles, bound %0d",
                    u_sb.w_hold_max, hold_limit));

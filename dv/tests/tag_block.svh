@@ -274,14 +274,17 @@ task automatic test_tag_block(bit count_zero);
 
   begin
     string histogram = "";
+    string reference = "B's first held cycle";
+    string case_text = "a read of L tagged in the first cycle of the hold";
+    if (count_zero) begin
+      reference = "the cycle R1's count reads zero";
+      case_text = "a read of L in the split stage as the count reaches zero";
+    end
     foreach (near[k]) histogram = {histogram, $sformatf(" %0d:%0d", k, near[k])};
     $display("RESULT %s: %0d trials after %0d calibration trials, %0d with B held, %0d skipped (a RD of L other than the merge, or a WR of L during the hold), %0d reads first taggable after B's first held cycle checked for B, %0d hits of the case",
              name, trials - CALIBRATION, CALIBRATION, held, skipped, checked_new, hits);
     $display("RESULT %s: L's earliest tag less %s, per held trial (offset:trials):%s", name,
-             count_zero ? "the cycle R1's count reads zero" : "B's first held cycle", histogram);
-    if (hits == 0)
-      fail($sformatf("%s: no trial reached its case (%s)", name,
-                     count_zero ? "a read of L in the split stage as the count reaches zero" :
-                                  "a read of L tagged in the first cycle of the hold"));
+             reference, histogram);
+    if (hits == 0) fail($sformatf("%s: no trial reached its case (%s)", name, case_text));
   end
 endtask
