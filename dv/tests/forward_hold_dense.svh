@@ -7,10 +7,13 @@ localparam int unsigned DENSE_BUS_GOAL_PCT = 90;
 localparam int unsigned DENSE_ROB_LINES = 64;
 
 // Stimulus knobs, with plusargs of the same names for exploring denser mixes
-int unsigned dense_readers = 4;
-int unsigned dense_rob_cap = 12;
-int unsigned dense_wr_max = 64;
-int unsigned dense_rd_min = 64;
+int unsigned dense_readers = 6;
+int unsigned dense_rob_cap = 10;
+int unsigned dense_wr_max = 255;
+int unsigned dense_rd_min = 255;
+int unsigned dense_rd_age = 1024;
+int unsigned dense_writers = 8;
+bit          dense_busy[longint unsigned];
 
 int unsigned dense_run;
 int unsigned dense_run_max;
@@ -22,6 +25,7 @@ longint unsigned dense_wait_max;
 // forwarding reads the reorder buffer can hold
 always @(posedge clk) begin
   if (hold_measure) begin
+    dense_busy[cycle] = phy_rd_valid || phy_wr_valid;
     if (phy_rd_valid || phy_wr_valid) begin
       dense_run++;
       if (dense_run > dense_run_max) dense_run_max = dense_run;
@@ -43,7 +47,8 @@ end
 task automatic dense_read_streams();
   int unsigned column[2 * DENSE_MAX_READERS];
   int unsigned row[2 * DENSE_MAX_READERS];
-  int unsigned next = 0;
+  int unsigned next[DENSE_MAX_READERS];
+  foreach (next[r]) next[r] = r;
   for (int unsigned s = 0; s < 2 * DENSE_MAX_READERS; s++) begin
     column[s] = 0;
     row[s] = 24000 + 64 * s;
@@ -51,7 +56,7 @@ task automatic dense_read_streams();
   while (!hold_stop) begin
     for (int unsigned r = 0; r < dense_readers; r++) begin
       if (model.outstanding_reads_of(r) < 2 && u_axi.ar_backlog() < 2) begin
-        int unsigned s = 2 * r + next % 2;
+        int unsigned s = 2 * r + next[r] % 2;
         u_axi.read(8'(r) | 8'(rand_below(4) << 3),
                    line_addr(make_line(s % 2, 4 * (s / 2), row[s], column[s])), 8'd15);
         column[s] += 16;
@@ -59,7 +64,7 @@ task automatic dense_read_streams();
           column[s] = 0;
           row[s]++;
         end
-        next++;
+        next[r]++;
       end
     end
     @(posedge clk);
@@ -71,10 +76,10 @@ endtask
 task automatic dense_write_stream();
   int unsigned n = 0;
   while (!hold_stop) begin
-    if (u_axi.aw_backlog() < 2 && u_axi.w_queue.size() < 8) begin
+    if (dense_writers != 0 && u_axi.aw_backlog() < 2 && u_axi.w_queue.size() < 8) begin
       data_t data_list[$];
       strb_t strb_list[$];
-      int unsigned stream = n % 8;
+      int unsigned stream = n % dense_writers;
       int unsigned base = (n / 8) * 8;
       for (int unsigned k = 0; k < 8; k++) begin
         data_list.push_back(random_data());
@@ -128,6 +133,8 @@ task automatic test_forward_hold_dense(bit marked);
   int unsigned     forwarded = 0;
   int unsigned     second_beats = 0;
   int unsigned     held_beats = 0;
+  int unsigned     starved = 0;
+  longint unsigned starved_max = 0;
   int unsigned     worst_bound;
   real             bus_pct;
   longint unsigned target_max = 0;
@@ -138,7 +145,10 @@ task automatic test_forward_hold_dense(bit marked);
   void'($value$plusargs("DENSE_ROB_CAP=%d", dense_rob_cap));
   void'($value$plusargs("DENSE_WR_MAX=%d", dense_wr_max));
   void'($value$plusargs("DENSE_RD_MIN=%d", dense_rd_min));
+  void'($value$plusargs("DENSE_RD_AGE=%d", dense_rd_age));
+  void'($value$plusargs("DENSE_WRITERS=%d", dense_writers));
   if (dense_readers > DENSE_MAX_READERS) dense_readers = DENSE_MAX_READERS;
+  if (dense_writers > 8) dense_writers = 8;
 
   watchdog_limit = 200_000;
   start();
@@ -148,7 +158,7 @@ task automatic test_forward_hold_dense(bit marked);
   commit_timing(dense);
 
   // Reset FWD_WAIT, a reorder-buffer cap that leaves the target requester its slots, and
-  // long read phases and drains
+  // long read phases and drains, which a read age limit above the drain length lets run
   reg_read(REG_HOST_CFG, host_cfg);
   host_cfg[HOST_CFG_ROB_CAP+:7] = 7'(dense_rob_cap);
   reg_write(REG_HOST_CFG, host_cfg);
@@ -157,6 +167,7 @@ task automatic test_forward_hold_dense(bit marked);
   drain_cfg[DRAIN_CFG_WR_MAX+:8] = 8'(dense_wr_max);
   drain_cfg[DRAIN_CFG_RD_MIN+:8] = 8'(dense_rd_min);
   reg_write(REG_DRAIN_CFG, drain_cfg);
+  reg_write(REG_READ_AGE, dense_rd_age);
 
   if (marked) begin
     reg_write(REG_BUCKET_CFG, 32'h0);
@@ -178,6 +189,7 @@ task automatic test_forward_hold_dense(bit marked);
   dense_run_max = 0;
   dense_runs_past_wait = 0;
   dense_wait_max = 0;
+  dense_busy.delete();
   dense_wait_bound = forward_hold_bound(hold_fwd_wait, rd_latency, DENSE_ROB_LINES);
   u_sb.clear_w_holds();
   u_sb.w_hold_log = 1;
@@ -212,6 +224,18 @@ task automatic test_forward_hold_dense(bit marked);
           second_beats++;
           if (hold != 0) held_beats++;
           if (hold > target_max) target_max = hold;
+
+          // A hold of FWD_WAIT or more with the data bus busy in each of its cycles is the
+          // case the column bubble exists for
+          if (hold >= hold_fwd_wait) begin
+            bit all_busy = 1;
+            for (longint unsigned c = u_sb.w_holds[i].present; c < u_sb.w_holds[i].accept; c++)
+              if (!dense_busy.exists(c) || !dense_busy[c]) all_busy = 0;
+            if (all_busy) begin
+              starved++;
+              if (hold > starved_max) starved_max = hold;
+            end
+          end
           continue;
         end
       end
@@ -227,11 +251,13 @@ task automatic test_forward_hold_dense(bit marked);
       name, target_max, worst_bound, hold_worst_forwards, held_beats, second_beats, forwarded,
       targets.size(), other_max, dense_wait_max,
       forward_hold_bound(hold_fwd_wait, rd_latency, DENSE_ROB_LINES), DENSE_ROB_LINES);
+  $display("RESULT %s: %0d held beats waited FWD_WAIT or longer with the data bus busy in every cycle of the hold, the longest %0d cycles",
+           name, starved, starved_max);
   $display(
-      "RESULT %s: data bus in use in %0.1f%% of %0d cycles (%0d read returns, %0d write beats), longest busy run %0d cycles, %0d runs longer than FWD_WAIT %0d, tRANK 0, refresh off, %0d read requesters, ROB_CAP %0d, WR_MAX %0d, RD_MIN %0d, CNT_BUBBLE %0d%s",
+      "RESULT %s: data bus in use in %0.1f%% of %0d cycles (%0d read returns, %0d write beats), longest busy run %0d cycles, %0d runs longer than FWD_WAIT %0d, tRANK 0, refresh off, %0d read requesters, %0d write streams, ROB_CAP %0d, WR_MAX %0d, RD_MIN %0d, RD_AGE_LIMIT %0d, CNT_BUBBLE %0d%s",
       name, bus_pct, DENSE_WINDOW, hold_rd_valids, hold_wr_valids, dense_run_max,
-      dense_runs_past_wait, hold_fwd_wait, dense_readers, dense_rob_cap, dense_wr_max,
-      dense_rd_min, bubbles[15:0], bubble_error ? " (PSLVERR)" : "");
+      dense_runs_past_wait, hold_fwd_wait, dense_readers, dense_writers, dense_rob_cap,
+      dense_wr_max, dense_rd_min, dense_rd_age, bubbles[15:0], bubble_error ? " (PSLVERR)" : "");
 
   if (target_max > worst_bound)
     fail($sformatf("a W beat with a forward copy waiting was held %0d cycles, bound %0d",
@@ -242,6 +268,8 @@ task automatic test_forward_hold_dense(bit marked);
   if (bus_pct < real'(DENSE_BUS_GOAL_PCT))
     fail($sformatf("the data bus was in use in only %0.1f%% of cycles, below the %0d%% this test needs to starve forward copies",
                    bus_pct, DENSE_BUS_GOAL_PCT));
+  if (starved == 0)
+    fail("no W beat was held FWD_WAIT cycles or longer with the data bus busy throughout, so the stimulus missed the starvation case");
   if (bubble_error) fail("CNT_BUBBLE answers PSLVERR");
   else if (bubbles[15:0] == 0) fail("CNT_BUBBLE reads 0, so no forward copy took a column bubble");
   hold_bound = 0;

@@ -24,7 +24,7 @@ task automatic test_wr_choice_sweep();
   localparam int unsigned CALIBRATION = 4;
   localparam int unsigned TRIALS = 240;
   localparam int unsigned FULL_CALIBRATION = 2;
-  localparam int unsigned FULL_TRIALS = 40;
+  localparam int unsigned FULL_TRIALS = 50;
   int              delay = 0;
   int unsigned     lead = 2;
   int unsigned     hits[WR_CHOICE_EARLY + WR_CHOICE_LATE + 1][2];
@@ -117,11 +117,10 @@ task automatic test_wr_choice_sweep();
   end
   wait_host_idle();
 
-  // Full write queue: W1's handshake to its WR, then W2 presented 6 or 5 cycles before it
+  // Full write queue: W1's handshake to its WR, then W2 aimed from 9 to 2 cycles before it
   for (int unsigned n = 0; n < FULL_TRIALS && !verdict_given; n++) begin
-    int          target = (n < FULL_CALIBRATION) ? -12 :
-        WR_CHOICE_FULL_FIRST + int'(n % (WR_CHOICE_FULL_LAST - WR_CHOICE_FULL_FIRST + 1));
-    bit          full = 1'((n / 2) % 2);
+    int          target = (n < FULL_CALIBRATION) ? -12 : -9 + int'((n / 2) % 8);
+    bit          full = 1'(n % 2);
     line_t       line = make_line(0, (3 * n + 1) % 16, 2000 + n, (5 * n) % 128);
     int unsigned from;
     int unsigned free_slots;
@@ -131,10 +130,10 @@ task automatic test_wr_choice_sweep();
     longint unsigned present;
     longint unsigned second_accept;
     longint unsigned wr;
-    longint unsigned last_filler_wr;
 
-    if (n >= FULL_CALIBRATION &&
-        full_hits[target-WR_CHOICE_FULL_FIRST][full] != 0) continue;
+    if (n >= FULL_CALIBRATION && full_hits[0][0] != 0 && full_hits[0][1] != 0 &&
+        full_hits[1][0] != 0 && full_hits[1][1] != 0)
+      break;
     lines.push_back(line);
     for (int unsigned f = 0; f < full_fillers; f++) begin
       line_t filler = make_line(1, 21, 3000 + 2 * n * full_fillers + f, f % 128);
@@ -164,8 +163,10 @@ task automatic test_wr_choice_sweep();
     end
     offset = int'(present) - int'(wr);
     if (n < FULL_CALIBRATION) full_delay = int'(wr - accept);
-    else full_delay -= offset - target;
     full_trials++;
+    $display("wr_choice_sweep: full queue, %s W2 aimed at %0d, W1 accepted %0d, W2 presented %0d and accepted %0d, WR %0d, offset %0d, %0d WRs of the line",
+             full ? "full" : "partial", target, accept, present, second_accept, wr, offset,
+             u_mon.writes_of(line));
 
     // W2 counts only when it was held from its first cycle to W1's WR, so the queue was full
     // and its compares did not move the WR
