@@ -9,7 +9,7 @@ localparam int unsigned DENSE_ROB_LINES = 64;
 // Stimulus knobs, with plusargs of the same names for exploring denser mixes
 int unsigned dense_readers = 6;
 int unsigned dense_rob_cap = 10;
-int unsigned dense_wr_max = 255;
+int unsigned dense_wr_max = 32;
 int unsigned dense_rd_min = 255;
 int unsigned dense_rd_age = 1024;
 int unsigned dense_writers = 8;
@@ -42,13 +42,14 @@ always @(posedge clk) begin
   end
 end
 
-// Row-hit read bursts of 16 lines on both ranks, one bank group per requester from group 0,
-// two bursts outstanding per requester
+// Row-hit read bursts of 16 lines, two outstanding per requester. Requester r keeps to rank
+// r mod 2 and bank group r / 2, alternating between banks 0 and 3 of the group, so that both
+// ranks always hold reads of several bank groups.
 task automatic dense_read_streams();
   int unsigned column[2 * DENSE_MAX_READERS];
   int unsigned row[2 * DENSE_MAX_READERS];
   int unsigned next[DENSE_MAX_READERS];
-  foreach (next[r]) next[r] = r;
+  foreach (next[r]) next[r] = 0;
   for (int unsigned s = 0; s < 2 * DENSE_MAX_READERS; s++) begin
     column[s] = 0;
     row[s] = 24000 + 64 * s;
@@ -58,7 +59,8 @@ task automatic dense_read_streams();
       if (model.outstanding_reads_of(r) < 2 && u_axi.ar_backlog() < 2) begin
         int unsigned s = 2 * r + next[r] % 2;
         u_axi.read(8'(r) | 8'(rand_below(4) << 3),
-                   line_addr(make_line(s % 2, 4 * (s / 2), row[s], column[s])), 8'd15);
+                   line_addr(make_line(r % 2, 4 * (r / 2) + 3 * (s % 2), row[s], column[s])),
+                   8'd15);
         column[s] += 16;
         if (column[s] == 128) begin
           column[s] = 0;
