@@ -64,6 +64,7 @@ task automatic test_tag_block(bit count_zero);
   int              w_lag = 2;
   int unsigned     trials = 0;
   int unsigned     hits = 0;
+  int unsigned     hits_held = 0;
   int unsigned     held = 0;
   int unsigned     checked_new = 0;
   int unsigned     skipped = 0;
@@ -262,8 +263,10 @@ task automatic test_tag_block(bit count_zero);
     if (r2_beat.resp == RESP_OKAY && r2_beat.data == old_data && accept > present) begin
       if (!count_zero && earliest == present) hits++;
       if (count_zero && earliest + 1 == zero_cycle && present + 1 >= zero_cycle &&
-          present <= zero_cycle && accept > zero_cycle)
+          present <= zero_cycle && accept > zero_cycle) begin
         hits++;
+        if (present + 1 == zero_cycle) hits_held++;
+      end
     end
   end
   tag_log = 0;
@@ -283,6 +286,9 @@ task automatic test_tag_block(bit count_zero);
     foreach (near[k]) histogram = {histogram, $sformatf(" %0d:%0d", k, near[k])};
     $display("RESULT %s: %0d trials after %0d calibration trials, %0d with B held, %0d skipped (a RD of L other than the merge, or a WR of L during the hold), %0d reads first taggable after B's first held cycle checked for B, %0d hits of the case",
              name, trials - CALIBRATION, CALIBRATION, held, skipped, checked_new, hits);
+    if (count_zero)
+      $display("RESULT %s: %0d of the hits with B already held in the read's tag cycle, %0d with B first presented as the count reads zero",
+               name, hits_held, hits - hits_held);
     $display("RESULT %s: L's earliest tag less %s, per held trial (offset:trials):%s", name,
              reference, histogram);
     if (hits == 0) fail($sformatf("%s: no trial reached its case (%s)", name, case_text));
