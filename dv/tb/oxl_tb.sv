@@ -1044,6 +1044,7 @@ module oxl_tb;
   // Hammer guard and owed refresh across restarts
   `include "hammer_restart.svh"
   `include "owed_refresh_reset.svh"
+  `include "top_bucket.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
@@ -1126,6 +1127,8 @@ module oxl_tb;
       "wr_choice_sweep": test_wr_choice_sweep();
       "poisoned_data_zero": test_poisoned_data_zero();
       "event_drop_count": test_event_drop_count();
+      "top_bucket_bound": test_top_bucket_bound(1);
+      "top_bucket_bound_default": test_top_bucket_bound(0);
       default: dispatch_missed++;
     endcase
     dispatch_done++;
