@@ -6,7 +6,7 @@
 // went to the rank. Lost cycles are split by what else held the row slot. The monitor cannot see
 // a pending refresh, RFM or DRFM, so lost cycles are also split by whether the gap they fall in
 // ended with an ACT or with a REFab or REFsb of the rank.
-localparam int unsigned BANK_GROUPS = BANKS_PER_RANK / BANKS_PER_GROUP;
+localparam int unsigned GROUPS_PER_RANK = BANKS_PER_RANK / BANKS_PER_GROUP;
 localparam longint LONG_AGO = -1_000_000;
 
 typedef struct {
@@ -40,9 +40,9 @@ longint           pre_at [RANKS][BANKS_PER_RANK];
 longint           column_pre_bound [RANKS][BANKS_PER_RANK];
 longint           maint_until [RANKS][BANKS_PER_RANK];
 longint           rank_acts [RANKS][4];
-longint           group_act_at [RANKS][BANK_GROUPS];
+longint           group_act_at [RANKS][GROUPS_PER_RANK];
 longint           rank_rd_at [RANKS];
-longint           group_rd_at [RANKS][BANK_GROUPS];
+longint           group_rd_at [RANKS][GROUPS_PER_RANK];
 longint           burst_end_at [RANKS];
 longint           last_command_at = LONG_AGO;
 longint unsigned  refab_cycles [RANKS][$];
