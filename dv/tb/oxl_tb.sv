@@ -1045,6 +1045,7 @@ module oxl_tb;
   `include "hammer_restart.svh"
   `include "owed_refresh_reset.svh"
   `include "top_bucket.svh"
+  `include "act_loss.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
