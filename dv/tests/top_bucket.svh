@@ -19,6 +19,7 @@ typedef struct {
   longint unsigned timing_wait;
   longint unsigned disabled;
   longint unsigned maint;
+  longint unsigned uncounted;
   int unsigned     maint_commands;
   bit              maint_at_arrival;
 } top_read_t;
@@ -29,9 +30,11 @@ typedef struct {
   longint unsigned timing_wait;
   longint unsigned disabled;
   longint unsigned maint;
+  longint unsigned uncounted;
 } bank_cycles_t;
 
 int unsigned  top_maint_commands [RANKS][BANKS_PER_RANK];
+logic [2:0]   top_ready_history [RANKS][BANKS_PER_RANK];
 bit           top_listed_lines [loc_key_t];
 top_read_t    top_reads [loc_key_t];
 bank_cycles_t top_banks [RANKS][BANKS_PER_RANK];
@@ -40,7 +43,7 @@ bank_cycles_t top_banks [RANKS][BANKS_PER_RANK];
 int unsigned     top_checked [2];
 int unsigned     top_skipped [2];
 int unsigned     top_over [2];
-int unsigned     top_over_with_lost [2];
+int unsigned     top_lost_over [2];
 longint unsigned top_worst_wait [2];
 longint unsigned top_worst_lost [2];
 longint unsigned top_worst_counted [2];
@@ -51,12 +54,17 @@ longint unsigned top_busy_banks_sum [RANKS];
 longint unsigned top_samples;
 string           top_first_over [2];
 
-// The specification's blacklist bound B for a read with a given number of reads ahead of it, for
-// an undemoted read with a blacklist age limit of 0
+// The specification's blacklist bound B for a read with Q reads ahead of it, with a blacklist age
+// limit of 0 for a read that is never demoted. N is the number of banks of a rank.
 function automatic longint unsigned top_bound(int unsigned ahead, int unsigned age_limit);
   int unsigned rd_age = READ_AGE_RESET & 12'hFFF;
-  longint unsigned overdue = (rd_age + 2 > age_limit) ? rd_age + 2 - age_limit : 0;
-  return age_limit + overdue + 5 * (6 * ahead + 7);
+  int unsigned top_age = (rd_age > TOP_BUCKET_AGE) ? rd_age : TOP_BUCKET_AGE;
+  longint unsigned overdue = (top_age + 2 > age_limit) ? top_age + 2 - age_limit : 0;
+  return age_limit + overdue + (5 + BANKS_PER_RANK - 1) * (6 * ahead + 7);
+endfunction
+
+function automatic longint unsigned top_lost_bound(int unsigned ahead);
+  return (BANKS_PER_RANK - 1) * (6 * ahead + 7);
 endfunction
 
 // Maintenance of a bank: a refresh, RFM or DRFM that covers it now, or its busy time after one
@@ -86,8 +94,13 @@ task automatic top_account();
       logic [3:0] phases;
       bit column;
       bit own;
+      bit same_rank;
+      bit ready;
       if (top_maint_now(r, b)) top_maint_commands[r][b]++;
-      if (act_waiting[r][b].size() == 0) continue;
+      if (act_waiting[r][b].size() == 0) begin
+        top_ready_history[r][b] = '0;
+        continue;
+      end
       busy++;
       head = act_waiting[r][b][0];
       if (!act_open[r][b]) begin
@@ -100,13 +113,19 @@ task automatic top_account();
         phases = bank_pre_phases(r, b) & bus_free_phases();
         column = 0;
       end
-      own = column ? (phy_cmd1_rank == r && phy_cmd1_bank == b) :
-          (phy_cmd0_rank == r && phy_cmd0_bank == b);
+      // A slot taken by another bank of the rank counts as lost when the candidate was ready
+      // three cycles earlier, as the tree chose, and the other rank's commands never count
+      same_rank = column ? phy_cmd1_rank == r : phy_cmd0_rank == r;
+      own = same_rank && (column ? phy_cmd1_bank == b : phy_cmd0_bank == b);
+      ready = sched_enabled && !top_maint(r, b) && phases != 0;
       if (!sched_enabled) top_banks[r][b].disabled++;
       else if (top_maint(r, b)) top_banks[r][b].maint++;
       else if (phases == 0) top_banks[r][b].timing_wait++;
-      else if ((column ? column_taken : row_taken) && !own) top_banks[r][b].slot_lost++;
-      else top_banks[r][b].counted++;
+      else if ((column ? column_taken : row_taken) && !own) begin
+        if (same_rank && top_ready_history[r][b][2]) top_banks[r][b].slot_lost++;
+        else top_banks[r][b].uncounted++;
+      end else top_banks[r][b].counted++;
+      top_ready_history[r][b] = {top_ready_history[r][b][1:0], ready};
     end
     if (busy > top_busy_banks_max[r]) top_busy_banks_max[r] = busy;
     top_busy_banks_sum[r] += busy;
@@ -121,8 +140,8 @@ task automatic top_account();
     if (top_reads.exists(key)) begin
       top_read_t read = top_reads[key];
       int unsigned kind = read.listed ? 1 : 0;
-      longint unsigned counted = top_banks[r][b].counted - read.counted;
       longint unsigned lost = top_banks[r][b].slot_lost - read.slot_lost;
+      longint unsigned counted = top_banks[r][b].counted - read.counted + lost;
       longint unsigned waited = cycle - read.arrival;
       longint unsigned bound = top_bound(read.ahead, read.listed ? listed_age_limit : 0);
       if (waited > top_worst_wait[kind]) top_worst_wait[kind] = waited;
@@ -136,14 +155,14 @@ task automatic top_account();
         if (counted > top_worst_counted[kind]) top_worst_counted[kind] = counted;
         if (longint'(counted) - longint'(bound) > top_worst_margin[kind])
           top_worst_margin[kind] = longint'(counted) - longint'(bound);
-        if (counted + lost > bound) top_over_with_lost[kind]++;
+        if (lost > top_lost_bound(read.ahead)) top_lost_over[kind]++;
         if (counted > bound) begin
           if (top_over[kind] == 0)
             top_first_over[kind] = $sformatf(
-                "rank %0d bank %0d row %0d col %0d, arrival in %0d, RD in %0d, %0d reads ahead: %0d counted cycles against B = %0d, %0d lost to other banks' commands, %0d waiting for timing, %0d in maintenance",
+                "rank %0d bank %0d row %0d col %0d, arrival in %0d, RD in %0d, %0d reads ahead: %0d counted cycles against B = %0d, of them %0d lost to other banks' commands; not counted %0d waiting for timing, %0d with the slot taken while the candidate was not ready, %0d disabled",
                 r, b, act_row[r][b], phy_cmd1_col, read.arrival, cycle, read.ahead, counted,
                 bound, lost, top_banks[r][b].timing_wait - read.timing_wait,
-                top_banks[r][b].maint - read.maint);
+                top_banks[r][b].uncounted - read.uncounted, top_banks[r][b].disabled - read.disabled);
           top_over[kind]++;
         end
       end
@@ -158,7 +177,7 @@ task automatic top_account();
     loc_key_t key = loc_key(r, b, u_dut.desc_if.rd.row, u_dut.desc_if.rd.col);
     bank_cycles_t now = top_banks[r][b];
     top_reads[key] = '{cycle, act_waiting[r][b].size(), top_listed_lines.exists(key), now.counted,
-                       now.slot_lost, now.timing_wait, now.disabled, now.maint,
+                       now.slot_lost, now.timing_wait, now.disabled, now.maint, now.uncounted,
                        top_maint_commands[r][b], top_maint(r, b)};
     if (act_waiting[r][b].size() > top_most_ahead) top_most_ahead = act_waiting[r][b].size();
   end
@@ -217,12 +236,15 @@ task automatic test_top_bucket_bound(bit slow_set);
   foreach (top_banks[r, b]) top_banks[r][b] = '{default: 0};
   top_reads.delete();
   top_listed_lines.delete();
-  foreach (top_maint_commands[r, b]) top_maint_commands[r][b] = 0;
+  foreach (top_maint_commands[r, b]) begin
+    top_maint_commands[r][b] = 0;
+    top_ready_history[r][b] = '0;
+  end
   foreach (top_checked[k]) begin
     top_checked[k] = 0;
     top_skipped[k] = 0;
     top_over[k] = 0;
-    top_over_with_lost[k] = 0;
+    top_lost_over[k] = 0;
     top_worst_wait[k] = 0;
     top_worst_lost[k] = 0;
     top_worst_counted[k] = 0;
@@ -291,10 +313,10 @@ task automatic test_top_bucket_bound(bit slow_set);
   top_watch = 0;
 
   for (int k = 1; k >= 0; k--)
-    $display("RESULT top_bucket_bound (%s): %0d %s reads checked, worst %0d cycles from arrival to RD, worst %0d counted cycles (margin %0d against B), worst %0d cycles lost to other banks' commands, %0d over B, %0d over B when the lost cycles are counted",
+    $display("RESULT top_bucket_bound (%s): %0d %s reads checked, worst %0d cycles from arrival to RD, worst %0d counted cycles (margin %0d against B), worst %0d slots lost to other banks, %0d reads over B, %0d over (N - 1)(6Q + 7) lost slots",
              label, top_checked[k], k ? "listed" : "unlisted", top_worst_wait[k],
              top_worst_counted[k], top_worst_margin[k], top_worst_lost[k], top_over[k],
-             top_over_with_lost[k]);
+             top_lost_over[k]);
   $display("RESULT top_bucket_bound (%s): %0d holds of %0d cycles, %0d listed and %0d unlisted reads not checked because they met an RFM",
            label, holds, TOP_HOLD, top_skipped[1], top_skipped[0]);
   foreach (top_busy_banks_max[r])
