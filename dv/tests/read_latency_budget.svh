@@ -1,10 +1,8 @@
 // Unloaded read latency against the stage-by-stage budget
 
-// Budget of a random read to a closed bank at the reset read latency, from ARVALID to RVALID: 4
-// cycles through host, map and scheduler, tRCD, the read latency, 2 in the ECC fast path, 2
-// through the reorder buffer and 4 for the unit boundary registers, until the specification gives
-// the stages of the built pipeline
-localparam int unsigned READ_BUDGET = 38;
+// Stage budget of a read to a closed bank at RD_LATENCY 16, from ARVALID to RVALID, as the
+// read latency table of the interface specification gives it
+localparam int unsigned READ_BUDGET = 35;
 localparam int unsigned BUDGET_READS = 500;
 
 // Maintenance of each rank, to set apart the reads that met a refresh, RFM or DRFM
@@ -31,6 +29,9 @@ task automatic test_unloaded_read_budget();
   longint unsigned latencies [$];
   longint unsigned sorted [$];
   longint unsigned clear_sum = 0;
+  longint unsigned clear_min = '1;
+  longint unsigned clear_max = 0;
+  int unsigned     clear_over = 0;
   longint unsigned total = 0;
   int unsigned     clear_count = 0;
   real             mean;
@@ -61,6 +62,9 @@ task automatic test_unloaded_read_budget();
     if (maint_busy_until[rank] < issued_at) begin
       clear_sum += latency;
       clear_count++;
+      if (latency < clear_min) clear_min = latency;
+      if (latency > clear_max) clear_max = latency;
+      if (latency > READ_BUDGET) clear_over++;
     end
     wait_cycles(40 + rand_below(40));
   end
@@ -73,8 +77,8 @@ task automatic test_unloaded_read_budget();
   clear_mean = (clear_count == 0) ? 0.0 : real'(clear_sum) / real'(clear_count);
   $display("RESULT unloaded_read_budget: mean %0.1f cycles, 99th percentile %0d, min %0d, max %0d over %0d reads from ARVALID (RD_LATENCY %0d)",
            mean, p99, sorted[0], sorted[sorted.size()-1], latencies.size(), rd_latency);
-  $display("RESULT unloaded_read_budget: mean %0.1f cycles over the %0d reads that met no refresh, RFM or DRFM of their rank, budget %0d",
-           clear_mean, clear_count, READ_BUDGET);
+  $display("RESULT unloaded_read_budget: mean %0.1f cycles over the %0d reads that met no refresh, RFM or DRFM of their rank, min %0d, max %0d, %0d above the budget of %0d",
+           clear_mean, clear_count, clear_min, clear_max, clear_over, READ_BUDGET);
   if (clear_count < BUDGET_READS / 2)
     fail($sformatf("only %0d of %0d reads met no maintenance", clear_count, BUDGET_READS));
   else if (clear_mean > real'(READ_BUDGET))
