@@ -218,8 +218,11 @@ task automatic test_top_bucket_bound(bit slow_set);
   reg_write(REG_CTRL, ctrl);
   wait_recovered();
 
-  // Refresh is turned off after recovery, so that only RFM can add maintenance to a wait
+  // Refresh is turned off after recovery, so that only RFM can add maintenance to a wait. The
+  // holds below clear CTRL.SCHED_ENABLE with commands already chosen, which may still issue, so
+  // the bench's check for commands before the enable after a reset is turned off.
   set_refresh(0, 0, ref_postpone);
+  recovery_check = 0;
   if (slow_set) begin
     slow = timing_active;
     slow.faw = ACTBOUND_FAW;
@@ -311,6 +314,7 @@ task automatic test_top_bucket_bound(bit slow_set);
   join
   wait_quiet(60_000);
   top_watch = 0;
+  recovery_check = 1;
 
   for (int k = 1; k >= 0; k--)
     $display("RESULT top_bucket_bound (%s): %0d %s reads checked, worst %0d cycles from arrival to RD, worst %0d counted cycles (margin %0d against B), worst %0d slots lost to other banks, %0d reads over B, %0d over (N - 1)(6Q + 7) lost slots",
