@@ -160,15 +160,17 @@ The scheduler proofs are bounded. The task ``bound`` runs the harness at
 BL_AGE_LIMIT 2 and RD_AGE_LIMIT 3 with at most one read per bank and two
 writes, so a free writer can keep the watched read's bank at the high
 watermark, and checks ``a_blacklisted_served`` alone by ``abc bmc3`` to depth
-60. The harness lowers the age at which requests share the top age bucket
+58. The harness lowers the age at which requests share the top age bucket
 from 120 to 3 cycles (``AGE_TOP_P``), so a watched read is in the top bucket
 as soon as it is counted, as a read is at full size with the reset limits.
 The bound there is 3 + (5 + 1) x 7 = 45 counted cycles, with one lost slot
 per command of the read's bank for the one other bank. A read that arrives
 in cycle a after reset is first counted at age 2 and can pass 45 counted
-cycles no earlier than cycle a + 49, so depth 60 checks the whole bound for
-every read that arrives in the first ten cycles after reset, and a read
-that arrives later only for its first 55 - a counted cycles. The same
+cycles no earlier than cycle a + 49, so depth 58 checks the whole bound for
+every read that arrives in the first eight cycles after reset, and a read
+that arrives later only for its first 54 - a counted cycles. One more step
+took the solver over 400 seconds on its own, which is why the depth stops
+there. The same
 property runs as ``a_bl_age_bound`` of the scheduler checker in every
 top-level test, at full size. ``abc pdr`` did not decide it in about 20
 minutes on the tree before the tie rule, and smtbmc took over a minute a
@@ -178,18 +180,21 @@ The task ``cover`` reaches ``c_watch_lost``, a counted cycle in which the
 other bank takes the watched read's slot, so the lost-slot term is
 exercised. A check of the same harness with the bound replaced by 38, the
 formula without that term, found no counterexample to depth 52, so the
-harness does not show that the term is needed. A check with the bound
-replaced by 30 RESULT30. Before the write turn, a check with the bound
-replaced by 8, 14 and 20 found counterexamples at steps 32, 38 and 44.
+harness does not show that the term is needed. With the bound replaced by
+12, ``abc bmc3`` found a counterexample at step 23, so the harness can
+break a small bound. With the bound replaced by 30 it passed step 48 and
+did not finish step 49 within 20 minutes, so that check is undecided.
 
 The task ``bmc`` allows three outstanding requests, so heads, links and
 drain mode are exercised. It is run to 17 cycles, because the next cycle
 alone took the solver more than four minutes. It checks the four tag
-assertions to that depth. The task ``cover`` reaches a watched request
+assertions to that depth. The task ``cover`` also reaches a watched request
 being issued and a drained scheduler, so the assumptions are not vacuous.
 
-The table gives the runs of ``make formal-ci`` on the present tree, made on
-a machine shared with other runs, so the run times are upper figures.
+The table gives the runs of ``make formal-ci`` on a machine shared with
+other runs, so the run times are upper figures. The three scheduler rows
+were run again, with ``make formal-proofs`` and the same tasks, after the
+tie rule of the scheduler tree was added.
 
 .. list-table::
    :header-rows: 1
@@ -211,19 +216,19 @@ a machine shared with other runs, so the run times are upper figures.
      - 16 s
    * - ``sched.sby bound``
      - abc bmc3
-     - 60
+     - 58
      - pass
-     - BOUNDTIME
+     - 188 s
    * - ``sched.sby bmc``
      - smtbmc yices
      - 17
      - pass, all assertions
-     - 9 s
+     - 10 s
    * - ``sched.sby cover``
      - smtbmc yices
      - 40
-     - pass, both covers
-     - 11 s
+     - pass, all three covers
+     - 16 s
 
 Planted faults
 ~~~~~~~~~~~~~~

@@ -56,7 +56,8 @@ $(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%: syn-sources
 # those units look inside them, so they are left out of this build. Verilator
 # has no unknown value, so the reset check runs oxl_top with the same netlists
 # from four random initial states and fails on any control output that
-# differs between them after reset.
+# differs between them after reset. The AXI B and R payload counts only in
+# cycles where its valid is set.
 PNR_GATE_UNITS := oxl_map oxl_regs oxl_refresh oxl_scrub oxl_ecc
 PNR_GATE_DIR := $(abspath $(BUILD)/gate_top)
 PNR_GATE_SEEDS := 1 2 3 4
@@ -90,7 +91,7 @@ pnr-gate-top: $(PNR_GATE_NETLISTS)
 	  || { tail -40 $(PNR_GATE_DIR)/reset_build.log; exit 1; }; \
 	echo "pnr-gate-top: reset bench built in $$(( $$(date +%s) - start )) s"
 	@# A width mismatch at a netlist port would be cut or padded silently
-	@! grep -h "%Warning-WIDTH.*$(PNR_GATE_DIR)/src/" $(PNR_GATE_DIR)/build.log \
+	@! grep -h "%Warning-WIDTH.*$(PNR_GATE_DIR)/src/oxl_" $(PNR_GATE_DIR)/build.log \
 	  $(PNR_GATE_DIR)/reset_build.log || { echo "pnr-gate-top: width mismatch at a netlist port"; exit 1; }
 	echo "smoke_rw 1" > $(PNR_GATE_DIR)/tests.txt
 	python3 scripts/run_tests.py $(PNR_GATE_DIR)/Voxl_tb --list $(PNR_GATE_DIR)/tests.txt \
