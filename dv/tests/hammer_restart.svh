@@ -13,13 +13,16 @@ localparam int unsigned GUARD_RFC = 40;
 localparam int unsigned GUARD_RFCSB = 16;
 localparam int unsigned GUARD_MAINT = 40;
 localparam int unsigned GUARD_MANY_ROWS = 8;
+localparam int unsigned GUARD_WINDOW_RESET = 6;
 
 typedef enum int unsigned {
   GUARD_MODE_CHANGE,
   GUARD_WINDOW_CHANGE,
   GUARD_RESET_ALL_BANK,
   GUARD_RESET_SAME_BANK,
-  GUARD_TWO_RESETS
+  GUARD_TWO_RESETS,
+  GUARD_MODE_TO_SAME_BANK,
+  GUARD_WINDOW_CHANGE_SAME_BANK
 } guard_case_e;
 
 // Guard monitor. The bench starts its own view of each rank's guard at the restart, counts the
@@ -28,6 +31,11 @@ typedef enum int unsigned {
 // next ACT. A mode change is taken to start the guard at the first refresh of the new kind,
 // because the rank takes the new mode in a cycle the pins do not show, and no refresh lies
 // between that cycle and the first refresh of the new kind.
+//
+// A DRFM_CFG write that changes the effective WINDOW_LOG2 of a rank starts its guard again in
+// the cycle of the write. This includes the first write after a reset, which takes the window
+// from its reset value back to the one software runs with, often after several recovery
+// refreshes.
 bit              guard_monitor = 0;
 bit              guard_started    [RANKS];
 bit              guard_on         [RANKS];
@@ -44,6 +52,10 @@ int unsigned     guard_drfms = 0;
 int unsigned     guard_errors = 0;
 string           guard_first_error = "";
 int unsigned     guard_polls = 0;
+int unsigned     guard_window_reg = GUARD_WINDOW_RESET;
+bit              guard_rank_same_bank[RANKS];
+bit              guard_rank_acted [RANKS];
+int unsigned     guard_window_starts = 0;
 
 function automatic int unsigned guard_period(bit same_bank);
   return same_bank ? HAMMER_ROW_PERIOD_SAME_BANK : HAMMER_ROW_PERIOD_ALL_BANK;
@@ -71,6 +83,26 @@ function automatic void guard_start(int unsigned rank, bit same_bank);
   guard_end_cycle[rank] = 0;
   foreach (guard_refreshes[rank][s]) guard_refreshes[rank][s] = 0;
   $display("[%0d] guard: rank %0d starts, R %0d", cycle, rank, guard_period(same_bank));
+endfunction
+
+function automatic int unsigned guard_effective_window(int unsigned window_log2, bit same_bank);
+  int unsigned log2_period = hammer_log2(guard_period(same_bank));
+  return (window_log2 > log2_period) ? log2_period : window_log2;
+endfunction
+
+function automatic void guard_window_write(int unsigned window_log2);
+  for (int unsigned r = 0; r < RANKS; r++) begin
+    bit same_bank = guard_rank_same_bank[r];
+    if (guard_effective_window(window_log2, same_bank) ==
+        guard_effective_window(guard_window_reg, same_bank))
+      continue;
+    if (!guard_rank_acted[r]) continue;
+    $display("[%0d] guard: WINDOW_LOG2 %0d to %0d restarts rank %0d", cycle, guard_window_reg,
+             window_log2, r);
+    guard_window_starts++;
+    guard_start(r, same_bank);
+  end
+  guard_window_reg = window_log2;
 endfunction
 
 function automatic void guard_arm_at_refresh(int unsigned rank, bit refsb);
@@ -116,21 +148,36 @@ function automatic void guard_slot0();
     end
     CMD_REFAB: begin
       if (guard_arm_pending[rank] && !guard_arm_refsb[rank]) guard_start(rank, 0);
+      guard_rank_same_bank[rank] = 0;
       guard_refresh(rank, 0, 1);
     end
     CMD_REFSB: begin
       if (guard_arm_pending[rank] && guard_arm_refsb[rank]) guard_start(rank, 1);
+      guard_rank_same_bank[rank] = 1;
       guard_refresh(rank, phy_cmd0_bank[BA_W-1:0], 0);
     end
     default: ;
   endcase
 endfunction
 
-// A reset clears every DRFM pending register, so what the guard ACTs posted is gone with it
+// A reset clears every DRFM pending register, so what the guard ACTs posted is gone with it.
+// It also puts DRFM_CFG and the refresh mode back to their reset values, and a reset with
+// phy_init_done low clears what the ranks remember of their ACTs.
 always @(posedge clk) begin
+  if (rst_n !== 1'b1) begin
+    guard_window_reg = GUARD_WINDOW_RESET;
+    foreach (guard_rank_same_bank[r]) guard_rank_same_bank[r] = 0;
+    if (phy_init_done !== 1'b1) foreach (guard_rank_acted[r]) guard_rank_acted[r] = 0;
+  end else if (phy_cmd0_valid === 1'b1 && cmd_e'(phy_cmd0_cmd) == CMD_ACT) begin
+    guard_rank_acted[phy_cmd0_rank] = 1;
+  end
   if (guard_monitor) begin
     if (rst_n !== 1'b1) foreach (guard_owes[r, b]) guard_owes[r][b] = 0;
     else if (phy_cmd0_valid === 1'b1) guard_slot0();
+  end
+  if (rst_n === 1'b1 && psel && penable && pready && pwrite && paddr == REG_DRFM_CFG && pstrb[0]) begin
+    if (guard_monitor) guard_window_write(pwdata[3:0]);
+    else guard_window_reg = pwdata[3:0];
   end
 end
 
@@ -252,8 +299,11 @@ task automatic test_hammer_restart(guard_case_e kind, string name);
   int unsigned     bank_many = (bank_double + 1 + rand_below(BANKS_PER_RANK - 1)) % BANKS_PER_RANK;
   int unsigned     row = 16 + rand_below(65536 - 32);
   int unsigned     base = 16 + rand_below(65536 - 64);
-  bit              same_bank = (kind == GUARD_MODE_CHANGE || kind == GUARD_RESET_SAME_BANK);
-  int unsigned     refi = (kind == GUARD_RESET_SAME_BANK) ? GUARD_REFI_SAME_BANK : GUARD_REFI_ALL_BANK;
+  bit              same_bank = (kind == GUARD_MODE_CHANGE || kind == GUARD_RESET_SAME_BANK ||
+                                kind == GUARD_WINDOW_CHANGE_SAME_BANK);
+  bit              same_after = (same_bank && kind != GUARD_MODE_CHANGE) ||
+                                kind == GUARD_MODE_TO_SAME_BANK;
+  int unsigned     refi = same_after ? GUARD_REFI_SAME_BANK : GUARD_REFI_ALL_BANK;
   int unsigned     window_log2 = same_bank ? 14 : 13;
   int unsigned     post_level;
   int unsigned     period_cycles;
@@ -262,7 +312,7 @@ task automatic test_hammer_restart(guard_case_e kind, string name);
   logic     [31:0] status;
 
   if ($value$plusargs("GUARD_REFI=%d", refi)) $display("%s: tREFI %0d nCK from the command line", name, refi);
-  period_cycles = guard_period(kind == GUARD_RESET_SAME_BANK) * refi / NCK_PER_CYCLE;
+  period_cycles = guard_period(same_after) * refi / NCK_PER_CYCLE;
   watchdog_limit = GUARD_BEFORE_CYCLES + 2 * period_cycles + 200_000;
   foreach (guard_owes[r, b]) guard_owes[r][b] = 0;
   foreach (guard_started[r]) begin
@@ -303,11 +353,20 @@ task automatic test_hammer_restart(guard_case_e kind, string name);
       post_level = hammer_post_level(GUARD_VICTIM_LIMIT, 0, window_log2);
       reg_write(REG_POST_LEVEL, post_level);
     end
-    GUARD_WINDOW_CHANGE: begin
+    GUARD_MODE_TO_SAME_BANK: begin
+      post_level = hammer_post_level(GUARD_VICTIM_LIMIT, 1, window_log2);
+      reg_write(REG_POST_LEVEL, post_level);
+      set_refresh(1, 1, ref_postpone);
+      for (int unsigned r = 0; r < RANKS; r++) guard_arm_at_refresh(r, 1);
+    end
+    GUARD_WINDOW_CHANGE, GUARD_WINDOW_CHANGE_SAME_BANK: begin
+      int unsigned starts = guard_window_starts;
       window_log2 = 12;
-      post_level = hammer_post_level(GUARD_VICTIM_LIMIT, 0, window_log2);
+      post_level = hammer_post_level(GUARD_VICTIM_LIMIT, same_bank, window_log2);
       guard_hammer_registers(window_log2, post_level);
-      for (int unsigned r = 0; r < RANKS; r++) guard_start(r, 0);
+      if (guard_window_starts - starts != RANKS)
+        guard_error($sformatf("the window change restarted %0d ranks in the bench's view",
+                              guard_window_starts - starts));
       guard_poll(" right after the window change");
     end
     GUARD_TWO_RESETS: begin

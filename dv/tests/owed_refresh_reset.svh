@@ -5,7 +5,9 @@
 // postpones up to its limit of 16. We reset the controller there. After the reset each rank
 // must show 16 owed (STATUS reads 15 for 15 or more) and pay 16 refreshes before its first ACT,
 // and the DRAM model checks the postponement bound across the reset. Software then restores a
-// short tRFM and RAAIMT 64, so the recovery RFMs are few and the first ACT comes soon.
+// short tRFM and RAAIMT 64, so the recovery RFMs are few and the first ACT comes soon. The
+// same-bank run sets REF_SAME_BANK before any ACT and restores it after the reset, which puts
+// the ranks in all-bank mode until they take it again.
 localparam int unsigned OWED_POSTPONE = 15;
 localparam int unsigned OWED_START = 16;
 localparam int unsigned OWED_READS_SATURATED = 15;
@@ -40,7 +42,7 @@ task automatic owed_feed(int unsigned cycles);
   join
 endtask
 
-task automatic test_owed_refresh_reset();
+task automatic test_owed_refresh_reset(bit same_bank);
   timing_t         slow = TIMING_DEFAULT;
   timing_t         restored = TIMING_DEFAULT;
   logic     [31:0] ctrl;
@@ -115,7 +117,7 @@ task automatic test_owed_refresh_reset();
       owed_stop = 0;
       start();
       commit_timing(slow);
-      set_refresh(1, 0, OWED_POSTPONE);
+      set_refresh(1, same_bank, OWED_POSTPONE);
       reg_write(REG_RAA_CFG, (OWED_RAAMMT << 16) | 1);
       reg_read(REG_CTRL, ctrl);
       ctrl[CTRL_RFM_ENABLE] = 1'b0;
@@ -167,6 +169,7 @@ task automatic test_owed_refresh_reset();
       restore_registers();
       reg_write(REG_RAA_CFG, (OWED_RAAMMT << 16) | 64);
       enable_scheduling();
+      resync_feed_counts();
       owed_stop = 0;
       owed_feed(OWED_AFTER_CYCLES);
       wait_quiet(100_000);
@@ -175,8 +178,8 @@ task automatic test_owed_refresh_reset();
   join
 
   $display(
-      "RESULT owed_refresh_reset: POSTPONE %0d, STATUS.OWED %0d and %0d before the reset (model %0d and %0d), %0d and %0d right after it, %0d and %0d refreshes before the first ACT (cycles %0d and %0d after the reset), most owed by the model after it %0d and %0d, model bound additions %0d and %0d",
-      OWED_POSTPONE, owed_before[0], owed_before[1], model_before[0], model_before[1],
+      "RESULT owed_refresh_reset: %s mode, POSTPONE %0d, STATUS.OWED %0d and %0d before the reset (model %0d and %0d), %0d and %0d right after it, %0d and %0d refreshes before the first ACT (cycles %0d and %0d after the reset), most owed by the model after it %0d and %0d, model bound additions %0d and %0d",
+      same_bank ? "same-bank" : "all-bank", OWED_POSTPONE, owed_before[0], owed_before[1], model_before[0], model_before[1],
       owed_at_reset[0], owed_at_reset[1], paid_at_act[0], paid_at_act[1],
       acted[0] ? first_act[0] - reset_end : 0, acted[1] ? first_act[1] - reset_end : 0,
       model_most[0], model_most[1], u_dram.refresh_extra(0), u_dram.refresh_extra(1));

@@ -11,6 +11,11 @@
 // exactly, so from then on counter and device count agree. The traffic after it runs with a
 // post level of 1 and a short tDRFM, so DRFMs are nearly always pending and the pending RFMs
 // wait behind them until a bank reaches RAAMMT and its RFM turns urgent.
+//
+// At RAAIMT 1 the recovery RFMs last about 1,000 tRFM, and they are urgent down to RAAMMT.
+// reset_raa therefore commits the short tRFM and tDRFM once they are over and sets
+// SCHED_ENABLE after that. reset_raa_commit commits them before the RFMs, as software restores
+// its registers right after a reset, so the commit meets the whole run of recovery RFMs.
 localparam int unsigned RESET_RAA_RAAIMT = 1;
 localparam int unsigned RESET_RAA_RAAMMT = 40;
 localparam int unsigned RESET_RAA_REFRESH_NCK = 40;
@@ -20,6 +25,13 @@ localparam int unsigned RESET_RAA_AFTER_CYCLES = 30_000;
 localparam int unsigned RESET_RAA_RECOVERY = 60_000;
 
 bit reset_raa_stop = 0;
+
+// A reset drops the reads in flight with the bench's requests, and their R beats never come.
+// feed_reads() counts reads in flight from issued reads and R beats, so the count is brought
+// level again after the reset, or it stays at its depth and the feed sends nothing.
+task automatic resync_feed_counts();
+  for (int unsigned req = 0; req < REQUESTERS; req++) reads_issued[req] = model.r_beats_by_req[req];
+endtask
 
 task automatic reset_raa_hammer(int unsigned rank, int unsigned cycles);
   int unsigned all_sets[$];
@@ -45,7 +57,7 @@ task automatic reset_raa_hammer(int unsigned rank, int unsigned cycles);
   join
 endtask
 
-task automatic test_reset_raa();
+task automatic test_reset_raa(bit commit_in_recovery);
   int unsigned     rank = rand_below(RANKS);
   int unsigned     device       [BANKS_PER_RANK];
   bit              done = 0;
@@ -130,17 +142,37 @@ task automatic test_reset_raa();
       reg_write(REG_CTRL, ctrl);
       foreach (device[b]) if (device[b] > top_at_reset) top_at_reset = device[b];
 
-      // Software puts RAA_CFG back within the recovery wait, before the first recovery refresh
-      reset_dut(WRDATA_DELAY + 2);
+      // Software puts RAA_CFG back within the recovery wait, before the first recovery refresh.
+      // The DRAM model follows the timing registers back to their reset values, which recovery
+      // runs on.
+      fork
+        reset_dut(WRDATA_DELAY + 2);
+        begin
+          wait (rst_n === 1'b0);
+          @(posedge clk);
+          @(posedge clk);
+          u_dram.set_timing(TIMING_DEFAULT);
+        end
+      join
       after = 1;
       reg_write(REG_RAA_CFG, (RESET_RAA_RAAMMT << 16) | RESET_RAA_RAAIMT);
       restore_cycle = cycle;
-      restore_after_reset();
-      wait_recovered(RESET_RAA_RECOVERY);
-      wait_rfm_quiet();
+      if (commit_in_recovery) begin
+        restore_after_reset();
+        wait_recovered(RESET_RAA_RECOVERY);
+        wait_rfm_quiet();
+      end else begin
+        timing_active = TIMING_DEFAULT;
+        restore_registers();
+        wait_recovered(RESET_RAA_RECOVERY);
+        wait_rfm_quiet();
+        commit_timing(timing);
+        enable_scheduling();
+      end
       reg_write(REG_POST_LEVEL, 32'd1);
 
       // Row misses again, until the counters have climbed back to RAAMMT
+      resync_feed_counts();
       reset_raa_stop = 0;
       reset_raa_hammer(rank, RESET_RAA_AFTER_CYCLES);
       wait_quiet(60_000);
