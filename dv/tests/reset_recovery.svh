@@ -77,7 +77,9 @@ task automatic reset_mid_refresh(int unsigned round);
 
     // The quiet time starts RESET_QUIET_LEAD cycles before a refresh falls due. The reset is
     // taken in the cycle after a REFab of the quiet rank, with a bank of the busy rank open and
-    // a RD whose data is due after the reset has ended.
+    // a RD whose data is due after the reset has ended. This branch resets the controller
+    // itself, because the traffic branch can wait in throttle() for many cycles before it sees
+    // stop, and by then the data of that RD has come back.
     begin
       for (int unsigned attempt = 0; attempt < RESET_TICK_TRIES && !stop; attempt++) begin
         due = next_refresh_due(cycle + RESET_QUIET_LEAD);
@@ -129,15 +131,16 @@ task automatic reset_mid_refresh(int unsigned round);
              ));
         stop = 1;
       end
+
+      // Reads issued just before the reset return after it, because the trained latency is
+      // longer than the reset
+      log_enable = 0;
+      $display("[%0d] reset %0d: REFab of rank %0d in cycle %0d, %0d banks of rank %0d open, last RD in %0d, data due in %0d",
+               cycle, round, quiet_rank, refab_cycle, busy_open, busy_rank, last_rd_cycle,
+               last_rd_cycle + rd_latency);
+      reset_dut(RESET_MID_CYCLES);
     end
   join
-  log_enable = 0;
-  $display("[%0d] reset %0d: REFab of rank %0d in cycle %0d, %0d banks of rank %0d open, last RD in %0d",
-           cycle, round, quiet_rank, refab_cycle, busy_open, busy_rank, last_rd_cycle);
-
-  // Reads issued just before the reset return after it, because the trained latency is longer
-  // than the reset
-  reset_dut(RESET_MID_CYCLES);
 
   // Requests wait in the queues until software has restored the registers
   for (int unsigned i = 0; i < 16; i++) begin
