@@ -97,8 +97,8 @@ function automatic void guard_window_write(int unsigned window_log2);
         guard_effective_window(guard_window_reg, same_bank))
       continue;
     if (!guard_rank_acted[r]) continue;
-    $display("[%0d] guard: WINDOW_LOG2 %0d to %0d restarts rank %0d", cycle, guard_window_reg,
-             window_log2, r);
+    $display("[%0d] guard: WINDOW_LOG2 %0d to %0d restarts rank %0d, %0d refreshes in its least set since the last start",
+             cycle, guard_window_reg, window_log2, r, guard_least(r));
     guard_window_starts++;
     guard_start(r, same_bank);
   end
