@@ -30,7 +30,13 @@ bit reset_raa_stop = 0;
 // feed_reads() counts reads in flight from issued reads and R beats, so the count is brought
 // level again after the reset, or it stays at its depth and the feed sends nothing.
 task automatic resync_feed_counts();
-  for (int unsigned req = 0; req < REQUESTERS; req++) reads_issued[req] = model.r_beats_by_req[req];
+  string counts = "";
+  for (int unsigned req = 0; req < REQUESTERS; req++) begin
+    counts = {counts, $sformatf(" %0d", reads_in_flight(req))};
+    reads_issued[req] = model.r_beats_by_req[req];
+  end
+  $display("[%0d] reads in flight by the feed's count after the reset, per requester:%s, now 0",
+           cycle, counts);
 endtask
 
 task automatic reset_raa_hammer(int unsigned rank, int unsigned cycles);
