@@ -12,6 +12,10 @@
 // post level of 1 and a short tDRFM, so DRFMs are nearly always pending and the pending RFMs
 // wait behind them until a bank reaches RAAMMT and its RFM turns urgent.
 //
+// With RFM on at RAAIMT 1 the RFMs keep every count far below RAAMMT, so after the recovery the
+// counts climb once more with RFM off, and RFM is set again as soon as a bank is within RAAIMT
+// of RAAMMT. Only ACTs with RFM set count as reaching RAAMMT after the reset.
+//
 // At RAAIMT 1 the recovery RFMs last about 1,000 tRFM, and they are urgent down to RAAMMT.
 // reset_raa therefore commits the short tRFM and tDRFM once they are over and sets
 // SCHED_ENABLE after that. reset_raa_commit commits them before the RFMs, as software restores
@@ -21,7 +25,8 @@ localparam int unsigned RESET_RAA_RAAMMT = 40;
 localparam int unsigned RESET_RAA_REFRESH_NCK = 40;
 localparam int unsigned RESET_RAA_LEVEL = RESET_RAA_RAAMMT - RESET_RAA_RAAIMT;
 localparam int unsigned RESET_RAA_BEFORE_CYCLES = 40_000;
-localparam int unsigned RESET_RAA_AFTER_CYCLES = 30_000;
+localparam int unsigned RESET_RAA_AFTER_CYCLES = 60_000;
+localparam int unsigned RESET_RAA_RFM_CYCLES = 20_000;
 localparam int unsigned RESET_RAA_RECOVERY = 60_000;
 
 bit reset_raa_stop = 0;
@@ -68,6 +73,8 @@ task automatic test_reset_raa(bit commit_in_recovery);
   int unsigned     device       [BANKS_PER_RANK];
   bit              done = 0;
   bit              after = 0;
+  bit              climbing = 1;
+  bit              level_seen = 0;
   int unsigned     top_before = 0;
   int unsigned     top_at_reset = 0;
   int unsigned     top_after = 0;
@@ -107,11 +114,14 @@ task automatic test_reset_raa(bit commit_in_recovery);
               end
               device[bank]++;
               if (device[bank] > top_before && !after) top_before = device[bank];
-              if (device[bank] >= RESET_RAA_LEVEL && !after) reset_raa_stop = 1;
+              if (device[bank] >= RESET_RAA_LEVEL && climbing) begin
+                level_seen = 1;
+                if (!after) reset_raa_stop = 1;
+              end
               if (after) begin
                 acts_after++;
                 if (device[bank] > top_after) top_after = device[bank];
-                if (device[bank] == RESET_RAA_RAAMMT) mmt_after++;
+                if (device[bank] == RESET_RAA_RAAMMT && !climbing) mmt_after++;
               end
             end
             CMD_REFAB, CMD_REFSB, CMD_RFM: begin
@@ -177,10 +187,32 @@ task automatic test_reset_raa(bit commit_in_recovery);
       end
       reg_write(REG_POST_LEVEL, 32'd1);
 
-      // Row misses again, until the counters have climbed back to RAAMMT
+      // Row misses again with RFM off until a bank is near RAAMMT, then with RFM on
+      reg_read(REG_CTRL, ctrl);
+      ctrl[CTRL_RFM_ENABLE] = 1'b0;
+      reg_write(REG_CTRL, ctrl);
       resync_feed_counts();
       reset_raa_stop = 0;
-      reset_raa_hammer(rank, RESET_RAA_AFTER_CYCLES);
+      level_seen = 0;
+      fork
+        reset_raa_hammer(rank, RESET_RAA_AFTER_CYCLES);
+        begin
+          fork
+            wait (level_seen);
+            wait (reset_raa_stop);
+          join_any
+          if (level_seen) begin
+            reg_read(REG_CTRL, ctrl);
+            ctrl[CTRL_RFM_ENABLE] = 1'b1;
+            reg_write(REG_CTRL, ctrl);
+            climbing = 0;
+            $display("[%0d] reset_raa: a bank is at %0d after the reset, RFM_ENABLE set", cycle,
+                     RESET_RAA_LEVEL);
+            wait_cycles(RESET_RAA_RFM_CYCLES);
+          end
+          reset_raa_stop = 1;
+        end
+      join
       wait_quiet(60_000);
       done = 1;
     end

@@ -11,7 +11,12 @@
 // would all close within a few cycles. HIT_LIMIT.MAINT_HIT is therefore raised to its top, and
 // in the quiet time the busy rank takes bursts of 16 reads along its hot rows, so that an open
 // row keeps its queued hits well past the due cycle.
-localparam int unsigned RESET_QUIET_LEAD = 200;
+//
+// After the first reset the hammer guard is on, so every ACT of the quiet rank is followed by a
+// DRFM, and a REFab must wait tDRFM (144 cycles at the default set) after the last of them. The
+// quiet time therefore starts early enough for the quiet rank to finish its reads and DRFMs and
+// take its REFab as soon as it falls due, ahead of the busy rank.
+localparam int unsigned RESET_QUIET_LEAD = 600;
 localparam int unsigned RESET_HIT_LIMIT = 32'hFF10;
 localparam int unsigned RESET_BURST_LINES = 16;
 localparam int unsigned RESET_TICK_WAIT = 300;
