@@ -11,15 +11,38 @@
 // exactly, so from then on counter and device count agree. The traffic after it runs with a
 // post level of 1 and a short tDRFM, so DRFMs are nearly always pending and the pending RFMs
 // wait behind them until a bank reaches RAAMMT and its RFM turns urgent.
+//
+// With RFM on at RAAIMT 1 the RFMs keep every count far below RAAMMT, so after the recovery the
+// counts climb once more with RFM off, and RFM is set again as soon as a bank is within RAAIMT
+// of RAAMMT. Only ACTs with RFM set count as reaching RAAMMT after the reset.
+//
+// At RAAIMT 1 the recovery RFMs last about 1,000 tRFM, and they are urgent down to RAAMMT.
+// reset_raa therefore commits the short tRFM and tDRFM once they are over and sets
+// SCHED_ENABLE after that. reset_raa_commit commits them before the RFMs, as software restores
+// its registers right after a reset, so the commit meets the whole run of recovery RFMs.
 localparam int unsigned RESET_RAA_RAAIMT = 1;
 localparam int unsigned RESET_RAA_RAAMMT = 40;
 localparam int unsigned RESET_RAA_REFRESH_NCK = 40;
 localparam int unsigned RESET_RAA_LEVEL = RESET_RAA_RAAMMT - RESET_RAA_RAAIMT;
 localparam int unsigned RESET_RAA_BEFORE_CYCLES = 40_000;
-localparam int unsigned RESET_RAA_AFTER_CYCLES = 30_000;
+localparam int unsigned RESET_RAA_AFTER_CYCLES = 60_000;
+localparam int unsigned RESET_RAA_RFM_CYCLES = 20_000;
 localparam int unsigned RESET_RAA_RECOVERY = 60_000;
 
 bit reset_raa_stop = 0;
+
+// A reset drops the reads in flight with the bench's requests, and their R beats never come.
+// feed_reads() counts reads in flight from issued reads and R beats, so the count is brought
+// level again after the reset, or it stays at its depth and the feed sends nothing.
+task automatic resync_feed_counts();
+  string counts = "";
+  for (int unsigned req = 0; req < REQUESTERS; req++) begin
+    counts = {counts, $sformatf(" %0d", reads_in_flight(req))};
+    reads_issued[req] = model.r_beats_by_req[req];
+  end
+  $display("[%0d] reads in flight by the feed's count after the reset, per requester:%s, now 0",
+           cycle, counts);
+endtask
 
 task automatic reset_raa_hammer(int unsigned rank, int unsigned cycles);
   int unsigned all_sets[$];
@@ -45,11 +68,13 @@ task automatic reset_raa_hammer(int unsigned rank, int unsigned cycles);
   join
 endtask
 
-task automatic test_reset_raa();
+task automatic test_reset_raa(bit commit_in_recovery);
   int unsigned     rank = rand_below(RANKS);
   int unsigned     device       [BANKS_PER_RANK];
   bit              done = 0;
   bit              after = 0;
+  bit              climbing = 1;
+  bit              level_seen = 0;
   int unsigned     top_before = 0;
   int unsigned     top_at_reset = 0;
   int unsigned     top_after = 0;
@@ -89,11 +114,14 @@ task automatic test_reset_raa();
               end
               device[bank]++;
               if (device[bank] > top_before && !after) top_before = device[bank];
-              if (device[bank] >= RESET_RAA_LEVEL && !after) reset_raa_stop = 1;
+              if (device[bank] >= RESET_RAA_LEVEL && climbing) begin
+                level_seen = 1;
+                if (!after) reset_raa_stop = 1;
+              end
               if (after) begin
                 acts_after++;
                 if (device[bank] > top_after) top_after = device[bank];
-                if (device[bank] == RESET_RAA_RAAMMT) mmt_after++;
+                if (device[bank] == RESET_RAA_RAAMMT && !climbing) mmt_after++;
               end
             end
             CMD_REFAB, CMD_REFSB, CMD_RFM: begin
@@ -130,19 +158,61 @@ task automatic test_reset_raa();
       reg_write(REG_CTRL, ctrl);
       foreach (device[b]) if (device[b] > top_at_reset) top_at_reset = device[b];
 
-      // Software puts RAA_CFG back within the recovery wait, before the first recovery refresh
-      reset_dut(WRDATA_DELAY + 2);
+      // Software puts RAA_CFG back within the recovery wait, before the first recovery refresh.
+      // The DRAM model follows the timing registers back to their reset values, which recovery
+      // runs on.
+      fork
+        reset_dut(WRDATA_DELAY + 2);
+        begin
+          wait (rst_n === 1'b0);
+          @(posedge clk);
+          @(posedge clk);
+          u_dram.set_timing(TIMING_DEFAULT);
+        end
+      join
       after = 1;
       reg_write(REG_RAA_CFG, (RESET_RAA_RAAMMT << 16) | RESET_RAA_RAAIMT);
       restore_cycle = cycle;
-      restore_after_reset();
-      wait_recovered(RESET_RAA_RECOVERY);
-      wait_rfm_quiet();
+      if (commit_in_recovery) begin
+        restore_after_reset();
+        wait_recovered(RESET_RAA_RECOVERY);
+        wait_rfm_quiet();
+      end else begin
+        timing_active = TIMING_DEFAULT;
+        restore_registers();
+        wait_recovered(RESET_RAA_RECOVERY);
+        wait_rfm_quiet();
+        commit_timing(timing);
+        enable_scheduling();
+      end
       reg_write(REG_POST_LEVEL, 32'd1);
 
-      // Row misses again, until the counters have climbed back to RAAMMT
+      // Row misses again with RFM off until a bank is near RAAMMT, then with RFM on
+      reg_read(REG_CTRL, ctrl);
+      ctrl[CTRL_RFM_ENABLE] = 1'b0;
+      reg_write(REG_CTRL, ctrl);
+      resync_feed_counts();
       reset_raa_stop = 0;
-      reset_raa_hammer(rank, RESET_RAA_AFTER_CYCLES);
+      level_seen = 0;
+      fork
+        reset_raa_hammer(rank, RESET_RAA_AFTER_CYCLES);
+        begin
+          fork
+            wait (level_seen);
+            wait (reset_raa_stop);
+          join_any
+          if (level_seen) begin
+            reg_read(REG_CTRL, ctrl);
+            ctrl[CTRL_RFM_ENABLE] = 1'b1;
+            reg_write(REG_CTRL, ctrl);
+            climbing = 0;
+            $display("[%0d] reset_raa: a bank is at %0d after the reset, RFM_ENABLE set", cycle,
+                     RESET_RAA_LEVEL);
+            wait_cycles(RESET_RAA_RFM_CYCLES);
+          end
+          reset_raa_stop = 1;
+        end
+      join
       wait_quiet(60_000);
       done = 1;
     end

@@ -11,7 +11,12 @@
 // would all close within a few cycles. HIT_LIMIT.MAINT_HIT is therefore raised to its top, and
 // in the quiet time the busy rank takes bursts of 16 reads along its hot rows, so that an open
 // row keeps its queued hits well past the due cycle.
-localparam int unsigned RESET_QUIET_LEAD = 200;
+//
+// After the first reset the hammer guard is on, so every ACT of the quiet rank is followed by a
+// DRFM, and a REFab must wait tDRFM (144 cycles at the default set) after the last of them. The
+// quiet time therefore starts early enough for the quiet rank to finish its reads and DRFMs and
+// take its REFab as soon as it falls due, ahead of the busy rank.
+localparam int unsigned RESET_QUIET_LEAD = 600;
 localparam int unsigned RESET_HIT_LIMIT = 32'hFF10;
 localparam int unsigned RESET_BURST_LINES = 16;
 localparam int unsigned RESET_TICK_WAIT = 300;
@@ -77,7 +82,9 @@ task automatic reset_mid_refresh(int unsigned round);
 
     // The quiet time starts RESET_QUIET_LEAD cycles before a refresh falls due. The reset is
     // taken in the cycle after a REFab of the quiet rank, with a bank of the busy rank open and
-    // a RD whose data is due after the reset has ended.
+    // a RD whose data is due after the reset has ended. This branch resets the controller
+    // itself, because the traffic branch can wait in throttle() for many cycles before it sees
+    // stop, and by then the data of that RD has come back.
     begin
       for (int unsigned attempt = 0; attempt < RESET_TICK_TRIES && !stop; attempt++) begin
         due = next_refresh_due(cycle + RESET_QUIET_LEAD);
@@ -129,15 +136,16 @@ task automatic reset_mid_refresh(int unsigned round);
              ));
         stop = 1;
       end
+
+      // Reads issued just before the reset return after it, because the trained latency is
+      // longer than the reset
+      log_enable = 0;
+      $display("[%0d] reset %0d: REFab of rank %0d in cycle %0d, %0d banks of rank %0d open, last RD in %0d, data due in %0d",
+               cycle, round, quiet_rank, refab_cycle, busy_open, busy_rank, last_rd_cycle,
+               last_rd_cycle + rd_latency);
+      reset_dut(RESET_MID_CYCLES);
     end
   join
-  log_enable = 0;
-  $display("[%0d] reset %0d: REFab of rank %0d in cycle %0d, %0d banks of rank %0d open, last RD in %0d",
-           cycle, round, quiet_rank, refab_cycle, busy_open, busy_rank, last_rd_cycle);
-
-  // Reads issued just before the reset return after it, because the trained latency is longer
-  // than the reset
-  reset_dut(RESET_MID_CYCLES);
 
   // Requests wait in the queues until software has restored the registers
   for (int unsigned i = 0; i < 16; i++) begin
