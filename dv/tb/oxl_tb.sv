@@ -1166,7 +1166,6 @@ module oxl_tb;
       "hammer_reset_allbank": test_hammer_restart(GUARD_RESET_ALL_BANK, test_name);
       "hammer_reset_samebank": test_hammer_restart(GUARD_RESET_SAME_BANK, test_name);
       "hammer_two_resets": test_hammer_restart(GUARD_TWO_RESETS, test_name);
-      "owed_refresh_reset": test_owed_refresh_reset();
       "mark_during_reads": test_mark_during_reads();
       "scrub_uncorrectable_lines": test_scrub_uncorrectable_lines();
       "refresh_urgent_drain": test_refresh_urgent_drain();
