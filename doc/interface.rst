@@ -459,8 +459,8 @@ Read latency
 A read to a closed bank passes the stages below when nothing else competes
 for them. Cycle 0 is the cycle in which ``s_axi_arvalid`` is high and the AR
 handshake takes place, and each stage ends at the register named. The ACT is
-placed at phase 0 of cycle 7, so tRCD (39 nCK) first allows the RD at phase 3
-of cycle 16. ``RD_LATENCY`` is at its reset value of 16.
+placed at phase 0 of cycle 8, so tRCD (39 nCK) first allows the RD at phase 3
+of cycle 17. ``RD_LATENCY`` is at its reset value of 16.
 
 .. list-table::
    :header-rows: 1
@@ -477,56 +477,61 @@ of cycle 16. ``RD_LATENCY`` is at its reset value of 16.
      - oxl_host
      - 1
      - 2
-   * - forward compare, request port and map (descriptor register)
-     - oxl_host, oxl_map
+   * - forward compare, read request register
+     - oxl_host
      - 1
      - 3
+   * - map, descriptor register
+     - oxl_map
+     - 1
+     - 4
    * - read offered on arrival at its bank, bank candidate register
      - oxl_sched
      - 1
-     - 4
+     - 5
    * - group step of the arbitration tree
      - oxl_sched
      - 1
-     - 5
+     - 6
    * - rank step, finalist registers
      - oxl_sched
      - 1
-     - 6
+     - 7
    * - issue stage, broadcast register (ACT on slot 0)
      - oxl_timing
      - 1
-     - 7
+     - 8
    * - tRCD, ACT to RD on slot 1
      - DRAM
      - 9
-     - 16
+     - 17
    * - PHY read latency, RD to ``phy_rd_valid``
      - PHY
      - 16
-     - 32
+     - 33
    * - return FIFO, head matched in the cycle of the valid
      - oxl_host
      - 0
-     - 32
+     - 33
    * - decoder input register and fast path
      - oxl_ecc
      - 2
-     - 34
+     - 35
    * - reorder-buffer bypass into the R queue
      - oxl_host
      - 1
-     - 35
+     - 36
    * - R channel, ``s_axi_rvalid`` from the R queue with ``s_axi_rready`` high
      - oxl_host
      - 0
-     - 35
+     - 36
 
-The unloaded latency is therefore 35 cycles from ARVALID to RVALID. The RD
+The unloaded latency is therefore 36 cycles from ARVALID to RVALID. The RD
 candidate is formed while tRCD runs, so the tree adds nothing after the ACT.
-The descriptor register of oxl_map is the only boundary register on this
-path that the units' own stages do not already contain. Output registers
-that oxl_host may add on its R channel will add their cycles here.
+The read request register of oxl_host and the descriptor register of oxl_map
+are the two boundary registers on this path that the units' own stages do
+not already contain. Output registers that oxl_host may add on its R channel
+will add their cycles here.
 
 A line that cannot take the bypass waits in its reorder-buffer slot for the
 R pick. That happens to a forwarded read, to a line decoded while an older
@@ -562,8 +567,8 @@ same read also waits behind ACTs of its rank (tRRD and tFAW), an open row of
 another request in its bank (tRTP or write recovery, then tRP) and older
 candidates in the arbitration tree. Test ``unloaded_read_latency`` (run by
 ``make test-top``) measured a mean of 43.5 cycles, a minimum of 34 and a
-maximum of 212 before the map register was added. Its minimum is this budget
-less that register, and its maximum is the minimum plus tRFC and one cycle of
+maximum of 212 before the two boundary registers were added. Its minimum is
+this budget less those registers, and its maximum is the minimum plus tRFC and one cycle of
 ACT phase, which fits a read that met a REFab as it arrived. How much of the
 mean each cause carries has not been traced.
 
