@@ -51,6 +51,10 @@ module oxl_host_chk
     input logic                rd_issue,
     input logic                col_valid,
 
+    input logic pick_valid,
+    input logic pick_ready,
+    input logic pick_index_ok,
+
     input logic       bubble,
     input logic       bubble_req,
     input logic       bubble_out,
@@ -279,6 +283,11 @@ module oxl_host_chk
   a_ret_fifo_room :
   assert property (rd_issue |-> ret_pending < 7'd64);
 
+  // A registered R pick stays ready (state RS_READY, 5) at its chain head
+  // until it is taken
+  a_pick_held :
+  assert property (pick_valid |-> pick_ready && pick_index_ok);
+
   // Column bubble. The request is a level that falls in the cycle after its
   // broadcast, and no second bubble comes before the first has left the
   // decoder, so one request gets exactly one bubble.
@@ -379,6 +388,9 @@ bind oxl_host oxl_host_chk #(
     .ret_pending    (ret_pending),
     .rd_issue       (rd_issue),
     .col_valid      (col_cmd.valid),
+    .pick_valid     (u_rob.r_pick_valid),
+    .pick_ready     ((3'(u_rob.state[u_rob.r_sel]) == 3'd5) && u_rob.head[u_rob.r_sel]),
+    .pick_index_ok  (u_rob.r_pick == (ROB_DEPTH_P'(1) << u_rob.r_sel)),
     .bubble         (issue.bubble),
     .bubble_req     (issue.bubble_req),
     .bubble_out     (u_rob.bubble_out),
