@@ -1599,8 +1599,12 @@ and ``AxQOS`` are ignored.
 The write queue holds 32 lines. The slot that the next new line will take is
 chosen one cycle ahead, from the slot states of the cycle before, so a slot
 freed by its WR broadcast in cycle ``c`` (or dropped after a cancel) can take
-a new line from cycle ``c + 2``. While every slot is in use, WREADY therefore
-rises one cycle after the first cycle in which a slot is free. Scrub requests
+a new line from cycle ``c + 2``. While every slot is in use, a beat that
+needs a new slot therefore waits with WREADY low until one cycle after the
+first cycle in which a slot is free. A beat to a line that has an unissued
+slot coalesces into that slot and needs no free one, so it is accepted while
+every slot is in use, unless one of its holds (see `Ordering contract`_)
+applies. Scrub requests
 are taken into a one-entry register of the host and meet the write queue
 from the cycle after their handshake, in every other cycle while they wait.
 A read that forwards from a slot whose merge or W beat is still on its way
