@@ -1031,3 +1031,39 @@ under the half hour that it aims at.
 Running the suite once, on the coverage build, for both ``make test`` and
 ``make coverage`` would remove the second build and the second run, and has
 not been tried.
+
+Gate-level top test
+-------------------
+
+``make pnr-gate-top`` puts the full-size netlists of ``make
+synth-unit-<unit>`` for oxl_map, oxl_regs, oxl_refresh, oxl_scrub and
+oxl_ecc in place of their RTL under the top-level testbench, with the
+ASAP7 cell models, our flop and register-file models, and the host,
+scheduler and timing unit in RTL. It runs smoke_rw on seed 1. The checkers
+bound into the replaced units are left out. A netlist older than any RTL
+source is synthesized again first.
+
+Verilator has no unknown value, so the reset check is made by comparison.
+A second build runs oxl_top alone, with the same netlists, from four random
+initial states (``+verilator+rand+reset+2`` with seeds 1 to 4). It holds
+reset for 16 cycles with the same pseudo-random inputs in every run, then
+keeps the AXI and APB buses idle with ``phy_init_done`` high for 2,000
+cycles, in which the controller runs its recovery (64 PREs and 12 REFabs in
+that time). Every top output except read data, APB read data and PHY write
+data must then be equal in all four runs in every cycle. The B and R
+channel IDs, responses and RLAST are compared only while their valid is
+set. A flop that reset does not reach differs between two runs with
+probability one half, so the check is a sample and not a proof, and it is
+weaker than a run from unknown values in Icarus, which cannot read the RTL
+of the other units.
+
+The steps of the target were run by hand on this tree with the netlists
+above (oxl_map 253 cells, oxl_regs 4,741, oxl_refresh 39,043, oxl_scrub
+13,472 and oxl_ecc 50,161), and smoke_rw passed with 44 R beats and 33 B
+responses checked. In the reset check, ``s_axi_rid`` and ``s_axi_rresp``
+differ between the runs while RVALID is low, so the host leaves them
+unreset, and every other output was equal. The testbench build took
+1,664 seconds and the reset build 824 seconds with ``JOBS=2`` on a loaded
+machine. ``make pnr-gate-top`` itself has not passed, because its
+testbench build was killed for lack of memory while layouts ran on the
+same machine.
