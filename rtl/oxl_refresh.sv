@@ -205,11 +205,16 @@ module oxl_refresh
   logic   [RANKS_P-1:0][ SET_W-1:0] rfm_pending_set;
   logic   [RANKS_P-1:0]             ref_active;
 
-  // Banks of one rank covered by its owed refresh
+  // Banks of one rank covered by its owed refresh. In same-bank mode that is
+  // the next bank set while one refresh is owed and every set from two on,
+  // because a set that takes an ACT and a few writes right after its REFsb
+  // stays open for tRAS and write recovery, and at a short tREFI2 the rank
+  // would then fall one refresh further behind in every round.
   function automatic logic [BANKS_PER_RANK_P-1:0] refresh_cover(
       input logic [OWED_W-1:0] owed, input logic per_set, input logic [SET_W-1:0] set);
     for (int i = 0; i < BANKS_PER_RANK_P; i++) begin
-      refresh_cover[i] = owed != '0 && (!per_set || set == SET_W'(i % SETS));
+      refresh_cover[i] = owed != '0 &&
+          (!per_set || set == SET_W'(i % SETS) || owed > OWED_W'(1));
     end
   endfunction
 

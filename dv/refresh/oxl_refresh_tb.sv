@@ -792,8 +792,14 @@ module oxl_refresh_tb;
                          request_text(q), owed, limit_of_postpone()));
       end
 
-      // A bank whose DRFM has been pending a few cycles takes no ACT
+      // A bank whose DRFM has been pending a few cycles takes no ACT, and neither does a bank that
+      // an owed refresh covers
       for (int unsigned b = 0; b < BANKS; b++) begin
+        int unsigned r = b / BANKS_PER_RANK;
+        if (mode_settled(r) && now >= settle_until[r] && refresh_blocks(r, b % BANKS_PER_RANK)
+            && !act_block[b])
+          fail($sformatf("bank %0d is open to ACTs with %0d refreshes owed, set %0d next", b,
+                         owed_status(r), refsb_next[r]));
         if (pending[b] && now - pending_since[b] >= HISTORY && !act_block[b])
           fail($sformatf("bank %0d has a DRFM pending since cycle %0d and is not blocked", b,
                          pending_since[b]));
@@ -816,11 +822,9 @@ module oxl_refresh_tb;
     function automatic bit refresh_blocks(int unsigned r, int unsigned k);
       int unsigned owed = owed_status(r);
       int unsigned set = set_of(k);
-      int unsigned low = refsb_count[r][0];
       if (!cfg.ref_enable || owed == 0) return 1'b0;
       if (!rank_same_bank[r]) return batch[r];
-      for (int unsigned s = 1; s < SETS; s++) if (refsb_count[r][s] < low) low = refsb_count[r][s];
-      return owed > refsb_count[r][set] - low;
+      return owed > 1 || set == refsb_next[r];
     endfunction
 
     function automatic bit request_covers(maint_t q, int unsigned k);
@@ -1380,6 +1384,56 @@ module oxl_refresh_tb;
     bench.check_posts();
   endtask
 
+  // Same-bank mode closes the next bank set to ACTs while one refresh is owed, and the whole rank
+  // while two or more are owed. Refreshes issue only once urgent here, so the count climbs.
+  task automatic test_refresh_same_bank_block();
+    int unsigned guard = 0;
+    int unsigned seen_one = 0;
+    int unsigned seen_more = 0;
+    int unsigned acts_at_one = 0;
+    default_config();
+    cfg.post_level = 20'hF_FFFF;
+    tim.refi = 16'd800;
+    reset_unit(1'b0);
+    bench.maint_delay_max = 0;
+    cfg.ref_same_bank = 1'b1;
+    while (!(bench.mode_settled(0) && bench.mode_settled(1)) && guard < 5000) begin
+      step();
+      guard++;
+    end
+    if (guard == 5000) bench.fail("the ranks never took same-bank mode");
+
+    bench.lazy_refresh = 1'b1;
+    bench.background_pct = 40;
+    for (int unsigned i = 0; i < 8000; i++) begin
+      int unsigned owed;
+      int unsigned blocked = 0;
+      int unsigned acts_before = bench.acts;
+      step();
+      owed = bench.owed_status(0);
+      for (int unsigned k = 0; k < BANKS_PER_RANK; k++) blocked += maint_bus.act_block[k];
+      if (owed == 1) begin
+        seen_one++;
+        acts_at_one += bench.acts - acts_before;
+      end
+      if (owed > 1) begin
+        seen_more++;
+        if (blocked != BANKS_PER_RANK)
+          bench.fail($sformatf("rank 0 owes %0d, but only %0d of its banks are closed to ACTs", owed,
+                         blocked));
+      end
+    end
+    $display("RESULT refresh_same_bank_block: %0d cycles at one owed (%0d ACT), %0d at two or more, most owed %0d",
+             seen_one, acts_at_one, seen_more, bench.max_owed_seen[0]);
+    if (seen_one == 0 || seen_more == 0 || acts_at_one == 0)
+      bench.fail("the owed count did not pass through one and two with ACTs, so the stimulus missed its purpose");
+
+    bench.lazy_refresh = 1'b0;
+    bench.background_pct = 0;
+    drain();
+    bench.check_posts();
+  endtask
+
   function automatic void expect_rfm(int unsigned set, maint_level_e level, string what);
     if (!bench.shown[0] || bench.shown_req[0].cmd != CMD_RFM || bench.shown_req[0].bank[BA_W-1:0] != set
         || maint_bus.req[0].level != level)
@@ -1737,6 +1791,7 @@ module oxl_refresh_tb;
       "refresh_behind_drfm": test_refresh_behind_drfm();
       "rfm_behind_refresh": test_rfm_behind_refresh();
       "drfm_yield": test_drfm_yield();
+      "refresh_same_bank_block": test_refresh_same_bank_block();
       "raa": test_raa();
       "sampler": test_sampler();
       "guard_reset": test_guard_reset();

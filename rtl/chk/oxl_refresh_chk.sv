@@ -73,7 +73,7 @@ module oxl_refresh_chk
     logic rfm_covers;
 
     assign refresh_covers = owed[RANK] != '0 && ref_active[RANK] &&
-        (!same_bank[RANK] || ref_set[RANK] == SET_BITS'(SET));
+        (!same_bank[RANK] || ref_set[RANK] == SET_BITS'(SET) || owed[RANK] > OWED_W'(1));
     assign rfm_covers = rfm_pending[RANK] && rfm_set[RANK] == SET_BITS'(SET);
 
     a_pending_blocks_act :
