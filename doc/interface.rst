@@ -110,7 +110,7 @@ controller therefore starts every reset in recovery:
   that the field can hold (15 + 1), so the refreshes that the reset may have
   hidden are paid before the first ACT whatever POSTPONE software had
   programmed (a refresh pending blocks ACTs in its rank). While the count is
-  above the limit in force, the refresh is urgent. After a reset in which
+  at or above the limit in force, the refresh is urgent. After a reset in which
   ``phy_init_done`` is low the count starts at 0, because the DRAM is
   initialized afterwards. In both cases the tREFI count restarts at the end
   of the reset, or at the rise of ``phy_init_done`` if it is low then.
@@ -553,11 +553,14 @@ tREFI count with it (see `Reset and recovery`_). In all-bank mode
 (``CTRL.REF_SAME_BANK`` = 0) one REFab pays one owed refresh. In same-bank
 mode one owed refresh is paid by four REFsb, one to each bank set, issued in
 set order 0 to 3, so the refreshes owed are those due minus the smallest
-count of REFsb over the four sets. A REFab pays one refresh in either mode.
+count of REFsb over the four sets. A REFab pays one refresh in either mode,
+but a rank in same-bank mode never shows one.
 Once the recovery refreshes after a reset are paid, a rank owes at most
 ``REF_CFG.POSTPONE`` + 1 refreshes at any time, so no refresh is postponed
 more than ``POSTPONE`` intervals. This holds during write drains, timing
-commits and any traffic. A rank takes a new value of REF_SAME_BANK in the
+commits and any traffic. After a write that lowers POSTPONE, the refreshes
+owed at or above the new limit are urgent, as after a reset, and the bound
+holds again once they are paid. A rank takes a new value of REF_SAME_BANK in the
 first cycle in which it shows no refresh request and has issued the same
 number of REFsb to every bank set, so a shown REFab never turns into a REFsb
 or back. Reset puts each rank in the mode that REF_SAME_BANK holds during
@@ -582,9 +585,10 @@ sets until the REFsb of set 3 brings it back to one. Closing only the next
 set at one owed refresh keeps three sets open, which is what same-bank mode
 is for. The whole rank is closed from two on because a set that takes an ACT
 and a few writes just after its REFsb stays open for tRAS and write
-recovery, about 70 cycles at the reset values, and at a short tREFI2 a rank
-that allowed this in every round would fall one refresh further behind each
-time. In either mode the refresh turns urgent when the owed count reaches
+recovery, about 70 cycles at the reset values of those parameters. At the
+tREFI2 of 96 nCK and tRFCsb of 16 nCK of the hammer-guard tests, a rank that
+allowed this in every round fell about two refreshes further behind in each
+round. At the reset tRFCsb the close is hidden under the REFsb spacing. In either mode the refresh turns urgent when the owed count reaches
 the limit.
 
 Scheduling
@@ -923,27 +927,28 @@ can be offered from the sixth cycle after the broadcast cycle of its ACT. A
 held RFM is shown urgent while the rank's refresh is urgent.
 
 A held DRFM is the one request that gives way. In the cycle in which the
-rank's refresh turns urgent, a shown DRFM is replaced by that refresh, and
-the rank is free again once the refresh has issued (in same-bank mode, once
-per REFsb), so it then takes the DRFM of its lowest-numbered pending bank.
-The bank's DRFM pending register stays set all the while, so the bank takes
-no ACT and no victim of its row gains a count. A DRFM that the scheduler had
-chosen before the change can still issue in the next cycle, and it then
-clears its register as usual. We need this because a DRFM can only issue
-once its bank has closed, which takes up to tRAS and tRP after the ACT that
-posted it, and under the hammer guard a new DRFM is posted after every ACT.
-A rank that kept its DRFM would therefore owe one refresh past the bound in
-same-bank mode at a short tREFI. A rank never shows a DRFM while it owes
-``POSTPONE`` + 1 refreshes or more.
+rank's refresh turns urgent, a shown DRFM is replaced by that refresh. The
+rank keeps taking the urgent refresh in the order above until it owes fewer
+than ``POSTPONE`` + 1 (after the REFab, or in same-bank mode after the REFsb
+that pays the refresh), and only then takes the DRFM of its lowest-numbered
+pending bank again. The bank's DRFM pending register stays set all the
+while, so the bank takes no ACT and no victim of its row gains a count. Only
+a DRFM that the scheduler had already taken as a finalist before that cycle
+can still issue. It issues within two cycles or not at all, and it clears
+its register as usual. No other DRFM of the rank issues before the refresh.
+We need this because a DRFM can only issue once its bank has closed, which
+takes up to tRAS, write recovery and tRP after the ACT that posted it, and
+under the hammer guard a new DRFM is posted after every ACT. A rank never
+shows a DRFM while it owes ``POSTPONE`` + 1 refreshes or more.
 
 A request that waits behind the shown one still closes its banks, because
 the scheduler learns of it only through act_block. In every cycle act_block
 is set for every bank covered by a pending refresh of its rank (the whole
 rank in all-bank mode, and in same-bank mode the next bank set or, from two
 owed refreshes on, the whole rank, see `Refresh`_), by a requested RFM and by a pending DRFM register, whether or
-not that request is shown. For example, a refresh that falls due while
-rank 0 shows the DRFM of bank 5 sets act_block for all 32 banks of rank 0 in
-the cycle its owed count rises. Blocked banks close as
+not that request is shown. For example, in all-bank mode a refresh that
+falls due while rank 0 shows the DRFM of bank 5 sets act_block for all 32
+banks of rank 0 in the cycle its owed count rises. Blocked banks close as
 `Scheduling`_ describes, so the shown request still issues once its own
 banks are idle, and the waiting ones follow in the order above.
 
