@@ -558,9 +558,14 @@ but a rank in same-bank mode never shows one.
 Once the recovery refreshes after a reset are paid, a rank owes at most
 ``REF_CFG.POSTPONE`` + 1 refreshes at any time, so no refresh is postponed
 more than ``POSTPONE`` intervals. This holds during write drains, timing
-commits and any traffic. After a write that lowers POSTPONE, the refreshes
-owed at or above the new limit are urgent, as after a reset, and the bound
-holds again once they are paid. A rank takes a new value of REF_SAME_BANK in the
+commits and any traffic, provided that ``POSTPONE`` intervals of T_REFI
+are longer than the time a blocked bank can stay open (tRAS, up to
+``HIT_LIMIT.MAINT_HIT`` column commands with their turnarounds, write
+recovery and tRP) plus one refresh (tRFC, or four REFsb in same-bank mode).
+A shorter T_REFI can pass the bound under traffic, because a bank opened
+just before its block then closes too late. After a write that lowers
+POSTPONE, the refreshes owed at or above the new limit are urgent, as after
+a reset, and the bound holds again once they are paid. A rank takes a new value of REF_SAME_BANK in the
 first cycle in which it shows no refresh request and has issued the same
 number of REFsb to every bank set, so a shown REFab never turns into a REFsb
 or back. Reset puts each rank in the mode that REF_SAME_BANK holds during
