@@ -8,7 +8,10 @@ localparam int unsigned GUARD_AFTER_CYCLES = 5_000;
 localparam int unsigned GUARD_POLL_CYCLES = 500;
 localparam int unsigned GUARD_END_MARGIN = 4;
 localparam int unsigned GUARD_REFI_ALL_BANK = 160;
-localparam int unsigned GUARD_REFI_SAME_BANK = 96;
+// The postponement bound needs POSTPONE intervals of tREFI to be longer than a blocked bank's
+// close plus one refresh. At POSTPONE 4 a close with reads and writes that alternate took
+// 416 nCK, so both modes run at 160 nCK.
+localparam int unsigned GUARD_REFI_SAME_BANK = 160;
 localparam int unsigned GUARD_RFC = 40;
 localparam int unsigned GUARD_RFCSB = 16;
 localparam int unsigned GUARD_MAINT = 40;
