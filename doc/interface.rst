@@ -596,6 +596,12 @@ allowed this in every round fell about two refreshes further behind in each
 round. At the reset tRFCsb the close is hidden under the REFsb spacing. In either mode the refresh turns urgent when the owed count reaches
 the limit.
 
+After a reset with the DRAM initialized, the whole rank stays closed to ACTs
+in either mode until its owed count first comes down to zero. A rank can
+take same-bank mode during recovery, for example while it shows an urgent
+RFM with 15 refreshes owed at POSTPONE 15, and per-set cover would then open
+three sets long before the recovery refreshes are paid.
+
 Scheduling
 ----------
 

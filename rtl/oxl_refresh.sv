@@ -209,7 +209,8 @@ module oxl_refresh
   // the next bank set while one refresh is owed and every set from two on,
   // because a set that takes an ACT and a few writes right after its REFsb
   // stays open for tRAS and write recovery, and at a short tREFI2 the rank
-  // would then fall one refresh further behind in every round.
+  // would then fall one refresh further behind in every round. Recovery
+  // covers the whole rank in either mode (see below).
   function automatic logic [BANKS_PER_RANK_P-1:0] refresh_cover(
       input logic [OWED_W-1:0] owed, input logic per_set, input logic [SET_W-1:0] set);
     for (int i = 0; i < BANKS_PER_RANK_P; i++) begin
@@ -227,6 +228,8 @@ module oxl_refresh
     logic   [BANKS_PER_RANK_P-1:0] ref_block_q;
     logic                          active_q;
     logic                          active_d;
+    logic                          recovery_q;
+    logic                          recovery_d;
     logic                          paid;
     logic                          set_seen;
     logic   [          OWED_W-1:0] urgent_at;
@@ -278,21 +281,30 @@ module oxl_refresh
     // Requested refresh, whenever one is owed
     assign active_d = owed_d != '0;
 
+    // Recovery refreshes. After a reset with the DRAM initialized the whole
+    // rank stays closed to ACTs until the owed count first reaches zero,
+    // also if the rank takes same-bank mode on the way. The mode can change
+    // while an urgent RFM is shown, and per-set cover would then open three
+    // sets with up to 15 refreshes still owed.
+    assign recovery_d = recovery_q && owed_d != '0;
+
     // The ACT block of the requested refresh is registered from the next
     // count, mode and set, so it moves in the same edge as they do.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         owed_q[r]   <= owed_reset;
         active_q    <= owed_reset != '0;
+        recovery_q  <= owed_reset != '0;
         set_q       <= '0;
         same_bank_q <= cfg.cfg.ref_same_bank;
-        ref_block_q <= refresh_cover(owed_reset, cfg.cfg.ref_same_bank, '0);
+        ref_block_q <= refresh_cover(owed_reset, 1'b0, '0);
       end else begin
         owed_q[r]   <= owed_d;
         active_q    <= active_d;
+        recovery_q  <= recovery_d;
         set_q       <= set_d;
         same_bank_q <= same_bank_d;
-        ref_block_q <= refresh_cover(active_d ? owed_d : '0, same_bank_d, set_d);
+        ref_block_q <= refresh_cover(active_d ? owed_d : '0, same_bank_d && !recovery_d, set_d);
       end
     end
 

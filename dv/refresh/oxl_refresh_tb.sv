@@ -239,6 +239,7 @@ module oxl_refresh_tb;
     int unsigned rfm_history[RANKS][HISTORY];
     int unsigned max_owed_seen[RANKS];
     bit          recovered[RANKS];
+    bit          recovering[RANKS];
     bit          batch[RANKS];
     int unsigned owed_mismatches = 0;
     int unsigned owed_start = OWED_RESET;
@@ -290,6 +291,7 @@ module oxl_refresh_tb;
         issue_at[r] = 0;
         max_owed_seen[r] = 0;
         recovered[r] = 1'b0;
+        recovering[r] = dram_ready;
         batch[r] = 1'b0;
         acted[r] = dram_ready;
         guard_on[r] = dram_ready;
@@ -680,6 +682,7 @@ module oxl_refresh_tb;
           fail($sformatf("rank %0d: STATUS.GUARD reads %0d, the reference guard is %0s", r,
                          st.guard[r], guard_on[r] ? "on" : "off"));
         if (owed <= limit_of_postpone()) recovered[r] = 1'b1;
+        if (owed == 0) recovering[r] = 1'b0;
         if (recovered[r] && owed > max_owed_seen[r]) max_owed_seen[r] = owed;
         if (cfg.ref_enable && recovered[r] && owed > limit_of_postpone())
           fail($sformatf("rank %0d owes %0d refreshes, limit %0d", r, owed, limit_of_postpone()));
@@ -823,6 +826,7 @@ module oxl_refresh_tb;
       int unsigned owed = owed_status(r);
       int unsigned set = set_of(k);
       if (!cfg.ref_enable || owed == 0) return 1'b0;
+      if (recovering[r]) return 1'b1;
       if (!rank_same_bank[r]) return batch[r];
       return owed > 1 || set == refsb_next[r];
     endfunction
@@ -1434,6 +1438,51 @@ module oxl_refresh_tb;
     bench.check_posts();
   endtask
 
+  // Recovery in same-bank mode. At POSTPONE 15 the reset count is urgent for one REFab only, the
+  // recovery RFMs then go first, and the rank takes same-bank mode while it owes 15. Every bank
+  // of the rank must stay closed to ACTs until the count first reaches zero.
+  task automatic test_refresh_recovery_same_bank();
+    int unsigned guard = 0;
+    int unsigned owed_at_mode = 0;
+    int unsigned open_cycles = 0;
+    int unsigned refsb_before = 0;
+    int unsigned paid;
+    default_config();
+    cfg.ref_postpone = 4'd15;
+    cfg.rfm_enable = 1'b1;
+    tim.refi = 16'd800;
+    reset_unit(1'b1);
+    bench.maint_delay_max = 2;
+    cfg.ref_same_bank = 1'b1;
+    bench.background_pct = 40;
+    run(2);
+    // STATUS lags the count by one cycle, so each block is judged against the next status
+    while (bench.owed_status(0) != 0 && guard < 100_000) begin
+      int unsigned blocked = 0;
+      for (int unsigned k = 0; k < BANKS_PER_RANK; k++) blocked += maint_bus.act_block[k];
+      step();
+      guard++;
+      if (owed_at_mode == 0 && bench.rank_same_bank[0]) owed_at_mode = bench.owed_status(0);
+      if (bench.owed_status(0) != 0 && blocked != BANKS_PER_RANK) open_cycles++;
+    end
+    for (int unsigned s = 0; s < SETS; s++) refsb_before += bench.refsb_count[0][s];
+    paid = bench.refreshes_paid(0);
+    $display("RESULT refresh_recovery_same_bank: same-bank mode taken at %0d owed, %0d REFsb and %0d refreshes paid in recovery, %0d cycles with a bank open",
+             owed_at_mode, refsb_before, paid, open_cycles);
+    if (guard == 100_000) bench.fail("rank 0 never paid its recovery refreshes");
+    if (owed_at_mode < 2 || refsb_before == 0)
+      bench.fail("rank 0 did not take same-bank mode with refreshes owed, so the stimulus missed its purpose");
+    if (open_cycles != 0)
+      bench.fail($sformatf("rank 0 had a bank open to ACTs in %0d cycles of its recovery", open_cycles));
+    if (paid < OWED_RESET) bench.fail($sformatf("rank 0 left recovery after %0d refreshes", paid));
+
+    run(4000);
+    if (bench.acts == 0) bench.fail("no ACT after the recovery");
+    bench.background_pct = 0;
+    drain();
+    bench.check_posts();
+  endtask
+
   function automatic void expect_rfm(int unsigned set, maint_level_e level, string what);
     if (!bench.shown[0] || bench.shown_req[0].cmd != CMD_RFM || bench.shown_req[0].bank[BA_W-1:0] != set
         || maint_bus.req[0].level != level)
@@ -1792,6 +1841,7 @@ module oxl_refresh_tb;
       "rfm_behind_refresh": test_rfm_behind_refresh();
       "drfm_yield": test_drfm_yield();
       "refresh_same_bank_block": test_refresh_same_bank_block();
+      "refresh_recovery_same_bank": test_refresh_recovery_same_bank();
       "raa": test_raa();
       "sampler": test_sampler();
       "guard_reset": test_guard_reset();

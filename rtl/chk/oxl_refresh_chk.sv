@@ -63,8 +63,21 @@ module oxl_refresh_chk
   assert property (@(posedge clk) disable iff (!rst_n) act_seen |-> !in_flight[cmd_flat])
   else $error("ACT to bank %0d while its last ACT is still in the table", cmd_flat);
 
+  // Recovery refreshes, owed from a reset with the DRAM initialized until the
+  // count first reaches zero
+  logic [RANKS_P-1:0] recovery_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recovery_q <= {RANKS_P{phy_init_done}};
+    end else begin
+      for (int r = 0; r < RANKS_P; r++) if (owed[r] == '0) recovery_q[r] <= 1'b0;
+    end
+  end
+
   // Every bank covered by a pending request is closed to ACTs, whether or
-  // not its rank shows that request
+  // not its rank shows that request. Recovery covers the whole rank in
+  // either mode.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_cover
     localparam int unsigned RANK = b / BANKS_PER_RANK_P;
     localparam int unsigned SET = b % SETS;
@@ -73,7 +86,8 @@ module oxl_refresh_chk
     logic rfm_covers;
 
     assign refresh_covers = owed[RANK] != '0 && ref_active[RANK] &&
-        (!same_bank[RANK] || ref_set[RANK] == SET_BITS'(SET) || owed[RANK] > OWED_W'(1));
+        (!same_bank[RANK] || recovery_q[RANK] || ref_set[RANK] == SET_BITS'(SET) ||
+         owed[RANK] > OWED_W'(1));
     assign rfm_covers = rfm_pending[RANK] && rfm_set[RANK] == SET_BITS'(SET);
 
     a_pending_blocks_act :
