@@ -240,6 +240,7 @@ module oxl_refresh_tb;
     int unsigned max_owed_seen[RANKS];
     bit          recovered[RANKS];
     bit          recovering[RANKS];
+    int unsigned limit_seen[RANKS];
     bit          batch[RANKS];
     int unsigned owed_mismatches = 0;
     int unsigned owed_start = OWED_RESET;
@@ -292,6 +293,7 @@ module oxl_refresh_tb;
         max_owed_seen[r] = 0;
         recovered[r] = 1'b0;
         recovering[r] = dram_ready;
+        limit_seen[r] = limit_of_postpone();
         batch[r] = 1'b0;
         acted[r] = dram_ready;
         guard_on[r] = dram_ready;
@@ -681,6 +683,9 @@ module oxl_refresh_tb;
         if (now >= guard_check_from[r] && mode_settled(r) && st.guard[r] != guard_on[r])
           fail($sformatf("rank %0d: STATUS.GUARD reads %0d, the reference guard is %0s", r,
                          st.guard[r], guard_on[r] ? "on" : "off"));
+        // A lower POSTPONE leaves the count above the new limit until it is paid, as a reset does
+        if (limit_of_postpone() < limit_seen[r] && owed > limit_of_postpone()) recovered[r] = 1'b0;
+        limit_seen[r] = limit_of_postpone();
         if (owed <= limit_of_postpone()) recovered[r] = 1'b1;
         if (owed == 0) recovering[r] = 1'b0;
         if (recovered[r] && owed > max_owed_seen[r]) max_owed_seen[r] = owed;
@@ -1483,6 +1488,45 @@ module oxl_refresh_tb;
     bench.check_posts();
   endtask
 
+  // A lower POSTPONE with refreshes owed above the new limit. They turn urgent at once, and the
+  // limit holds again once they are paid.
+  task automatic test_postpone_lowered();
+    int unsigned guard = 0;
+    default_config();
+    tim.refi = 16'd400;
+    reset_unit(1'b0);
+    bench.maint_delay_max = 0;
+    bench.lazy_refresh = 1'b1;
+    bench.background_pct = 30;
+    while (bench.owed_status(0) < bench.limit_of_postpone() && guard < 10_000) begin
+      step();
+      guard++;
+    end
+    if (bench.owed_status(0) != bench.limit_of_postpone())
+      bench.fail($sformatf("rank 0 owes %0d, the climb to the limit failed", bench.owed_status(0)));
+    cfg.ref_postpone = 4'd0;
+    step();
+    $display("RESULT postpone_lowered: rank 0 owes %0d at limit %0d and shows %s", bench.owed_status(0),
+             bench.limit_of_postpone(), bench.request_text(maint_bus.req[0]));
+    if (maint_bus.req[0].cmd != CMD_REFAB || maint_bus.req[0].level != MAINT_URGENT)
+      bench.fail("the refreshes above the new limit are not urgent");
+
+    guard = 0;
+    while (bench.owed_status(0) > bench.limit_of_postpone() && guard < 10_000) begin
+      step();
+      guard++;
+    end
+    if (!bench.recovered[0]) bench.fail("rank 0 never came down to the new limit");
+    bench.max_owed_seen[0] = 0;
+    run(6000);
+    $display("RESULT postpone_lowered: at most %0d owed after the count came down, limit %0d",
+             bench.max_owed_seen[0], bench.limit_of_postpone());
+    bench.lazy_refresh = 1'b0;
+    bench.background_pct = 0;
+    drain();
+    bench.check_posts();
+  endtask
+
   function automatic void expect_rfm(int unsigned set, maint_level_e level, string what);
     if (!bench.shown[0] || bench.shown_req[0].cmd != CMD_RFM || bench.shown_req[0].bank[BA_W-1:0] != set
         || maint_bus.req[0].level != level)
@@ -1842,6 +1886,7 @@ module oxl_refresh_tb;
       "drfm_yield": test_drfm_yield();
       "refresh_same_bank_block": test_refresh_same_bank_block();
       "refresh_recovery_same_bank": test_refresh_recovery_same_bank();
+      "postpone_lowered": test_postpone_lowered();
       "raa": test_raa();
       "sampler": test_sampler();
       "guard_reset": test_guard_reset();

@@ -185,12 +185,21 @@ module oxl_refresh_chk
 
     // A reset with the DRAM initialized leaves 16 owed, above the bound, and
     // ticks may add to that until the recovery refreshes have brought the
-    // count down to the bound
-    logic recovered_q;
+    // count down to the bound. A lower POSTPONE that leaves the count above
+    // the new bound disarms the check in the same way until it is paid.
+    logic [OWED_W-1:0] bound_q;
+    logic              lowered;
+    logic              recovered_q;
+    logic              armed;
+
+    assign lowered = bound < bound_q && owed[r] > bound;
+    assign armed = recovered_q && !lowered;
 
     always_ff @(posedge clk) begin
+      bound_q <= bound;
       if (!rst_n) recovered_q <= 1'b0;
       else if (owed[r] <= bound) recovered_q <= 1'b1;
+      else if (lowered) recovered_q <= 1'b0;
     end
 
     a_owed_reset :
@@ -200,7 +209,7 @@ module oxl_refresh_chk
     // Once recovered, no tick may take a rank past POSTPONE + 1 owed
     // refreshes
     a_owed_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) recovered_q && owed[r] > $past(
+    assert property (@(posedge clk) disable iff (!rst_n) armed && owed[r] > $past(
         owed[r]
     ) |-> owed[r] <= bound)
     else $error("rank %0d owes %0d refreshes, bound %0d", r, owed[r], bound);
