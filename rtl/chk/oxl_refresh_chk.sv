@@ -63,8 +63,21 @@ module oxl_refresh_chk
   assert property (@(posedge clk) disable iff (!rst_n) act_seen |-> !in_flight[cmd_flat])
   else $error("ACT to bank %0d while its last ACT is still in the table", cmd_flat);
 
+  // Recovery refreshes, owed from a reset with the DRAM initialized until the
+  // count first reaches zero
+  logic [RANKS_P-1:0] recovery_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recovery_q <= {RANKS_P{phy_init_done}};
+    end else begin
+      for (int r = 0; r < RANKS_P; r++) if (owed[r] == '0) recovery_q[r] <= 1'b0;
+    end
+  end
+
   // Every bank covered by a pending request is closed to ACTs, whether or
-  // not its rank shows that request
+  // not its rank shows that request. Recovery covers the whole rank in
+  // either mode.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_cover
     localparam int unsigned RANK = b / BANKS_PER_RANK_P;
     localparam int unsigned SET = b % SETS;
@@ -73,7 +86,8 @@ module oxl_refresh_chk
     logic rfm_covers;
 
     assign refresh_covers = owed[RANK] != '0 && ref_active[RANK] &&
-        (!same_bank[RANK] || ref_set[RANK] == SET_BITS'(SET) || owed[RANK] > OWED_W'(1));
+        (!same_bank[RANK] || recovery_q[RANK] || ref_set[RANK] == SET_BITS'(SET) ||
+         owed[RANK] > OWED_W'(1));
     assign rfm_covers = rfm_pending[RANK] && rfm_set[RANK] == SET_BITS'(SET);
 
     a_pending_blocks_act :
@@ -171,12 +185,21 @@ module oxl_refresh_chk
 
     // A reset with the DRAM initialized leaves 16 owed, above the bound, and
     // ticks may add to that until the recovery refreshes have brought the
-    // count down to the bound
-    logic recovered_q;
+    // count down to the bound. A lower POSTPONE that leaves the count above
+    // the new bound disarms the check in the same way until it is paid.
+    logic [OWED_W-1:0] bound_q;
+    logic              lowered;
+    logic              recovered_q;
+    logic              armed;
+
+    assign lowered = bound < bound_q && owed[r] > bound;
+    assign armed = recovered_q && !lowered;
 
     always_ff @(posedge clk) begin
+      bound_q <= bound;
       if (!rst_n) recovered_q <= 1'b0;
       else if (owed[r] <= bound) recovered_q <= 1'b1;
+      else if (lowered) recovered_q <= 1'b0;
     end
 
     a_owed_reset :
@@ -186,7 +209,7 @@ module oxl_refresh_chk
     // Once recovered, no tick may take a rank past POSTPONE + 1 owed
     // refreshes
     a_owed_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) recovered_q && owed[r] > $past(
+    assert property (@(posedge clk) disable iff (!rst_n) armed && owed[r] > $past(
         owed[r]
     ) |-> owed[r] <= bound)
     else $error("rank %0d owes %0d refreshes, bound %0d", r, owed[r], bound);
