@@ -9,7 +9,7 @@ localparam int unsigned DENSE_ROB_LINES = 64;
 // Stimulus knobs, with plusargs of the same names for exploring denser mixes
 int unsigned dense_readers = 6;
 int unsigned dense_rob_cap = 10;
-int unsigned dense_wr_max = 32;
+int unsigned dense_wr_max = 255;
 int unsigned dense_rd_min = 255;
 int unsigned dense_rd_age = 1024;
 int unsigned dense_writers = 8;
@@ -42,14 +42,13 @@ always @(posedge clk) begin
   end
 end
 
-// Row-hit read bursts of 16 lines, two outstanding per requester. Requester r keeps to rank
-// r mod 2 and bank group r / 2, alternating between banks 0 and 3 of the group, so that both
-// ranks always hold reads of several bank groups.
+// Row-hit read bursts of 16 lines on both ranks, two outstanding per requester. Requester r
+// reads bank group r of both ranks, and the rank of each new burst alternates over all
+// requesters' bursts.
 task automatic dense_read_streams();
   int unsigned column[2 * DENSE_MAX_READERS];
   int unsigned row[2 * DENSE_MAX_READERS];
-  int unsigned next[DENSE_MAX_READERS];
-  foreach (next[r]) next[r] = 0;
+  int unsigned next = 0;
   for (int unsigned s = 0; s < 2 * DENSE_MAX_READERS; s++) begin
     column[s] = 0;
     row[s] = 24000 + 64 * s;
@@ -57,28 +56,27 @@ task automatic dense_read_streams();
   while (!hold_stop) begin
     for (int unsigned r = 0; r < dense_readers; r++) begin
       if (model.outstanding_reads_of(r) < 2 && u_axi.ar_backlog() < 2) begin
-        int unsigned s = 2 * r + next[r] % 2;
+        int unsigned s = 2 * r + next % 2;
         u_axi.read(8'(r) | 8'(rand_below(4) << 3),
-                   line_addr(make_line(r % 2, 4 * (r / 2) + 3 * (s % 2), row[s], column[s])),
-                   8'd15);
+                   line_addr(make_line(s % 2, 4 * (s / 2), row[s], column[s])), 8'd15);
         column[s] += 16;
         if (column[s] == 128) begin
           column[s] = 0;
           row[s]++;
         end
-        next[r]++;
+        next++;
       end
     end
     @(posedge clk);
   end
 endtask
 
-// Row-hit write bursts of 8 full lines on both ranks, bank 1 of groups 4 to 7, with at most one
-// burst of W beats queued ahead of a target's beat
+// Row-hit write bursts of 8 full lines on both ranks, bank 1 of groups 4 to 7, with at most
+// eleven W beats queued ahead of a target's beat
 task automatic dense_write_stream();
   int unsigned n = 0;
   while (!hold_stop) begin
-    if (dense_writers != 0 && u_axi.aw_backlog() < 2 && u_axi.w_queue.size() < 8) begin
+    if (dense_writers != 0 && u_axi.aw_backlog() < 2 && u_axi.w_queue.size() < 4) begin
       data_t data_list[$];
       strb_t strb_list[$];
       int unsigned stream = n % dense_writers;

@@ -8,13 +8,14 @@
 // hold it at the end.
 //
 // A W2 that is accepted where it is first presented cannot sit 5 or 6 cycles before the WR.
-// The WR reaches the PHY four cycles after its bank candidate is formed from the host's
-// eligibility register (bank candidate, group step, rank step and issue stage, as for a read in
-// the interface specification's read latency table), and a beat's compare in cycle x clears
-// that register in x + 1 and x + 2, so a coalescing beat there moves the WR later. A second
-// phase reaches those offsets with a W2 that the write queue holds because every slot is in
-// use: row-miss writes to one bank of the other rank fill the queue ahead of W1, and W2 waits
-// for the slot that W1's WR frees.
+// From 5 cycles before the WR reaches the PHY the WR is chosen and a beat to its line is held,
+// and a beat compared 6 cycles before clears the eligibility that the WR would be chosen from,
+// so it coalesces and the WR moves one cycle later. The drift correction of the first phase
+// also steps over -5 after such a trial. A second phase therefore aims W2 from 9 to 2 cycles
+// before a WR at a fixed delay, with row-miss writes to one bank of the other rank filling
+// every write-queue slot ahead of W1. It reaches -5 with W2 held until W1's WR has freed its
+// slot. It has not reached -6, because a beat that coalesces is accepted there although every
+// slot is in use.
 localparam int WR_CHOICE_EARLY = 10;
 localparam int WR_CHOICE_LATE = 6;
 localparam int WR_CHOICE_FULL_FIRST = -6;
