@@ -459,8 +459,8 @@ Read latency
 A read to a closed bank passes the stages below when nothing else competes
 for them. Cycle 0 is the cycle in which ``s_axi_arvalid`` is high and the AR
 handshake takes place, and each stage ends at the register named. The ACT is
-placed at phase 0 of cycle 7, so tRCD (39 nCK) first allows the RD at phase 3
-of cycle 16. ``RD_LATENCY`` is at its reset value of 16.
+placed at phase 0 of cycle 8, so tRCD (39 nCK) first allows the RD at phase 3
+of cycle 17. ``RD_LATENCY`` is at its reset value of 16.
 
 .. list-table::
    :header-rows: 1
@@ -477,56 +477,86 @@ of cycle 16. ``RD_LATENCY`` is at its reset value of 16.
      - oxl_host
      - 1
      - 2
-   * - forward compare, request port and map (descriptor register)
-     - oxl_host, oxl_map
+   * - forward compare, read request register
+     - oxl_host
      - 1
      - 3
+   * - map, descriptor register
+     - oxl_map
+     - 1
+     - 4
    * - read offered on arrival at its bank, bank candidate register
      - oxl_sched
      - 1
-     - 4
+     - 5
    * - group step of the arbitration tree
      - oxl_sched
      - 1
-     - 5
+     - 6
    * - rank step, finalist registers
      - oxl_sched
      - 1
-     - 6
+     - 7
    * - issue stage, broadcast register (ACT on slot 0)
      - oxl_timing
      - 1
-     - 7
+     - 8
    * - tRCD, ACT to RD on slot 1
      - DRAM
      - 9
-     - 16
+     - 17
    * - PHY read latency, RD to ``phy_rd_valid``
      - PHY
      - 16
-     - 32
+     - 33
    * - return FIFO, head matched in the cycle of the valid
      - oxl_host
      - 0
-     - 32
+     - 33
    * - decoder input register and fast path
      - oxl_ecc
      - 2
-     - 34
+     - 35
    * - reorder-buffer bypass into the R queue
      - oxl_host
      - 1
-     - 35
+     - 36
    * - R channel, ``s_axi_rvalid`` from the R queue with ``s_axi_rready`` high
      - oxl_host
      - 0
-     - 35
+     - 36
 
-The unloaded latency is therefore 35 cycles from ARVALID to RVALID. The RD
+The unloaded latency is therefore 36 cycles from ARVALID to RVALID. The RD
 candidate is formed while tRCD runs, so the tree adds nothing after the ACT.
-The descriptor register of oxl_map is the only boundary register on this
-path that the units' own stages do not already contain. Output registers
-that oxl_host may add on its R channel will add their cycles here.
+The read request register of oxl_host and the descriptor register of oxl_map
+are the two boundary registers on this path that the units' own stages do
+not already contain. Output registers that oxl_host may add on its R channel
+will add their cycles here.
+
+A line that cannot take the bypass waits in its reorder-buffer slot for the
+R pick. That happens to a forwarded read, to a line decoded while an older
+line of its ARID still waits, and to a line that finds the R queue full.
+The pick is registered a cycle ahead of the reorder-buffer read, so such a
+line takes the stages below, counted from the cycle ``c`` in which its slot
+is ready and heads its ARID chain. While a pick is taken, the next slot of
+the same chain can already be picked, so one ARID still leaves a beat a
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycles
+     - done in cycle
+   * - R pick register
+     - 1
+     - ``c + 1``
+   * - reorder-buffer read, in-flight register
+     - 1
+     - ``c + 2``
+   * - R queue, ``s_axi_rvalid`` with ``s_axi_rready`` high
+     - 1
+     - ``c + 3``
 
 A read waits longer than this when its rank is busy. All-bank refresh takes
 a rank for tRFC (708 nCK, 177 cycles) once per tREFI (2,340 cycles), so a
@@ -537,8 +567,8 @@ same read also waits behind ACTs of its rank (tRRD and tFAW), an open row of
 another request in its bank (tRTP or write recovery, then tRP) and older
 candidates in the arbitration tree. Test ``unloaded_read_latency`` (run by
 ``make test-top``) measured a mean of 43.5 cycles, a minimum of 34 and a
-maximum of 212 before the map register was added. Its minimum is this budget
-less that register, and its maximum is the minimum plus tRFC and one cycle of
+maximum of 212 before the two boundary registers were added. Its minimum is
+this budget less those registers, and its maximum is the minimum plus tRFC and one cycle of
 ACT phase, which fits a read that met a REFab as it arrived. How much of the
 mean each cause carries has not been traced.
 
@@ -1569,8 +1599,12 @@ and ``AxQOS`` are ignored.
 The write queue holds 32 lines. The slot that the next new line will take is
 chosen one cycle ahead, from the slot states of the cycle before, so a slot
 freed by its WR broadcast in cycle ``c`` (or dropped after a cancel) can take
-a new line from cycle ``c + 2``. While every slot is in use, WREADY therefore
-rises one cycle after the first cycle in which a slot is free. Scrub requests
+a new line from cycle ``c + 2``. While every slot is in use, a beat that
+needs a new slot therefore waits with WREADY low until one cycle after the
+first cycle in which a slot is free. A beat to a line that has an unissued
+slot coalesces into that slot and needs no free one, so it is accepted while
+every slot is in use, unless one of its holds (see `Ordering contract`_)
+applies. Scrub requests
 are taken into a one-entry register of the host and meet the write queue
 from the cycle after their handshake, in every other cycle while they wait.
 A read that forwards from a slot whose merge or W beat is still on its way
