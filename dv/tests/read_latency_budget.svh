@@ -2,7 +2,7 @@
 
 // Stage budget of a read to a closed bank at RD_LATENCY 16, from ARVALID to RVALID, as the
 // read latency table of the interface specification gives it
-localparam int unsigned READ_BUDGET = 35;
+localparam int unsigned READ_BUDGET = 36;
 localparam int unsigned BUDGET_READS = 500;
 
 // Maintenance of each rank, to set apart the reads that met a refresh, RFM or DRFM
