@@ -326,10 +326,12 @@ endfunction
 // Figure against the nominal refresh ceiling of the mode and the one of the window measured,
 // then the ACT slots of each rank
 function automatic void report_ceilings(string label, real percent, bit same_bank);
+  string mode = "all-bank";
   real nominal = refresh_ceiling(timing_active, same_bank);
   real window = window_ceiling(timing_active);
+  if (same_bank) mode = "same-bank";
   $display("RESULT %s: %0.1f%% of the bound is %0.1f%% of the %s refresh ceiling of %0.1f%% and %0.1f%% of the window's ceiling of %0.1f%% (%0d and %0d REFab in %0d cycles, tRFC %0d, tRC %0d, tREFI %0d nCK)",
-           label, percent, 100.0 * percent / nominal, same_bank ? "same-bank" : "all-bank", nominal,
+           label, percent, 100.0 * percent / nominal, mode, nominal,
            100.0 * percent / window, window, refabs_in_window(0), refabs_in_window(1),
            window_end - window_start, timing_active.rfc, timing_active.rc, timing_active.refi);
   act_slots_report(label);
