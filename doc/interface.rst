@@ -267,14 +267,8 @@ phase 3 leaves only phases 1 to 3 of the next cycle.
 
 Within the rules, the choice of command and phase is free, and tests must
 not depend on it. We place each command at its earliest legal phase. When a
-row and a column command share a cycle, the column command normally keeps
-its earliest phase and the row command takes the earliest one left. At a set
-whose activation bound lies below the data-bus ceiling, which is when
-4 x RANKS x (4 + tRANK) < max(tFAW, 4 x tRRD_S), ACT slots are the scarce
-resource instead. There an ACT keeps its earliest phase, the column command
-takes the earliest phase left, and a column command that would leave the
-best ACT finalist no phase at all stays unissued in that cycle. At tFAW 64,
-tRRD_S 16 and tRANK 2 nCK with two ranks, 48 < 64, so the ACT goes first.
+row and a column command share a cycle, the column command keeps its
+earliest phase and the row command takes the earliest one left.
 
 Slot 1 stays empty in a cycle given to a column bubble, which a forward copy
 asks for after HOST_CFG.FWD_WAIT cycles (counted in CNT_BUBBLE). A bubble is

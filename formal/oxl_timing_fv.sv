@@ -116,9 +116,8 @@ module oxl_timing_fv
   oxl_cfg_if cfg ();
 
   // The set is taken with tRANK 0 or 1, fixed at reset. At tRANK 0 the
-  // activation bound of one rank lies below the data-bus ceiling, so both
-  // phase policies of the issue stage are proved. One rank never uses tRANK
-  // for a rule.
+  // activation bound of one rank lies below the data-bus ceiling, which
+  // changes the readiness report. One rank never uses tRANK for a rule.
   logic    act_bound_q;
   timing_t timing_set;
 

@@ -98,8 +98,7 @@ module oxl_timing
 
   // Activation-bound set: the ranks' ACT rate under tFAW and tRRD_S lies
   // below one burst per burst and rank turnaround on the data bus. Only the
-  // issue stage's choice of phases depends on it, never legality, so it may
-  // lag a commit.
+  // readiness report depends on it, never legality, so it may lag a commit.
   logic        act_first_q;
   logic [11:0] act_window;
   logic [11:0] bus_window;
@@ -480,7 +479,6 @@ module oxl_timing
       .clk              (clk),
       .rst_n            (rst_n),
       .enable           (issue_enable),
-      .act_first        (act_first_q),
       .fin              (cand.fin),
       .bubble_req       (issue.bubble_req),
       .wr_inflight      (wq.inflight),

@@ -4,11 +4,9 @@
 // next cycle, built from bank, bank-group and rank masks that already count
 // the commands on the broadcast now. The column slot takes its best legal
 // finalist, and the row slot then takes its best finalist that can share the
-// cycle with it at least 2 nCK apart. At a set whose activation bound lies
-// below the data-bus ceiling, an ACT keeps its earliest phase instead and
-// may take the cycle from the column command. A column bubble granted to
-// the host, or a WR whose write-queue slot has a W beat in flight, leaves
-// the column finalist unissued. Both commands and every finalist's result are
+// cycle with it at least 2 nCK apart. A column bubble granted to the host, or
+// a WR whose write-queue slot has a W beat in flight, leaves the column
+// finalist unissued. Both commands and every finalist's result are
 // registered, so they appear together in the next cycle.
 module oxl_timing_issue
   import oxl_pkg::*;
@@ -19,13 +17,12 @@ module oxl_timing_issue
     parameter  int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
     localparam int unsigned BANKS_PER_RANK_P  = BANK_GROUPS_P * BANKS_PER_GROUP_P
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   enable,
-    input logic                                   act_first,
-    input cand_t [ RANKS_P-1:0][FIN_PER_RANK-1:0] fin,
-    input logic                                   bubble_req,
-    input logic  [WQ_DEPTH-1:0]                   wr_inflight,
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  enable,
+    input cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] fin,
+    input logic                                  bubble_req,
+    input logic  [       WQ_DEPTH-1:0]           wr_inflight,
 
     // Bank, group and rank state including the current broadcast
     input logic     [      RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            open_now,
@@ -70,18 +67,11 @@ module oxl_timing_issue
   endfunction
 
   // Phases of a row and a column command sharing one cycle, at least
-  // CMD_BUS_NCK apart. Result {ok, q0, q1}. The column command takes its
-  // earliest phase and the row command the earliest one left, unless
-  // row_first, which gives the row command its earliest phase instead.
-  function automatic logic [2*PHASE_W:0] pair_phases(input phases_t row_ok, input phases_t col_ok,
-                                                     input logic row_first);
+  // CMD_BUS_NCK apart, earliest column phase first. Result {ok, q0, q1}.
+  function automatic logic [2*PHASE_W:0] pair_phases(input phases_t row_ok, input phases_t col_ok);
     pair_phases = '0;
-    for (int outer = PHASES - 1; outer >= 0; outer--) begin
-      for (int inner = PHASES - 1; inner >= 0; inner--) begin
-        int q0;
-        int q1;
-        q0 = row_first ? outer : inner;
-        q1 = row_first ? inner : outer;
+    for (int q1 = PHASES - 1; q1 >= 0; q1--) begin
+      for (int q0 = PHASES - 1; q0 >= 0; q0--) begin
         if (row_ok[q0] && col_ok[q1] && (q0 - q1 >= int'(CMD_BUS_NCK) ||
                                          q1 - q0 >= int'(CMD_BUS_NCK))) begin
           pair_phases = {1'b1, PHASE_W'(q0), PHASE_W'(q1)};
@@ -323,24 +313,15 @@ module oxl_timing_issue
   // Row choice for every column outcome (option RANKS_P: no column command),
   // computed in parallel and picked by the column choice to keep the two
   // selections off one serial path.
-  // When the activation bound lies below the data-bus ceiling (act_first),
-  // ACT slots are the scarce resource: every ACT placed late delays the
-  // rank's next tRRD_S and tFAW window for good, while the data bus has room
-  // to absorb a later CAS. An ACT then keeps its earliest phase beside a
-  // column command, and a column command that leaves the best ACT no phase
-  // at all gives the cycle up to it.
-  logic [ROW_FINALISTS-1:0]                                 row_act;
   logic [ROW_FINALISTS-1:0][      RANKS_P-1:0][2*PHASE_W:0] pair;
   logic [        RANKS_P:0][ROW_FINALISTS-1:0]              row_fits;
   logic [        RANKS_P:0][ROW_FINALISTS-1:0]              row_pick;
   logic [ROW_FINALISTS-1:0]                                 row_sel;
-  logic [        RANKS_P:0]                                 issue_option;
 
   always_comb begin
     for (int i = 0; i < ROW_FINALISTS; i++) begin
-      row_act[i] = act_first && row_cand[i].cmd == CMD_ACT;
       for (int c = 0; c < RANKS_P; c++) begin
-        pair[i][c] = pair_phases(row_ok[i], col_ok[c], row_act[i]);
+        pair[i][c] = pair_phases(row_ok[i], col_ok[c]);
         // A PRE beside a CAS to its own bank would cut the CAS off, so the
         // column command keeps the cycle.
         if (row_cand[i].cmd == CMD_PRE && row_rank(
@@ -353,6 +334,7 @@ module oxl_timing_issue
       row_fits[RANKS_P][i] = |row_ok[i];
     end
 
+    row_sel = '0;
     for (int o = 0; o <= RANKS_P; o++) begin
       for (int i = 0; i < ROW_FINALISTS; i++) begin
         row_pick[o][i] = row_fits[o][i];
@@ -360,19 +342,7 @@ module oxl_timing_issue
           if (j != i && row_fits[o][j] && !row_beats[i][j]) row_pick[o][i] = 1'b0;
         end
       end
-    end
-
-    issue_option = col_option;
-    for (int c = 0; c < RANKS_P; c++) begin
-      if (col_sel[c] && |(row_pick[RANKS_P] & row_act & ~row_fits[c])) begin
-        issue_option = '0;
-        issue_option[RANKS_P] = 1'b1;
-      end
-    end
-
-    row_sel = '0;
-    for (int o = 0; o <= RANKS_P; o++) begin
-      if (issue_option[o]) row_sel = row_sel | row_pick[o];
+      if (col_option[o]) row_sel = row_sel | row_pick[o];
     end
   end
 
@@ -387,13 +357,13 @@ module oxl_timing_issue
     col_phase = '0;
     issued_d  = '0;
     for (int c = 0; c < RANKS_P; c++) begin
-      if (issue_option[c]) col_phase = col_phase | first_phase(col_ok[c]);
+      if (col_sel[c]) col_phase = col_phase | first_phase(col_ok[c]);
     end
     for (int i = 0; i < ROW_FINALISTS; i++) begin
       if (row_sel[i]) begin
-        if (!issue_option[RANKS_P]) begin
+        if (!col_option[RANKS_P]) begin
           for (int c = 0; c < RANKS_P; c++) begin
-            if (issue_option[c]) begin
+            if (col_sel[c]) begin
               row_phase = row_phase | pair[i][c][2*PHASE_W-1:PHASE_W];
             end
           end
@@ -402,11 +372,11 @@ module oxl_timing_issue
         end
       end
     end
-    if (|row_sel && !issue_option[RANKS_P]) begin
+    if (|row_sel && !col_option[RANKS_P]) begin
       col_phase = '0;
       for (int i = 0; i < ROW_FINALISTS; i++) begin
         for (int c = 0; c < RANKS_P; c++) begin
-          if (row_sel[i] && issue_option[c]) col_phase = col_phase | pair[i][c][PHASE_W-1:0];
+          if (row_sel[i] && col_sel[c]) col_phase = col_phase | pair[i][c][PHASE_W-1:0];
         end
       end
     end
@@ -426,7 +396,7 @@ module oxl_timing_issue
     slot_d[0].phase = row_phase;
 
     for (int c = 0; c < RANKS_P; c++) begin
-      if (issue_option[c]) begin
+      if (col_sel[c]) begin
         slot_d[1].valid = 1'b1;
         slot_d[1].cmd   = cmd_e'(slot_d[1].cmd | col_cand[c].cmd);
         slot_d[1].rank  = slot_d[1].rank | RANK_W'(c);
