@@ -2157,8 +2157,8 @@ cycle, no command issues in the two cycles after it, and scheduling resumes.
 Queued requests are kept.
 
 While COMMIT reads 1, a rank issues the maintenance command it shows when
-the commit starts if that command is urgent, and after it takes only urgent
-refreshes. An RFM or DRFM that is not yet shown waits until the new set is
+the commit starts from the first cycle in which that command is urgent, and
+after it takes only urgent refreshes. An RFM or DRFM that is not yet shown waits until the new set is
 active, however urgent it is, and a shown command that is not urgent stays
 shown until then. We hold them back because a rank with many RFMs owed, as
 after a reset, or with a guard DRFM posted for every ACT, would otherwise
@@ -2171,7 +2171,7 @@ the postponement bound of `Refresh`_ holds through the commit.
 COMMIT reads 0 at most T_commit cycles after the APB write of COMMIT, or
 after the end of recovery for a commit written during recovery::
 
-  T_commit = 80 + ceil((max(tRAS, tCWL + 4 + tWR) + tRP + 2 x tM + 2 x tP) / 4)
+  T_commit = 80 + ceil((max(tRAS, CWL + 4 + tWR) + tRP + 2 x tM + 2 x tP) / 4)
 
 Here tM = max(tRFC, tRFCsb, tRFM,
 tDRFM) is taken once for the maintenance command in progress when the
@@ -2179,7 +2179,8 @@ commit starts and once for the one shown, and tP = max(tRFC, 4 x tRFCsb)
 is one refresh payment in either mode, because a rank may still be in its
 old mode during a commit that comes with a change of REF_SAME_BANK. The 80
 cycles cover the commands already chosen (8), one PRE per bank in the row
-slot (64), the settle window and the swap (8). At most two refresh payments
+slot (64), the three settle cycles in which every bank is closed and
+nothing is presented, and the swap (8). At most two refresh payments
 per rank fall into a commit, one urgent when it starts and one that falls
 due during it, as long as 4 x T_commit is shorter than the programmed tREFI
 and no recovery refreshes are owed when COMMIT is written (every rank owes
@@ -2195,7 +2196,12 @@ end.
 
 Writing the shadow set while COMMIT reads 1 is not allowed, because the copy
 can happen in any cycle of the commit. Writing COMMIT while it reads 1 has
-no further effect.
+no further effect. REF_CFG and CTRL.REF_SAME_BANK are live registers, not
+part of the shadow set, and writing either while COMMIT reads 1 is not
+allowed either, because a lowered POSTPONE or a mode change would add
+urgent refreshes that T_commit does not count. Every set that is committed
+must satisfy 4 x T_commit < tREFI, with T_commit taken from that set,
+because a third refresh payment could otherwise fall into a commit.
 
 Scrub and marking
 ~~~~~~~~~~~~~~~~~
