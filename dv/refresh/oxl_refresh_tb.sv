@@ -1495,7 +1495,7 @@ module oxl_refresh_tb;
     default_config();
     tim.refi = 16'd400;
     reset_unit(1'b0);
-    bench.maint_delay_max = 0;
+    bench.maint_delay_max = 1_000_000;
     bench.lazy_refresh = 1'b1;
     bench.background_pct = 30;
     while (bench.owed_status(0) < bench.limit_of_postpone() && guard < 10_000) begin
@@ -1510,6 +1510,16 @@ module oxl_refresh_tb;
              bench.limit_of_postpone(), bench.request_text(maint_bus.req[0]));
     if (maint_bus.req[0].cmd != CMD_REFAB || maint_bus.req[0].level != MAINT_URGENT)
       bench.fail("the refreshes above the new limit are not urgent");
+
+    // Hold the refresh over a tick, so the count rises while it is above the new limit
+    guard = 0;
+    while (bench.owed_status(0) <= 5 && guard < 1000) begin
+      step();
+      guard++;
+    end
+    if (bench.owed_status(0) <= 5) bench.fail("no tick came while the refresh was held");
+    bench.maint_delay_max = 0;
+    bench.release_maint();
 
     guard = 0;
     while (bench.owed_status(0) > bench.limit_of_postpone() && guard < 10_000) begin
