@@ -523,8 +523,8 @@ says otherwise.
        and its forward decision, and it is evaluated in every cycle the
        beat is presented. The specification defines the hold and gives a
        worked example of this case.
-     - random tests with the host checker's ``a_no_tag_after_w_waits``;
-       no directed test (README known issues)
+     - ``tag_block_count_zero``, ``tag_block_hold_start``, and random
+       tests with the host checker's ``a_no_tag_after_w_waits``
    * - R39
      - Both ordering models apply the tag block in the cycle of the hold,
        so they never reach a read tagged during a hold whose count falls to
@@ -666,7 +666,8 @@ faults (R57 to R61).
      - high
      - A copy that has waited FWD_WAIT cycles asks for a column bubble, and
        the W-beat hold has a bound in cycles (Ordering contract).
-     - ``forward_hold_bound``
+     - ``forward_hold_bound``, ``forward_hold_dense`` (which does not yet
+       reach a busy bus, README known issues)
    * - R55
      - The whole controller misses setup by 350 ps although each unit meets
        timing alone. The path runs from the host's merge select through the
@@ -707,7 +708,8 @@ faults (R57 to R61).
        and the decoder. The copy reads its line into a holding register at
        the freed fetch cycle and writes the reorder buffer when the empty
        entry leaves the decoder.
-     - ``forward_hold_bound_marked``
+     - ``forward_hold_bound_marked``, ``forward_hold_dense_marked``,
+       ``make model`` (weakened copy ``pipe_copy_fixed_offset``)
    * - R59
      - Q is listed again after each clear, and its read past the age limit
        heads bank b while a writer keeps b's write queue full. The read-age
@@ -851,3 +853,266 @@ fixed before landing.
      - Batching was taken out again, and a refresh is requested whenever one
        is owed. Refreshes that were postponed still issue back to back.
      - ``hammer_reset_allbank``, ``a_owed_bound``
+
+Review of the same-bank closure, the yielding DRFM and the timing commit
+------------------------------------------------------------------------
+
+Two rules were added to the specification while the fourth round was built.
+In same-bank mode a rank that owes two refreshes or more is closed to ACTs
+in every bank set, and a shown DRFM gives way to the rank's refresh once the
+refresh turns urgent. A timing commit now takes only urgent refreshes after
+the maintenance each rank shows, holds RFM and DRFM until the swap, and ends
+within a stated T_commit. One fresh reviewer, who had only the requirements
+and the changed sections, worked cases through both texts before the RTL
+was merged. The answers below are in the text unless the row says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covering test
+   * - R71
+     - The rank is said to be free again after each REFsb and then to take
+       the DRFM, although it still owes POSTPONE + 1 and the urgent refresh
+       comes first.
+     - medium
+     - The rank is free once it no longer owes POSTPONE + 1. The RTL
+       already took the refresh first.
+     - ``drfm_yield`` (refresh unit testbench)
+   * - R72
+     - "A DRFM chosen before the change can still issue" leaves the
+       same-cycle case open, so no test can check it.
+     - medium
+     - Only a DRFM already taken as a finalist before that cycle can issue,
+       within two cycles, and no other DRFM of the rank issues before the
+       refresh.
+     - ``drfm_yield``, ``a_drfm_yields``
+   * - R73
+     - At POSTPONE 0 the limit is one owed refresh, but only the next set is
+       closed until two are owed, so the stated reason would allow two
+       owed.
+     - medium
+     - The reason now names the short tREFI2 and tRFCsb where the close
+       matters. Closing every set while the refresh is urgent at POSTPONE 0
+       was not built, and no case at the reset values breaks the bound.
+     - none, listed in the README known issues
+   * - R74
+     - Reset and recovery called a refresh urgent above the limit, while
+       Refresh said at or above it. Under the first reading a rank owing 16
+       at POSTPONE 15 waits behind about 104 RFMs per set and owes 19.
+     - medium
+     - At or above the limit in force, everywhere, which is what the RTL
+       does.
+     - ``owed_refresh_reset``, ``a_owed_bound``
+   * - R75
+     - A write that lowers POSTPONE while refreshes are owed breaks "at most
+       POSTPONE + 1 at any time" at once.
+     - medium
+     - The refreshes owed at or above the new limit are urgent, and the
+       bound holds again once they are paid. The refresh checker disarms its
+       bound until then.
+     - ``postpone_lowered`` (refresh unit testbench)
+   * - R76
+     - The postponement bound needs a shortest T_REFI that the text did not
+       give. At tREFI2 96 nCK a set opened at one owed refresh stays open
+       longer than POSTPONE intervals.
+     - low
+     - The bound needs POSTPONE intervals of T_REFI longer than a blocked
+       bank's close plus one refresh. No numeric range is given.
+     - ``hammer_reset_samebank`` at 160 nCK
+   * - R77
+     - Some examples hold only in all-bank mode, among them the act_block
+       example for all 32 banks and "recovery refreshes are paid before the
+       first ACT" when the rank takes same-bank mode during recovery.
+     - low
+     - The act_block example says all-bank mode. Recovery now keeps the
+       whole rank closed until its owed count first reaches zero, also in
+       same-bank mode.
+     - ``owed_refresh_reset_samebank``, ``refresh_recovery_same_bank``
+   * - R78
+     - Bank sets at different owed counts, and when a REFab is used in
+       same-bank mode.
+     - low
+     - No break, because REFsb go in set order. The text says a rank in
+       same-bank mode never shows a REFab.
+     - none
+   * - R79
+     - The victim bound across a replaced DRFM, guard posts after every ACT,
+       resets and mode or window changes.
+     - none
+     - No break found. The pending register keeps the bank's ACTs blocked.
+     - ``hammer_mode_change``, ``hammer_reset_samebank``
+   * - R80
+     - Reset and recovery gives "a reset shorter than tREFI - 4,095 nCK adds
+       at most one refresh", but the recovery wait is already counted.
+     - low
+     - Not changed.
+     - none
+   * - R81
+     - REF_CFG written while COMMIT reads 1 either makes the commit longer
+       than T_commit (live) or leaves owed above the new limit at the swap
+       (shadowed).
+     - high
+     - REF_CFG and CTRL.REF_SAME_BANK are live, and writing them while
+       COMMIT reads 1 is not allowed. Neither the RTL nor a checker enforces
+       it.
+     - none, listed in the README known issues
+   * - R82
+     - T_commit holds only while 4 x T_commit is below tREFI. At tREFI2
+       with tRFCsb 349 nCK three payments fall into a commit.
+     - medium
+     - 4 x T_commit below the tREFI of the committed set is a programming
+       rule, and a_commit_bound is armed only when it holds.
+     - ``reset_raa``, ``a_commit_bound``
+   * - R83
+     - The text did not say when a shown command's urgency is judged, so a
+       shown RFM that turns urgent mid-commit could hold the urgent refresh.
+     - medium
+     - A shown command issues from the first cycle in which it is urgent,
+       which is what the RTL does.
+     - ``timing_commit``, ``reset_raa``
+   * - R84
+     - The tREFI count at a swap that changes T_REFI is not stated, and one
+       likely build drops a due refresh.
+     - medium
+     - Open. The refresh unit's count across such a swap was not read.
+     - none, listed in the README known issues
+   * - R85
+     - CTRL.REF_SAME_BANK written before the commit puts the rank in
+       same-bank mode at the all-bank tREFI until the swap.
+     - medium
+     - Partly answered: the bit may not be written during a commit. Moving
+       it into the shadow set would change the register map and was not
+       done.
+     - none, listed in the README known issues
+   * - R86
+     - No command is excluded in the swap cycle itself.
+     - low
+     - Not changed. The scheduler holds its finalists from the cycle it
+       raises quiet, but this was not traced.
+     - ``a_quiet_no_issue``
+   * - R87
+     - T_commit for a commit written during recovery counts from an end of
+       recovery that no register shows.
+     - low
+     - The end is STATUS.RECOVERY at 0 with both owed counts at most
+       POSTPONE + 1, which the register checker uses. One conflicting
+       sentence is still to be reworded.
+     - ``reset_raa_commit``
+   * - R88
+     - Back-to-back commits, and a write of COMMIT while it reads 1.
+     - low
+     - COMMIT reads 0 at the swap and two quiet cycles follow. A further
+       write has no effect.
+     - ``timing_commit``
+   * - R89
+     - Loose terms: settle window, tCWL against CWL, the APB cycle that
+       T_commit counts from, and RD_LATENCY across a commit.
+     - low
+     - Settle window and CWL fixed. The other two are not yet stated.
+     - none
+   * - R90
+     - A commit during a REFab in progress, RAA counts at RAAMMT at its
+       start, a DRFM held through it, and T_commit at the default set.
+     - none
+     - No break found.
+     - ``timing_commit``
+
+Found while the fourth round was built
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covering test
+   * - R91
+     - In same-bank mode at a short tREFI2, an ACT and a few writes to a set
+       right after its REFsb keep the set open for about 70 cycles, and the
+       rank owes 6 at POSTPONE 4. The guard's DRFMs were not the cause.
+     - high
+     - From two owed refreshes every set of the rank is closed to ACTs.
+     - ``hammer_mode_change``, ``refresh_same_bank_block``
+   * - R92
+     - A held DRFM waits for its bank to close, up to tRAS and tRP, while the
+       rank's refresh turns urgent behind it.
+     - medium
+     - The DRFM gives way to the urgent refresh, and its pending register
+       keeps the bank blocked.
+     - ``drfm_yield``, ``refresh_behind_drfm``
+   * - R93
+     - After a reset, RFMs owed from before it and guard DRFMs keep the ranks
+       busy, so a timing commit written then never finds them idle and
+       COMMIT reads 1 for good.
+     - high
+     - The commit rule of R81 to R90 above, built in the refresh unit's
+       maintenance choice, with a_commit_bound in the register checker.
+     - ``reset_raa``, ``reset_raa_commit``
+   * - R94
+     - A rank that takes same-bank mode during recovery covered only its next
+       set, and took an ACT after one REFab and one REFsb instead of 16
+       refreshes.
+     - high
+     - Recovery keeps the whole rank closed to ACTs until its owed count
+       first reaches zero, in either mode.
+     - ``owed_refresh_reset_samebank``, ``refresh_recovery_same_bank``
+   * - R95
+     - Requests older than 120 cycles share the top age bucket, and the tree
+       broke their ties by bank number, so the slots a bank lost to other
+       banks had no bound.
+     - high
+     - Ties go to the bank whose last command issued earliest, and the
+       blacklist bound gains a lost-slot term of (N - 1)(6Q + 7) counted
+       cycles. The bound proof starts the top bucket at 3 cycles and runs to
+       depth 58, which covers its bound of 45.
+     - ``top_bucket_bound``, ``top_bucket_bound_default``,
+       ``a_bl_age_bound``, ``c_watch_lost``
+   * - R96
+     - The host missed 1,667 ps by 16.5 ps from the reorder buffer's state
+       through the R-channel pick into its in-flight register.
+     - medium
+     - The pick is registered a cycle ahead of the RAM read and held until
+       taken, with the chain's successor offered meanwhile. A line that
+       misses the bypass reaches RVALID one cycle later.
+     - ``make synth-unit-oxl_host``, ``a_pick_held``
+   * - R97
+     - The read-latency stage table left out the host's read-request
+       register, so the budget read 35 cycles where the built pipeline takes
+       36.
+     - low
+     - The table now gives 36 cycles.
+     - ``unloaded_read_budget``
+   * - R98
+     - At an activation-bound set, an ACT placed beside a column command
+       takes the later phase and delays the rank's next tRRD_S and tFAW
+       window.
+     - medium
+     - An ACT-first pairing was built and missed setup by 81 ps in the issue
+       stage, so it was taken out. The scheduler's act_ok now leaves out the
+       rank's tFAW and tRRD at such a set, so the tree prefers banks ready
+       by their own timing.
+     - ``perf_target1_actbound``, ``make synth-unit-oxl_timing``
+   * - R99
+     - A reset drops the reads in flight, but the testbench's feed kept
+       counting them, so no read was sent after the reset and no rank took
+       an ACT.
+     - note
+     - The feed's counts are brought level after each reset.
+     - ``owed_refresh_reset``, ``reset_raa``
+   * - R100
+     - The guard tests counted the guard from the reset, but the write that
+       restores WINDOW_LOG2 after the reset starts the guard again, so the
+       guard seemed to end 13 refreshes late.
+     - note
+     - The guard monitor restarts its count on every DRFM_CFG write that
+       changes a rank's effective window.
+     - ``hammer_reset_allbank``, ``hammer_two_resets``
