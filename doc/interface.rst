@@ -1384,7 +1384,7 @@ and neither of the two.
      - 1
      - none
      - 465,139
-     - 7 s
+     - 12 s
    * - pipeline, ``FAULTS`` = 0
      - 2
      - 1
@@ -1393,8 +1393,8 @@ and neither of the two.
      - 1
      - 0
      - none
-     - 381,795
-     - 40 s
+     - 632,402
+     - 140 s
    * - pipeline, ``SCRUBS`` = 0
      - 2
      - 1
@@ -1403,8 +1403,8 @@ and neither of the two.
      - 0
      - 1
      - none
-     - 319,053
-     - 32 s
+     - 494,801
+     - 89 s
    * - pipeline, ``FILLS`` = 1
      - 2
      - 1
@@ -1413,8 +1413,8 @@ and neither of the two.
      - 0
      - 0
      - one, two cycles
-     - 157,515
-     - 15 s
+     - 240,551
+     - 37 s
 
 The models leave out bursts longer than two lines, more than two writes or
 slots, writes to the second line, and the splitter's round-robin order and
@@ -1470,15 +1470,16 @@ while its line is in the untagged range of a burst, because a read is now
 ordered at its tag, and the weakened copy that dropped that wait is no
 longer caught, so it was removed from the table.
 
-The weakened copy in which the copy writes the reorder buffer at the fixed
-read-return offset, instead of when the bubble's empty entry leaves the
-decoder, is not caught (it ran to the end of its search without an error).
-With one read tag the only AXI read that can be in the decoder is the
-forwarded read itself, so no older decoded line can take the reorder-buffer
-port at that offset. That rule is therefore not checked by the model, and
-the copy is not in the table. A model with a second read tag, or with a
-read of another requester that only occupies the decoder and the port,
-would be needed to check it.
+The pipeline model also has one read of another requester, which can take
+an empty column slot while a forward waits. It passes through the decoder,
+with or without the correction stage, and takes the reorder-buffer write
+port, and the model checks that this port is never taken twice in a cycle.
+The weakened copy ``pipe_copy_fixed_offset`` writes the copy into the
+reorder buffer at the fixed read-return offset, instead of when the bubble's
+empty entry leaves the decoder. The model catches it (36,433 states): the
+other read takes the correction stage, the bubble follows it, and the copy
+meets it at the port. The other read enters at most once per run and only
+while a forward waits, so a second waiting forward is still not modelled.
 
 With the in-flight rule in the issue stage, the host's own eligibility term
 for a beat in flight is no longer needed in the model: its weakened copy
