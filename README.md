@@ -244,7 +244,7 @@ a routed netlist race the flops in Icarus.
 | oxl_regs | whole | 4,741 | 1,476 um2 | 0 | 0 | +237.1 ps | +91.0 ps | +468.3 ps | +45.6 ps | every output known |
 | oxl_scrub | whole | 13,472 | 3,830 um2 | 0 | 0 | +101.9 ps | +97.9 ps | +409.3 ps | +47.6 ps | every output known |
 | oxl_refresh | whole | 37,871 | stopped in detailed routing | | | | | | | every output known |
-@TIMING_ROW@
+| oxl_timing | 2 ranks of 2 groups of 2 banks | 24,617 | not finished | | | | | | | not run |
 
 These rows were measured by `make pnr-unit-<unit>`, run one unit after
 another in the order of PNR_UNITS on a copy of the tree at the start of this
@@ -253,7 +253,7 @@ of oxl_map, oxl_regs and oxl_scrub is the same on this tree. The layout of
 oxl_refresh was stopped in the first iteration of detailed routing, where
 it held 11 GB, because the machine's other builds ran out of memory. Its
 reset run is on that tree's refresh RTL, and the reset run of this tree's
-synthesized refresh unit is @REFRESH_RESET@. oxl_sched, oxl_ecc and oxl_host
+synthesized refresh unit has not been run. oxl_sched, oxl_ecc and oxl_host
 have not been laid out.
 
 The platform's fast-corner library of simple cells is a later release than
