@@ -253,7 +253,9 @@ of oxl_map, oxl_regs and oxl_scrub is the same on this tree. The layout of
 oxl_refresh was stopped in the first iteration of detailed routing, where
 it held 11 GB, because the machine's other builds ran out of memory. Its
 reset run is on that tree's refresh RTL, and the reset run of this tree's
-synthesized refresh unit has not been run. oxl_sched, oxl_ecc and oxl_host
+synthesized refresh unit (`make synth-unit-oxl_refresh`, then
+`scripts/gate_reset.py` with the arguments of the reset step) leaves every
+output known on seed 1. oxl_sched, oxl_ecc and oxl_host
 have not been laid out.
 
 The platform's fast-corner library of simple cells is a later release than
