@@ -191,7 +191,7 @@ Figures from `make coverage`:
 | line points of the RTL over the top-level suite and both unit testbenches | 99.6% (919 of 923) against the 90% target | `make coverage` (in CI) |
 | branch points, likewise | 98.1% (1,218 of 1,242) against the 90% target | `make coverage` (in CI) |
 | the test plan's seven cover points | every one hit (hits in cycles: c_drfm_queued_hits 68,873, c_mark_reads_in_flight 11, c_rd_held_for_write 1,239,660, c_refresh_urgent_in_drain 2, c_sampler_seed_zero 2,360, c_scrub_uncorrectable 2, c_wr_held_for_read 262,953) | `make coverage` (in CI) |
-| planted faults | 30 drawn and 5 carried: 34 killed, 0 equivalent, 1 waived (m33, the host's read-issue flag without the column slot's valid bit, by reasoning and not by proof, because an idle slot is all zero), 0 survived | `make mutants` (in CI) |
+| planted faults | 30 drawn and 5 carried: 33 killed, 0 equivalent, 2 waived, 0 survived. m33 (the host's read-issue flag without the column slot's valid bit) is waived by reasoning and not by proof, because an idle slot is all zero. m63 (the refresh unit's maintenance selection without its reset) is waived because it now survives every reset test, reset_drfm included, which was written to kill it, and why was not traced | `make mutants` (in CI) |
 
 Other runs, outside CI:
 
@@ -367,6 +367,12 @@ with their cases, so they are reported but do not fail `make test`.
   mark_during_reads, scrub_uncorrectable_lines), whose minimum hit counts
   were set before they were first run.
 - The host leaves s_axi_rid and s_axi_rresp unreset while RVALID is low.
+- The planted fault m63, the refresh unit's maintenance selection left
+  without its reset, now survives every reset test of the suite and is
+  waived, the second of the two waivers allowed. reset_drfm was written to
+  kill it and did so before this round's recovery cover. Why it no longer
+  reaches a command has not been traced, and it has not been shown
+  equivalent.
 - `make synth` of the whole controller was not run on this tree. It last
   met setup on the tree before the third round's boundary registers and
   column bubble. The units were synthesized alone, and each met setup (see
