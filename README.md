@@ -113,7 +113,8 @@ make ci
 
 It runs six targets side by side, and the unit testbenches run while the
 top-level testbench builds. A clean run of `.ci/run` with an empty HOME
-took 16 minutes 17 seconds on 8 cores, coverage and mutants included.
+on the previous tree took 16 minutes 17 seconds on 8 cores, coverage and
+mutants included.
 
 | target | what it runs |
 | --- | --- |
@@ -244,19 +245,25 @@ a routed netlist race the flops in Icarus.
 | oxl_regs | whole | 4,741 | 1,476 um2 | 0 | 0 | +237.1 ps | +91.0 ps | +468.3 ps | +45.6 ps | every output known |
 | oxl_scrub | whole | 13,472 | 3,830 um2 | 0 | 0 | +101.9 ps | +97.9 ps | +409.3 ps | +47.6 ps | every output known |
 | oxl_refresh | whole | 37,871 | stopped in detailed routing | | | | | | | every output known |
-| oxl_timing | 2 ranks of 2 groups of 2 banks | 24,617 | not finished | | | | | | | not run |
+| oxl_timing | 2 ranks of 2 groups of 2 banks | 24,617 | 7,069 um2 | 0 | 0 | +158.3 ps | +96.2 ps | +737.0 ps | +45.2 ps | every output known |
+| oxl_ecc_enc | the ECC encoder alone | 6,252 | 2,268 um2 | 0 | 0 | +695.7 ps | +100.4 ps | +937.0 ps | +49.6 ps | every output known |
 
 These rows were measured by `make pnr-unit-<unit>`, run one unit after
 another in the order of PNR_UNITS on a copy of the tree at the start of this
 round (so the host and ECC unit were still split into parts there). The RTL
-of oxl_map, oxl_regs and oxl_scrub is the same on this tree. The layout of
+of oxl_map, oxl_regs, oxl_scrub and the ECC encoder is the same on this
+tree. The timing unit's readiness toward the scheduler has changed since
+(design review R98), so its row is of the earlier RTL. The encoder was laid
+out alone because that tree still split the ECC unit, and the next part, an
+ECC decoder lane, was stopped before it finished to free the machine for the
+CI run. The layout of
 oxl_refresh was stopped in the first iteration of detailed routing, where
 it held 11 GB, because the machine's other builds ran out of memory. Its
 reset run is on that tree's refresh RTL, and the reset run of this tree's
 synthesized refresh unit (`make synth-unit-oxl_refresh`, then
 `scripts/gate_reset.py` with the arguments of the reset step) leaves every
-output known on seed 1. oxl_sched, oxl_ecc and oxl_host
-have not been laid out.
+output known on seed 1. oxl_sched, oxl_ecc and oxl_host have not been laid
+out whole.
 
 The platform's fast-corner library of simple cells is a later release than
 its slow-corner one, and OpenSTA warns that some XOR, XNOR and half-adder
@@ -378,9 +385,10 @@ with their cases, so they are reported but do not fail `make test`.
   column bubble. The units were synthesized alone, and each met setup (see
   the table above), oxl_map, oxl_ecc and oxl_scrub on the previous tree.
 - `make pnr` has not passed. oxl_map, oxl_regs and oxl_scrub are laid out
-  and signed off, oxl_refresh was stopped in detailed routing for lack of
-  memory, and oxl_sched, oxl_ecc and oxl_host have not been laid out (see
-  Layout). The host is laid out whole at a
+  and signed off on their present RTL, oxl_timing at reduced size and the
+  ECC encoder on earlier RTL, oxl_refresh was stopped in detailed routing
+  for lack of memory, and oxl_sched, oxl_ecc and oxl_host have not been laid
+  out (see Layout). The host is laid out whole at a
   reorder buffer of 8, a write queue of 4 and burst queues of 4, which is
   54,599 cells in synthesis, above the 40,000 cells that the other whole
   units keep to, because its line-wide buffers and return FIFO do not scale
