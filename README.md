@@ -373,6 +373,11 @@ with their cases, so they are reported but do not fail `make test`.
   c_scrub_uncorrectable now have directed tests (refresh_urgent_drain,
   mark_during_reads, scrub_uncorrectable_lines), whose minimum hit counts
   were set before they were first run.
+- Two new tests fail only in the coverage build of `make coverage` and are
+  listed: refresh_urgent_drain seed 2 reaches its cover point 5 times
+  against its own minimum of 6, and hammer_window_change_samebank sees
+  STATUS.GUARD_R0 still set 19 cycles after the test's count of R
+  refreshes, with no victim past T. Both pass in `make test`.
 - The host leaves s_axi_rid and s_axi_rresp unreset while RVALID is low.
 - The planted fault m63, the refresh unit's maintenance selection left
   without its reset, now survives every reset test of the suite and is
