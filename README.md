@@ -189,9 +189,9 @@ Figures from `make coverage`:
 
 | run | result | target |
 | --- | --- | --- |
-| line points of the RTL over the top-level suite and both unit testbenches | 99.6% (919 of 923) against the 90% target | `make coverage` (in CI) |
-| branch points, likewise | 98.1% (1,218 of 1,242) against the 90% target | `make coverage` (in CI) |
-| the test plan's seven cover points | every one hit (hits in cycles: c_drfm_queued_hits 68,873, c_mark_reads_in_flight 11, c_rd_held_for_write 1,239,660, c_refresh_urgent_in_drain 2, c_sampler_seed_zero 2,360, c_scrub_uncorrectable 2, c_wr_held_for_read 262,953) | `make coverage` (in CI) |
+| line points of the RTL over the top-level suite and both unit testbenches | 99.6% (943 of 947) against the 90% target | `make coverage` (in CI) |
+| branch points, likewise | 97.8% (1,234 of 1,262) against the 90% target | `make coverage` (in CI) |
+| the test plan's seven cover points | every one hit (hits in cycles: c_drfm_queued_hits 121,066, c_mark_reads_in_flight 50, c_rd_held_for_write 2,072,171, c_refresh_urgent_in_drain 134, c_sampler_seed_zero 2,111, c_scrub_uncorrectable 18, c_wr_held_for_read 403,575) | `make coverage` (in CI) |
 | planted faults | 30 drawn and 5 carried: 33 killed, 0 equivalent, 2 waived, 0 survived. m33 (the host's read-issue flag without the column slot's valid bit) is waived by reasoning and not by proof, because an idle slot is all zero. m63 (the refresh unit's maintenance selection without its reset) is waived because it now survives every reset test, reset_drfm included, which was written to kill it, and why was not traced | `make mutants` (in CI) |
 
 Other runs, outside CI:
