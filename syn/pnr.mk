@@ -1,9 +1,11 @@
 # Place and route on ASAP7 with the stock OpenROAD flow, included by the top Makefile
 
 PNR_DIR := $(abspath $(BUILD)/pnr)
+# Threads of one layout run
+PNR_CORES ?= 2
 PNR_UNITS := oxl_map oxl_regs oxl_scrub oxl_refresh oxl_timing oxl_ecc oxl_sched oxl_host
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_DIR)/$* OXL_TOP=$* NUM_CORES=2 \
+  DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(PNR_DIR)/$* OXL_TOP=$* NUM_CORES=$(PNR_CORES) \
   OXL_PARAMS='$(PNR_PARAMS_$*)'
 
 # Reduced sizes
