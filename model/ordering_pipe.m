@@ -9,13 +9,14 @@ const
   RTAGS: OTHER+1;
   WRITES: 2;
   READ_LINES: 2;
+  LONG_BURSTS: 1;
   FILLS: 0;
   SCRUBS: 1 - FILLS;
   FAULTS: 1 - FILLS;
   OTHERS: 1;
   JUNK: 7;
   FWD_WAIT: 1;
-  COPY_BOUND: FWD_WAIT + 4;
+  COPY_BOUND: FWD_WAIT + 5 + 3 * (TAGS - 1);
 
 type
   line_t: 0..LINES-1;
@@ -93,6 +94,7 @@ type
     beat_coalesce: boolean;
     elig: array [slot_t] of boolean;
     bubble_req: boolean;
+    bubble_out: boolean;
     hold_valid: boolean;
     hold_tag: tag_t;
     hold_poison: boolean;
@@ -285,6 +287,18 @@ begin
   return st.ret.valid & !st.ret.bubble & !is_merge(st.ret.tag);
 end;
 
+-- The buffered copy writes the port as the bubble's empty entry leaves the
+-- decoder, so a copy straight from the write queue must wait that cycle
+function copy_due(): boolean;
+begin
+  return st.hold_valid & st.ret.valid & st.ret.bubble;
+end;
+
+function rob_free(): boolean;
+begin
+  return !rob_busy() & !copy_due();
+end;
+
 function busy(c: cand_t): boolean;
 begin
   return st.finalist = c | st.broadcast = c | st.reject = c;
@@ -313,7 +327,7 @@ end;
 function quiescent(): boolean;
 begin
   return !st.burst_valid & !st.w_valid & !st.beat_valid & !st.ret.valid & !st.slow.valid
-       & !st.drop_valid & !st.bubble_req & !st.bubble & !st.hold_valid
+       & !st.drop_valid & !st.bubble_req & !st.bubble & !st.bubble_out & !st.hold_valid
        & st.finalist = 0 & st.broadcast = 0 & st.reject = 0
        & (forall s: slot_t do st.slots[s].state = SLOT_FREE end)
        & (forall t: tag_t do st.reads[t].state = READ_FREE end)
@@ -420,7 +434,8 @@ end;
 ruleset ar: 0..2; w_new: 0..3; split_go: boolean; env: 0..4 do
   rule "host inputs"
     !choice_valid
-    & (ar = 0 | !st.burst_valid & st.reads_done + (ar = 1 ? LINES : 1) <= READ_LINES)
+    & (ar = 0 | !st.burst_valid & (ar = 2 | LONG_BURSTS > 0)
+       & st.reads_done + (ar = 1 ? LINES : 1) <= READ_LINES)
     & (w_new = 0 | !st.w_valid & st.writes_done < WRITES)
     & (!split_go | st.burst_valid & free_tag() >= 0
        & !(st.split_block & st.burst_next = HOT))
@@ -441,25 +456,29 @@ ruleset ar: 0..2; w_new: 0..3; split_go: boolean; env: 0..4 do
   end;
 end;
 
+-- The rank step passes over a WR whose slot's in-flight bit is set. A beat
+-- compared in the cycle of the sample sets the bit only in the issue cycle,
+-- so the issue stage still rejects such a finalist.
 ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
   rule "cycle"
     choice_valid
     & (pick = 0
        | is_read(pick) & st.queued_rd[tag_of(pick)] & !busy(pick)
        | is_write(pick) & st.elig[slot_of(pick)] & st.slots[slot_of(pick)].queued
-         & !st.slots[slot_of(pick)].locked & !busy(pick))
+         & !st.slots[slot_of(pick)].locked & !busy(pick)
+         & !inflight(slot_of(pick)))
     & (issue = 0 | st.finalist != 0 & !bubble_grant())
     & (issue = 0 | !wr_blocked(st.finalist))
     & (issue != 2 | is_read(st.finalist) & is_merge(tag_of(st.finalist))
        & st.slots[st.finalist - TAGS - 1].scrub)
-    & (!fwd_go | exists t: tag_t do fwd_ready(t) end & !rob_busy())
+    & (!fwd_go | exists t: tag_t do fwd_ready(t) end & rob_free())
     & (!slow | (is_read(st.broadcast) | st.bubble | in_env = 4) & !st.slow.valid
        & !st.broadcast_corrected)
   ==>
   var n: state_t; s: -1..SLOTS-1; t: -1..TAGS-1; id: write_count_t; line: line_t;
       status: status_t; w_accept: boolean; fetch: boolean; hit: -1..SLOTS-1;
-      copied: boolean; ar: 0..2; w_new: 0..3; split_go: boolean; scrub: boolean;
-      fault: boolean; entry: return_t;
+      copied: boolean; rob_taken: boolean; ar: 0..2; w_new: 0..3; split_go: boolean;
+      scrub: boolean; fault: boolean; entry: return_t;
   begin
     ar := in_ar;
     w_new := in_w;
@@ -776,8 +795,10 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
     end;
 
     -- Held copy into the reorder buffer as the bubble's entry leaves the decoder
+    rob_taken := rob_busy();
     if st.hold_valid & st.ret.valid & st.ret.bubble then
-      assert !rob_busy() "reorder-buffer write port taken twice";
+      assert !rob_taken "reorder-buffer write port taken twice";
+      rob_taken := true;
       t := st.hold_tag;
       s := st.reads[t].source;
       complete_read(n, t, st.hold_poison, st.hold_data);
@@ -793,13 +814,22 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
       end;
     end;
 
+    -- One bubble outstanding, from its request until its empty entry has left
+    -- the decoder
+    if st.bubble then
+      n.bubble_out := true;
+    elsif st.ret.valid & st.ret.bubble then
+      n.bubble_out := false;
+    end;
+
     -- Forward copy, when no WR fetch or bubble takes the read port
     copied := false;
-    if fwd_go & !fetch & !rob_busy() then
+    if fwd_go & !fetch & rob_free() then
       for x: tag_t do
         if !copied & fwd_ready(x) then
           s := st.reads[x].source;
           assert !(st.beat_valid & st.beat_slot = s) "forward copy meets a beat write";
+          assert !rob_taken "reorder-buffer write port taken twice";
           complete_read(n, x, st.slots[s].merge = MERGE_FAILED, st.slots[s].ram);
           n.slots[s].fwd := n.slots[s].fwd - 1;
           if n.slots[s].state = SLOT_WAIT_FWD & n.slots[s].fwd = 0 then
@@ -817,7 +847,8 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
         if st.reads[x].wait <= COPY_BOUND then
           n.reads[x].wait := st.reads[x].wait + 1;
         end;
-        if n.reads[x].state = READ_FWD & n.reads[x].wait >= FWD_WAIT & !st.bubble_req then
+        if n.reads[x].state = READ_FWD & n.reads[x].wait >= FWD_WAIT & !st.bubble_req
+           & !st.bubble_out then
           n.bubble_req := true;
         end;
       end;
@@ -877,6 +908,7 @@ begin
   st.beat_coalesce := false;
   st.bubble_req := false;
   st.bubble := false;
+  st.bubble_out := false;
   st.hold_valid := false;
   st.hold_due := false;
   st.slow.valid := false;

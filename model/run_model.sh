@@ -1,12 +1,12 @@
 #!/bin/sh
 # Check one Murphi model with rumur, optionally weakened by one line
 #
-# usage: run_model.sh BUILD_DIR MODEL.m[:CONST=VALUE]
-#        run_model.sh BUILD_DIR MODEL.m[:CONST=VALUE] NAME LINE OLD NEW EXPECT
-# A CONST=VALUE suffix checks a configuration of the model with that constant
-# changed. The weakened form copies the model, replaces line LINE (which must
-# read exactly OLD) by NEW, and passes only if the checker reports an error
-# that matches EXPECT (an extended regular expression).
+# usage: run_model.sh BUILD_DIR MODEL.m[:CONST=VALUE[,CONST=VALUE...]]
+#        run_model.sh BUILD_DIR MODEL.m[:CONST=VALUE[,...]] NAME LINE OLD NEW EXPECT
+# A CONST=VALUE suffix checks a configuration of the model with those
+# constants changed. The weakened form copies the model, replaces line LINE
+# (which must read exactly OLD) by NEW, and passes only if the checker reports
+# an error that matches EXPECT (an extended regular expression).
 set -eu
 
 build=$1
@@ -15,15 +15,19 @@ config=""
 case $2 in *:*) config=${2#*:} ;; esac
 mkdir -p "$build"
 
-# Configuration copy, with the constant's line rewritten
+# Configuration copy, with each constant's line rewritten
 if [ -n "$config" ]; then
-  const=${config%%=*}
-  value=${config#*=}
-  grep -q "^  $const: .*;\$" "$model" || { echo "FAIL $(basename "$model" .m): no constant $const"; exit 1; }
-  configured="$build/$(basename "$model" .m)_$const$value.m"
+  configured="$build/$(basename "$model" .m)_$(printf '%s' "$config" | tr -d '=' | tr ',' '_').m"
   # Weakened copies of one configuration may run side by side
   [ $# -eq 7 ] && configured="$build/$3.config.m"
-  sed "s/^  $const: .*;\$/  $const: $value;/" "$model" > "$configured"
+  cp "$model" "$configured"
+  for setting in $(printf '%s' "$config" | tr ',' ' '); do
+    const=${setting%%=*}
+    value=${setting#*=}
+    grep -q "^  $const: .*;\$" "$configured" \
+      || { echo "FAIL $(basename "$model" .m): no constant $const"; exit 1; }
+    sed -i "s/^  $const: .*;\$/  $const: $value;/" "$configured"
+  done
   model=$configured
 fi
 command -v rumur >/dev/null || { echo "FAIL $(basename "$model" .m): rumur not found"; exit 1; }
@@ -52,9 +56,12 @@ rumur --colour off --deadlock-detection off $threads --output "$build/$name.c" "
 ${CC:-cc} -std=gnu11 -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread \
   || { echo "FAIL $name: checker did not compile"; exit 1; }
 
+# The seen-state set grows without limit, so cap the checker's address space
+# (MODEL_MEM_MB, in MiB). A run that hits the cap fails as a crash.
 start=$(date +%s)
 status=0
-timeout 300 "$build/$name" > "$log" 2>&1 || status=$?
+( ulimit -v $(( ${MODEL_MEM_MB:-3600} * 1024 )) && exec timeout 300 "$build/$name" ) > "$log" 2>&1 \
+  || status=$?
 seconds=$(( $(date +%s) - start ))
 states=$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, .*/\1/p' "$log" | tail -n 1)
 
@@ -79,7 +86,7 @@ if [ -z "$expect" ]; then
 fi
 
 if grep -q 'error(s) found' "$log" && grep -q -E "$expect" "$log"; then
-  echo "PASS $name: counterexample found ($expect), ${seconds} s"
+  echo "PASS $name: counterexample found ($expect), ${states:-?} states, ${seconds} s"
   exit 0
 fi
 echo "FAIL $name: expected a counterexample naming \"$expect\""
