@@ -1291,11 +1291,14 @@ is the cycle of the first event in a row).
        ``k + 4`` through the correction stage
    * - forward copy without a bubble
      - any cycle after the slot's merge has resolved, when no WR fetch uses
-       the write-queue read port, no decoded line writes the reorder buffer
-       and no beat to the slot is in flight
+       the write-queue read port, neither a decoded line nor a held copy
+       writes the reorder buffer and no beat to the slot is in flight
    * - bubble request, grant, bubble broadcast
      - ``k``, ``k + 1`` and ``k + 2`` (``k`` is the cycle after the copy has
        waited ``FWD_WAIT`` cycles). The grant cycle issues no column command
+   * - next bubble request
+     - from the cycle after the empty entry of the bubble before has left the
+       decoder
    * - copy into the holding register, empty entry into the decoder
      - ``k + 2``, the bubble's WR-fetch cycle
    * - copy into the reorder buffer
@@ -1339,11 +1342,17 @@ reports no error and has proved the liveness property for every state.
      - from every reachable state, a state with every queue, slot, tag and
        burst empty can be reached, so nothing hangs
 
-The pipeline model uses ``FWD_WAIT`` = 1 and ``COPY_BOUND`` = 5. That is
-``FWD_WAIT``, one cycle for the grant, one more when the issue stage granted
-a bubble in the cycle before, one for the bubble broadcast and one for the
-correction stage. The model passes with this bound, and no smaller one was
-tried.
+The pipeline model uses ``FWD_WAIT`` = 1. ``COPY_BOUND`` is 6 with one read
+tag and 9 with two. A copy's own bubble takes ``FWD_WAIT`` and then one cycle
+each for the grant, the bubble broadcast and the correction stage. One bubble
+is outstanding from its request until its empty entry has left the decoder,
+so a copy can also wait for an earlier bubble. With one tag that is a bubble
+that the read before asked for and then went without, which takes two more
+cycles to leave the decoder. With two tags the second copy can wait for the
+whole bubble of the first, five cycles from its request to the cycle in
+which its empty entry leaves the decoder. Both bounds are the smallest that
+pass. With 5 at one tag or 8 at two, the configuration with the other
+line's fills reports a copy past its bound.
 
 Sizes and run times are given below, as measured by ``make model`` on a
 shared machine under load, with two checker threads. The times do not
@@ -1360,72 +1369,104 @@ did the configurations without the two-line burst (584,000 states) and
 with the other line's fills and the DRAM fault (720,000 states), both in
 their liveness proofs. It therefore runs in three configurations: without
 the DRAM fault, without the scrub request, and with the other line's fills
-and neither of the two.
+and neither of the two. With two read tags, the configuration without the
+scrub request ran past five minutes too (more than 2,000,000 states,
+stopped in its liveness proof), and so did it without the two-line burst
+(1,450,000 states). The configuration with the other line's fills passed
+(870,414 states), but in up to 257 s on the loaded machine. The two-tag
+model therefore runs in the same three configurations without the two-line
+burst, and the two with the scrub request or the DRAM fault also leave out
+the read of another requester. The two-line burst takes both read lines, so
+with it there is no second read of ``L`` to forward. Every configuration
+has two write slots, two writes and two read lines.
 
 .. list-table::
    :header-rows: 1
 
    * - model
-     - write slots
      - read tags
-     - writes
-     - read lines
      - scrubs
      - DRAM faults
      - other-line fills
+     - two-line burst
+     - read of another requester
      - states
      - time
    * - message
      - 2
-     - 2
-     - 2
-     - 2
      - 1
      - 1
      - none
+     - yes
+     - no
      - 465,139
-     - 12 s
+     - 9 s
    * - pipeline, ``FAULTS`` = 0
-     - 2
      - 1
-     - 2
-     - 2
      - 1
      - 0
      - none
-     - 632,402
-     - 140 s
+     - yes
+     - yes
+     - 685,366
+     - 118 s
    * - pipeline, ``SCRUBS`` = 0
-     - 2
      - 1
-     - 2
-     - 2
      - 0
      - 1
      - none
-     - 494,801
-     - 89 s
+     - yes
+     - yes
+     - 535,794
+     - 87 s
    * - pipeline, ``FILLS`` = 1
-     - 2
      - 1
-     - 2
+     - 0
+     - 0
+     - one, two cycles
+     - yes
+     - yes
+     - 261,784
+     - 32 s
+   * - pipeline, ``TAGS`` = 2, ``FILLS`` = 1, ``LONG_BURSTS`` = 0
      - 2
      - 0
      - 0
      - one, two cycles
-     - 240,551
-     - 37 s
+     - no
+     - yes
+     - 613,505
+     - 101 s
+   * - pipeline, ``TAGS`` = 2, ``SCRUBS`` = 0, ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
+     - 2
+     - 0
+     - 1
+     - none
+     - no
+     - no
+     - 828,625
+     - 141 s
+   * - pipeline, ``TAGS`` = 2, ``FAULTS`` = 0, ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
+     - 2
+     - 1
+     - 0
+     - none
+     - no
+     - no
+     - 833,677
+     - 156 s
 
 The models leave out bursts longer than two lines, more than two writes or
 slots, writes to the second line, and the splitter's round-robin order and
 per-requester cap (the splitter may serve or wait in any cycle). They do not
 check per-ID R order or B order. They have no bank mapping, page policy,
 timing rules, refresh or write-drain mode, so the scheduler may pick any
-queued candidate in any cycle. The pipeline model has one read tag, so a
-slot has at most one waiting forward and the holding register at most one
-line (with two tags its liveness proof ran past five minutes). It does not
-check the scrub request and the DRAM fault in one run, so a scrub merge that
-is uncorrectable is checked only in the message model. The decoder has one
+queued candidate in any cycle. The pipeline model has at most two read
+tags, so a slot has at most two waiting forwards. At two tags it has no
+two-line burst, and the scrub request and the DRAM fault are never checked
+together with the read of another requester. It does not check the
+scrub request and the DRAM fault in one run, so a scrub merge that is
+uncorrectable is checked only in the message model. The decoder has one
 correction stage, so a line takes one of two latencies. The read-return
 FIFO's due cycles, stray and lost PHY valids, and the bubble counter are not
 modelled, and ``FWD_WAIT`` is fixed at 1. ECC is reduced to clean, corrected
@@ -1479,7 +1520,55 @@ reorder buffer at the fixed read-return offset, instead of when the bubble's
 empty entry leaves the decoder. The model catches it (36,433 states): the
 other read takes the correction stage, the bubble follows it, and the copy
 meets it at the port. The other read enters at most once per run and only
-while a forward waits, so a second waiting forward is still not modelled.
+while a forward waits.
+
+With two read tags (``TAGS`` = 2), two reads of ``L`` can forward from one
+slot and wait together, and each asks for its own bubble. Two rules of the
+copy path matter only then, and the model follows the RTL in both. One
+bubble is outstanding from its request until its empty entry has left the
+decoder, so the second copy asks for its bubble only after the first copy's
+empty entry has gone. A held copy writes the reorder buffer as its bubble's
+empty entry leaves the decoder, and a copy straight from the write queue
+waits in that cycle. Two weakened copies check these rules, and neither is
+caught with one tag. ``pipe_bubble_serves_two`` moves both waiting copies
+into the holding register at one bubble, so one of them is lost and passes
+its bound (376,750 states). ``pipe_copy_under_held_write`` lets a copy from
+the write queue take the reorder-buffer port in the cycle of a held copy,
+which the model reports as the port taken twice (58,620 states). At one tag
+both copies run to the end of the search without an error (261,784 states,
+as the unweakened model). Every other weakened copy of the pipeline model
+also runs at two tags (the names ending in ``_tags2``), and each is caught.
+The holding register never needs a second line in the model, because one
+bubble is outstanding and the read latency is one cycle. The RTL's two-line
+copy buffer also keeps a copy whose write waits behind a decoded line, which
+the model does not have, because its copy without a bubble reads the write
+queue and writes the reorder buffer in one cycle.
+
+The rank step passes over a WR whose slot's in-flight bit is set, so such a
+WR never beats another candidate. Before, it could become a finalist, and
+the issue stage then withdrew it. We checked the change by adding the rule
+to the pipeline model's candidate sample. Each of the six configurations we
+ran with it (the three at one tag, and at two tags the one with the other
+line's fills and the two-line burst and the two without the read of another
+requester) reached exactly the same states as without it, so no property
+changed, because the host's eligibility register already clears the slot of
+a beat in flight, by the compare in the beat's own cycle and by the
+eligibility term while the beat waits for the write port. The issue stage's
+reject is still needed, because a beat compared in the cycle of the sample
+sets the in-flight bit only in the issue cycle, and
+``pipe_issue_ignores_inflight`` was caught with the rule in place (35,821
+states). The model leaves the rule out all the same. Its sample and rank
+step are one cycle, so with the rule the rank step sees a beat compared in
+the cycle before the sample as still in flight, and the copy without the
+compare's clear of the eligibility register
+(``pipe_compare_keeps_eligible``) was no longer caught (263,010 states, no
+error). In the RTL the rank step comes two cycles after the bank candidate
+register, and by then such a beat has normally written its RAM and cleared
+its bit, so the rule cannot stand in for the compare's clear, and the RTL
+must keep the clear. For the same reason the model cannot show a W beat that
+is compared after the bank candidate register has sampled a WR of its slot
+and before that WR is a finalist. The model does not cover the arbitration's
+fairness, so the change's effect on the blacklist bound is not checked here.
 
 With the in-flight rule in the issue stage, the host's own eligibility term
 for a beat in flight is no longer needed in the model: its weakened copy
@@ -1556,6 +1645,12 @@ and the RTL must follow them.
      - the request stands until its bubble is seen. At that bubble's
        WR-fetch cycle no copy waits, and its empty entry leaves the decoder
        without a reorder-buffer write
+   * - a second copy asks for a bubble while one is outstanding
+     - it asks from the cycle after that bubble's empty entry has left the
+       decoder, so one bubble serves one copy
+   * - a held copy and a copy straight from the write queue want the
+       reorder-buffer write port in one cycle
+     - the held copy writes, and the other copy waits
 
 Scenarios
 ~~~~~~~~~
@@ -1636,6 +1731,20 @@ testbench turns each into a test of the same name. ``L`` is one line,
      - as ``wr_fetch_delayed_beat``, with a read of ``L`` tagged right after
        the coalescing beat, so that it forwards in the gap
      - the read returns the coalesced line with the new bytes
+   * - ``forward_two_copies``
+     - full write to ``L``, then two one-line reads of ``L`` that forward
+       from its slot while WR fetches and read returns keep both copies off
+       the ports until each has asked for a bubble
+     - both reads return the write, each copy takes its own bubble, and the
+       second bubble is requested only after the first bubble's empty entry
+       has left the decoder
+   * - ``forward_copy_behind_held``
+     - as ``forward_two_copies``, with the ports free for the second copy in
+       the cycle in which the first copy's bubble leaves the decoder
+     - both reads return the write
+
+The testbench has no test yet for ``forward_two_copies`` and
+``forward_copy_behind_held``, which come from the two-tag weakened copies.
 
 Bursts
 ------

@@ -306,7 +306,10 @@ After a reset ``known()`` is false for a line with more than one possible
 value, and ``allowed(line, data)`` tells whether the DRAM may hold ``data``.
 
 The ordering models in ``model/`` are described with their results under
-Ordering model in the interface specification. The tests below come from
+Ordering model in the interface specification. ``make model`` runs two
+checkers at a time (``MODEL_JOBS``) and caps each at 3,600 MiB of address
+space (``MODEL_MEM_MB``) and 300 s, and a run that reaches either limit
+fails. The tests below come from
 the second design review round and check the host and the targets.
 
 .. list-table::

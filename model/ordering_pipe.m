@@ -456,17 +456,13 @@ ruleset ar: 0..2; w_new: 0..3; split_go: boolean; env: 0..4 do
   end;
 end;
 
--- The rank step passes over a WR whose slot's in-flight bit is set. A beat
--- compared in the cycle of the sample sets the bit only in the issue cycle,
--- so the issue stage still rejects such a finalist.
 ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
   rule "cycle"
     choice_valid
     & (pick = 0
        | is_read(pick) & st.queued_rd[tag_of(pick)] & !busy(pick)
        | is_write(pick) & st.elig[slot_of(pick)] & st.slots[slot_of(pick)].queued
-         & !st.slots[slot_of(pick)].locked & !busy(pick)
-         & !inflight(slot_of(pick)))
+         & !st.slots[slot_of(pick)].locked & !busy(pick))
     & (issue = 0 | st.finalist != 0 & !bubble_grant())
     & (issue = 0 | !wr_blocked(st.finalist))
     & (issue != 2 | is_read(st.finalist) & is_merge(tag_of(st.finalist))
