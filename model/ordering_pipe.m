@@ -287,8 +287,8 @@ begin
   return st.ret.valid & !st.ret.bubble & !is_merge(st.ret.tag);
 end;
 
--- The buffered copy writes the port as the bubble's empty entry leaves the
--- decoder, so a copy straight from the write queue must wait that cycle
+-- A held copy writes the port as its bubble's empty entry leaves the
+-- decoder, so a copy straight from the write queue waits that cycle
 function copy_due(): boolean;
 begin
   return st.hold_valid & st.ret.valid & st.ret.bubble;
