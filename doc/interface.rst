@@ -1400,7 +1400,7 @@ has two write slots, two writes and two read lines.
      - yes
      - no
      - 465,139
-     - 9 s
+     - 11 s
    * - pipeline, ``FAULTS`` = 0
      - 1
      - 1
@@ -1409,7 +1409,7 @@ has two write slots, two writes and two read lines.
      - yes
      - yes
      - 685,366
-     - 118 s
+     - 120 s
    * - pipeline, ``SCRUBS`` = 0
      - 1
      - 0
@@ -1418,7 +1418,7 @@ has two write slots, two writes and two read lines.
      - yes
      - yes
      - 535,794
-     - 87 s
+     - 85 s
    * - pipeline, ``FILLS`` = 1
      - 1
      - 0
@@ -1427,7 +1427,7 @@ has two write slots, two writes and two read lines.
      - yes
      - yes
      - 261,784
-     - 32 s
+     - 51 s
    * - pipeline, ``TAGS`` = 2, ``FILLS`` = 1, ``LONG_BURSTS`` = 0
      - 2
      - 0
@@ -1436,7 +1436,7 @@ has two write slots, two writes and two read lines.
      - no
      - yes
      - 613,505
-     - 101 s
+     - 193 s
    * - pipeline, ``TAGS`` = 2, ``SCRUBS`` = 0, ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
      - 2
      - 0
@@ -1445,7 +1445,7 @@ has two write slots, two writes and two read lines.
      - no
      - no
      - 828,625
-     - 141 s
+     - 227 s
    * - pipeline, ``TAGS`` = 2, ``FAULTS`` = 0, ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
      - 2
      - 1
@@ -1454,7 +1454,7 @@ has two write slots, two writes and two read lines.
      - no
      - no
      - 833,677
-     - 156 s
+     - 199 s
 
 The models leave out bursts longer than two lines, more than two writes or
 slots, writes to the second line, and the splitter's round-robin order and
