@@ -201,7 +201,7 @@ Other runs, outside CI:
 | ordering models | message model 465,139 states in 12 s; pipeline model with every boundary register, the WR in-flight rule, the column bubble and one read of another requester through the decoder, 632,402 states in 140 s without the fault, 494,801 in 89 s without scrub and 240,551 in 37 s with merge fills of another line; all 16 deliberately weakened copies are caught, the fixed-offset copy of design review R28 among them | `make model` |
 | timing unit at one rank of two banks | every rule assertion and the column-bubble and WR in-flight holds proved unbounded (abc pdr) in 214 s, and every cover reached | `make formal-ci` (in CI) |
 | scheduler at one rank of two banks | bounded proof at depth 17 and every cover reached; the blacklist bound proved by bounded model checking to depth 58 in 68 s, which covers the harness's whole bound of 45 counted cycles for reads that arrive in the first eight cycles after reset | `make formal-ci` (in CI) |
-| whole controller at 1,667 ps, slow corner, before placement | setup met: 591,037 cells, 78,089 flops, 26 macros, 84,254 um2, worst slack +35.8 ps (u_host, reorder-buffer read pointer into the RAM read enable), in about 2 hours 30 minutes; measured two rounds ago, before the boundary registers and the column bubble, and not run since | `make synth` |
+| whole controller at 1,667 ps, slow corner, before placement | setup met: 606,490 cells, 79,721 flops, 26 macros, 86,395 um2, worst slack +150.5 ps (from the port s_axi_awaddr into the host's event-drop counter), no failing endpoint, in 53 minutes at a peak of 3.4 GB, on the tree at the start of this round | `make synth` |
 | every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | on this tree: oxl_timing 85,306 cells, +102.8 ps; oxl_refresh 37,859 cells, +169.5 ps. On the RTL of this tree's units, run on their own branches: oxl_host 155,734 cells, +63.7 ps; oxl_sched 276,997 cells, +106.3 ps; oxl_regs 4,741 cells, +356.5 ps. Not run again since the previous tree, whose RTL they keep: oxl_map (+471 ps), oxl_ecc (+663 ps), oxl_scrub (+160 ps) | `make synth-unit-<unit>` (`make synth-units`) |
 
 The formal harnesses, their fixed small timing set and their limits are in
