@@ -1116,3 +1116,84 @@ Found while the fourth round was built
      - The guard monitor restarts its count on every DRFM_CFG write that
        changes a rank's effective window.
      - ``hammer_reset_allbank``, ``hammer_two_resets``
+   * - S18-review-1
+     - A writer that keeps a W beat in flight to the line of one queued WR
+       in half of the cycles and to another in the other half can keep a
+       rejected WR finalist in a rank's column slot in every cycle. Those
+       cycles are not counted by the blacklist bound, so every other read
+       of the rank can wait without limit.
+     - high
+     - Not fixed. The proposed fix freezes a WR's slot from the rank step
+       to the issue cycle, so that a beat to its line waits at most those
+       cycles or takes a new slot, and the issue stage never rejects a WR
+       for a beat in flight. Listed as a known issue.
+     - none yet
+   * - S18-review-2
+     - Forwarding reads timed to the age of a bank's eligibility sample can
+       have the bank's WR withdrawn at every rank step. Each withdrawal ends
+       the write turns of its bank group, so a write of an overdue bank in
+       that group can wait without limit, and so can the WR itself.
+     - high
+     - Not fixed. A slot whose WR was withdrawn could hold further forwards
+       and merges until the WR issues. Listed as a known issue.
+     - none yet
+   * - S18-review-3
+     - The postponement limit read "POSTPONE x tREFI", which fails at
+       POSTPONE 0 and so made that value illegal, while the refresh rules
+       close every bank set from the first owed refresh there to keep the
+       bound.
+     - medium
+     - The limit takes one interval at POSTPONE 0, as the refresh rules
+       state it.
+     - ``refresh_same_bank_limit_one``
+   * - S18-review-4
+     - The postponement limit counts the close of one bank alone. The
+       column commands of the other blocked banks of the rank, and of the
+       other rank, share the data bus, so a set inside the limit (tREFI 700
+       nCK at POSTPONE 1 with every bank open and MAINT_HIT hits queued) can
+       still pass the bound.
+     - medium
+     - Not fixed. A whole-rank term would need the scheduler's slot bound
+       for the blocked banks' hits. Listed as a known issue.
+     - none yet
+   * - S18-review-5
+     - REFsb needs the devices in fine-granularity refresh mode, which is a
+       mode register setting, and the controller issues no mode-register
+       write. Clearing REF_SAME_BANK alone would then leave the devices in
+       that mode with REFab at the normal tREFI.
+     - medium
+     - The specification now says that the devices' refresh mode is set
+       with the PHY's initialization and that REF_SAME_BANK and the
+       committed tREFI must agree with it.
+     - none (a programming rule)
+   * - S18-review-6
+     - A reset under traffic drops the pending DRFM registers and the
+       frequent-row table, so an aggressor could take nearly another
+       threshold of ACTs.
+     - note
+     - Already covered. A reset with the DRAM initialized starts the hammer
+       guard, which follows every ACT with the DRFM of its row until each
+       bank set has taken R refreshes (R62).
+     - ``hammer_reset_allbank``, ``hammer_reset_samebank``
+   * - S18-review-7
+     - HIT_LIMIT.MAINT_HIT, CTRL.REF_ENABLE and CTRL.RFM_ENABLE feed the
+       commit's bound and the programming limits, but they can still be
+       written while COMMIT reads 1.
+     - low
+     - Not changed. Listed with the other open points of the commit.
+     - none
+   * - S18-review-8
+     - POSTPONE can be programmed up to 15, above the number of refreshes
+       that the devices allow to be postponed.
+     - low
+     - The specification now says that software keeps POSTPONE within the
+       devices' own limit for the refresh mode.
+     - none (a programming rule)
+   * - S18-review-9
+     - The blacklist bound proof has both banks in one bank group, so a
+       withdrawal across groups is never exercised there, and rejected
+       finalists can push the last counted cycle past the proof depth.
+     - low
+     - Not changed. The top-level test of the withdrawal runs across
+       groups.
+     - ``wr_withdraw_read``
