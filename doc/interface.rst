@@ -749,6 +749,21 @@ win a tie against one of them again until that bank has issued a command
 too. Each rank offers its own finalists, and the choice between ranks is
 left to the issue stage.
 
+A bank forms its candidate from write-slot eligibility that is two cycles
+old, and the rank step of the tree samples eligibility again in its own
+cycle, because a W beat or a forwarding read can take it away in between. A
+WR whose slot is not eligible in that cycle is withdrawn. It takes no part
+in the rank's column compare, and its bank group competes there with its
+best RD instead, so a withdrawn WR never takes the column slot from a read
+of any bank. For example, if bank group 2 offers a WR that has beaten a RD
+of its own group, and a W beat to the WR's line lands in the cycle before
+the rank step, the slot goes to that RD or to the column candidate of
+another group, whichever is ahead by the rules above. Each group passes
+only its best column candidate and its best RD to the rank step, so a WR can
+still lose the slot to a withdrawn WR of its own group. A withdrawal
+therefore also ends the write turn (see the blacklist bound below) of every
+bank of that group.
+
 The blacklist demotes a bank queue head only while every request in that
 queue (the bank's read queue or its write queue) belongs to the head's
 requester. A head that a request of another requester waits behind keeps
@@ -786,9 +801,14 @@ banks in a rank (32). The terms come from the rules above:
   who keeps overdue reads queued cannot starve them. A turn left by an
   overdue read that issued before this one and each of the Q reads ahead
   can each be followed by one write (its ACT, WR and a PRE). The
-  turn lasts until a WR of the bank issues, and a turn whose write head is
-  not eligible does not hold the read back. The drain bound D does not
-  appear, because an overdue bank takes no other write.
+  turn lasts until a WR of the bank issues or a WR of its bank group is
+  withdrawn, and a turn whose write head is not eligible does not hold the
+  read back. A withdrawal comes at the rank step, and the bank offers the
+  read's next command from the following cycle, so a turn that ends this
+  way takes no longer than one whose WR issues, and withdrawals need no
+  term of their own. A read of any bank never loses a slot to a withdrawn
+  WR (see above). The drain bound D does not appear, because an overdue
+  bank takes no other write.
 - Each command takes 5 cycles from the bank state that it needs to the
   issue broadcast that updates it: the candidate, the two tree steps, the
   finalist and the issue cycle.
@@ -814,6 +834,13 @@ and is then rejected keeps its place, so it can take the slot more than
 once before it issues, but each of those cycles carries a rejected
 finalist and is not counted.
 
+A rejected finalist need not have waited for a DRAM timing rule. The issue
+stage also rejects a WR finalist whose slot has a W beat in flight, and
+every column finalist in a cycle granted to a column bubble. A writer whose
+beats keep reaching the line of a WR while it is in the tree can therefore
+delay other banks' commands by cycles that are not counted, and B does not
+bound that delay.
+
 M covers maintenance. A refresh, RFM or DRFM request blocks ACTs in its
 banks from the cycle it is shown until it issues. In that time each open
 bank takes at most MAINT_HIT column commands, then its PRE, and the
@@ -833,7 +860,10 @@ bounded model checking to depth 58 at one rank of two banks (N = 2), with
 BL_AGE_LIMIT 2, RD_AGE_LIMIT 3, the top age bucket from 3 cycles instead of
 120, at most one read per bank and two writes queued, so free requests
 include a writer that keeps the read's bank at the high watermark. The
-bound there is 3 + 6 x 7 = 45 counted cycles, which a read can pass no
+eligibility of the write slots is a free input there as well, held high
+once the input stops, so a WR can be withdrawn at the rank step. Both
+banks are in one bank group, so a withdrawal there competes with a read of
+its own group only. The bound there is 3 + 6 x 7 = 45 counted cycles, which a read can pass no
 earlier than 49 cycles after its arrival, so depth 58 covers the whole
 bound for a read arriving in the first eight cycles after reset. Both leave
 out every cycle in which maintenance is requested in the read's rank, or
