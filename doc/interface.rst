@@ -762,7 +762,9 @@ another group, whichever is ahead by the rules above. Each group passes
 only its best column candidate and its best RD to the rank step, so a WR can
 still lose the slot to a withdrawn WR of its own group. A withdrawal
 therefore also ends the write turn (see the blacklist bound below) of every
-bank of that group.
+bank of that group, and in the next cycle no WR of the group takes part in
+either step of the tree, so a copy of a WR still in the tree cannot issue
+for a turn that has ended.
 
 The blacklist demotes a bank queue head only while every request in that
 queue (the bank's read queue or its write queue) belongs to the head's
