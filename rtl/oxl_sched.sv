@@ -215,6 +215,7 @@ module oxl_sched
   // A read that arrives at an empty read queue is offered in its arrival
   // cycle, one cycle before it reaches the head register.
   bank_cand_t [NUM_BANKS-1:0] bank_cand;
+  logic [NUM_BANKS-1:0] turn_end;
   head_t [NUM_BANKS-1:0] rd_offer;
   head_t rd_fresh;
 
@@ -293,6 +294,7 @@ module oxl_sched
         .act_issued     (act_issue_hit[b]),
         .cas_issued     (col_issue_hit[b]),
         .wr_cas_issued  (col_issue_hit[b] && wr_issued),
+        .turn_end       (turn_end[b]),
         .kill           (kill[b]),
         .cand_q         (bank_cand[b])
     );
@@ -356,7 +358,8 @@ module oxl_sched
         .maint      (maint_cand[r]),
         .hold       (hold),
         .fin        (fin[r]),
-        .pres       (pres[r*RANK_BANKS+:RANK_BANKS])
+        .pres       (pres[r*RANK_BANKS+:RANK_BANKS]),
+        .turn_end   (turn_end[r*RANK_BANKS+:RANK_BANKS])
     );
   end
 
