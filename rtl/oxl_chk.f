@@ -7,6 +7,7 @@ rtl/chk/oxl_refresh_hammer_chk.sv
 rtl/chk/oxl_refresh_raa_chk.sv
 rtl/chk/oxl_refresh_sampler_chk.sv
 rtl/chk/oxl_regs_chk.sv
+rtl/chk/oxl_sched_arb_chk.sv
 rtl/chk/oxl_sched_chk.sv
 rtl/chk/oxl_sched_queue_chk.sv
 rtl/chk/oxl_scrub_chk.sv
