@@ -8,8 +8,9 @@
 // comes back. We count every tag from enqueue to its CAS on the broadcast,
 // and watch one read of a blacklisted requester among free competing reads
 // and writes, which include a writer that keeps the read's bank's write
-// queue full. Both banks start open with an unknown row, as after a reset
-// with the DRAM initialized.
+// queue full. Write-slot eligibility is free until the input stops, so a WR
+// can be withdrawn at the rank step. Both banks start open with an unknown
+// row, as after a reset with the DRAM initialized.
 module oxl_sched_fv
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
@@ -33,7 +34,8 @@ module oxl_sched_fv
     input logic  [      1:0] take_row_in,
     input logic              take_col_in,
     input logic  [      1:0] ready_in,
-    input logic              idle_in
+    input logic              idle_in,
+    input logic              eligible_in
 );
 
   localparam int unsigned RANKS_FV = 1;
@@ -130,7 +132,7 @@ module oxl_sched_fv
   assign desc.rd = rd_desc;
   assign desc.wr_valid = wr_valid_in;
   assign desc.wr = wr_desc;
-  assign wq.eligible = '1;
+  assign wq.eligible = {WQ_DEPTH{eligible_in}};
   assign wq.cancel = '0;
   assign maint.req = '0;
   assign maint.act_block = '0;
@@ -333,6 +335,10 @@ module oxl_sched_fv
   u_room :
   assume property (@(posedge clk) !started_q || room);
 
+  // Every write can issue once the input stops
+  u_eligible_after_stop :
+  assume property (@(posedge clk) !stop_q || eligible_in);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding_q <= '0;
@@ -523,6 +529,18 @@ module oxl_sched_fv
 
   c_watch_lost :
   cover property (@(posedge clk) checking && watch_lost);
+  // A withdrawal while the watched read waits, and a RD that takes the slot
+  logic withdrawal;
+  logic read_after_withdrawal;
+
+  assign withdrawal = |u_sched.g_rank[0].u_arb.withdrawn;
+  assign read_after_withdrawal = |u_sched.g_rank[0].u_arb.withdrawn_q &&
+      u_sched.fin[0][FIN_COL].valid && u_sched.fin[0][FIN_COL].cmd == CMD_RD;
+
+  c_watch_withdrawal :
+  cover property (@(posedge clk) checking && watch_q && 32'(watch_age_q) >= BL_AGE && withdrawal);
+  c_read_after_withdrawal :
+  cover property (@(posedge clk) checking && read_after_withdrawal);
   c_watch_served :
   cover property (@(posedge clk) checking && watch_q && cas_valid && cas_tag == watch_tag_q);
   c_drained :

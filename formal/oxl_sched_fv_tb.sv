@@ -17,6 +17,8 @@ module oxl_sched_fv_tb;
   logic        [      1:0] take_row = '0;
   logic                    take_col = 1'b0;
   logic        [      1:0] ready = '0;
+  logic                    eligible = 1'b1;
+  int unsigned             withdrawals = 0;
   int unsigned             cas_count = 0;
   int unsigned             watch_count = 0;
   int unsigned             watch_longest = 0;
@@ -34,7 +36,8 @@ module oxl_sched_fv_tb;
       .take_row_in(take_row),
       .take_col_in(take_col),
       .ready_in   (ready),
-      .idle_in    (1'b0)
+      .idle_in    (1'b0),
+      .eligible_in(eligible)
   );
 
   always #5 clk = ~clk;
@@ -58,6 +61,7 @@ module oxl_sched_fv_tb;
 
   always @(posedge clk) begin
     if (u_fv.cas_valid) cas_count <= cas_count + 1;
+    if (u_fv.withdrawal) withdrawals <= withdrawals + 1;
     if (u_fv.watch_start) watch_count <= watch_count + 1;
     if (u_fv.watch_q && u_fv.cas_valid && u_fv.cas_tag == u_fv.watch_tag_q &&
         32'(u_fv.watch_counted_q) > watch_longest) begin
@@ -73,6 +77,7 @@ module oxl_sched_fv_tb;
       @(negedge clk);
       stop = cycle >= STOP_AT;
       ready = 2'($urandom);
+      eligible = u_fv.stop_q || ($urandom % 4) != 0;
 
       // Requests within the harness limits
       rd_valid = 1'b0;
@@ -102,9 +107,9 @@ module oxl_sched_fv_tb;
         else take_col = 1'b0;
       end
     end
-    $display("scheduler harness: %0d cycles, %0d CAS issued, %0d watched reads, most counted %0d",
-             CYCLES, cas_count, watch_count, watch_longest);
-    if (cas_count < CYCLES / 20 || watch_count == 0) begin
+    $display("scheduler harness: %0d cycles, %0d CAS, %0d watched, most counted %0d, %0d withdrawn",
+             CYCLES, cas_count, watch_count, watch_longest, withdrawals);
+    if (cas_count < CYCLES / 20 || watch_count == 0 || withdrawals == 0) begin
       $error("too little traffic for the run to mean anything");
     end
     $finish;
