@@ -1029,6 +1029,7 @@ module oxl_tb;
   `include "oldest_first.svh"
   `include "poisoned_forward_data.svh"
   `include "wr_bank_group_stream.svh"
+  `include "wr_withdraw_read.svh"
 
   // Blacklist bound, activation-bound target and latency budget
   `include "blacklist_age.svh"
@@ -1213,6 +1214,7 @@ module oxl_tb;
       "oldest_first": test_oldest_first();
       "poisoned_forward_data": test_poisoned_forward_data();
       "wr_bank_group_stream": test_wr_bank_group_stream();
+      "wr_withdraw_read": test_wr_withdraw_read();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
