@@ -212,6 +212,27 @@ module oxl_sched_arb
   cand_t [FIN_PER_RANK-1:0] fin_next;
   logic [RANK_BANKS-1:0] pres_next;
 
+  // Pairwise compares
+  // Every pairing of the two column entries is compared beside the late
+  // eligibility, which then only picks among the results. One block per
+  // pair keeps each within the elaborator's loop-unroll limit.
+  for (genvar g = 0; g < BANK_GROUPS_P; g++) begin : g_pair_to
+    for (genvar h = 0; h < BANK_GROUPS_P; h++) begin : g_pair_from
+      always_comb begin
+        row_wins[h][g] = h != g && beats(row_group_q[h].cand.prio, row_group_q[g].cand.prio,
+            earlier_in(h, row_group_q[h].index, g, row_group_q[g].index));
+        col_wins[h][g] = h != g && beats(col_group_q[h].cand.prio, col_group_q[g].cand.prio,
+            earlier_in(h, col_group_q[h].index, g, col_group_q[g].index));
+        col_rd_wins[h][g] = h != g && beats(col_group_q[h].cand.prio, rd_group_q[g].cand.prio,
+            earlier_in(h, col_group_q[h].index, g, rd_group_q[g].index));
+        rd_col_wins[h][g] = h != g && beats(rd_group_q[h].cand.prio, col_group_q[g].cand.prio,
+            earlier_in(h, rd_group_q[h].index, g, col_group_q[g].index));
+        rd_wins[h][g] = h != g && beats(rd_group_q[h].cand.prio, rd_group_q[g].cand.prio,
+            earlier_in(h, rd_group_q[h].index, g, rd_group_q[g].index));
+      end
+    end
+  end
+
   always_comb begin
     for (int g = 0; g < BANK_GROUPS_P; g++) begin
       logic row_busy;
@@ -251,23 +272,6 @@ module oxl_sched_arb
       use_rd[g] = col_write && (withdrawn_q[g] ||
                                 !wr_allowed[col_group_q[g].cand.tag[WQ_IDX_W-1:0]]);
       entry_valid[g] = use_rd[g] ? rd_valid[g] : col_valid[g];
-    end
-
-    // Every pairing of the two column entries is compared beside the late
-    // eligibility, which then only picks among the results.
-    for (int g = 0; g < BANK_GROUPS_P; g++) begin
-      for (int h = 0; h < BANK_GROUPS_P; h++) begin
-        row_wins[h][g] = h != g && beats(row_group_q[h].cand.prio, row_group_q[g].cand.prio,
-            earlier_in(h, row_group_q[h].index, g, row_group_q[g].index));
-        col_wins[h][g] = h != g && beats(col_group_q[h].cand.prio, col_group_q[g].cand.prio,
-            earlier_in(h, col_group_q[h].index, g, col_group_q[g].index));
-        col_rd_wins[h][g] = h != g && beats(col_group_q[h].cand.prio, rd_group_q[g].cand.prio,
-            earlier_in(h, col_group_q[h].index, g, rd_group_q[g].index));
-        rd_col_wins[h][g] = h != g && beats(rd_group_q[h].cand.prio, col_group_q[g].cand.prio,
-            earlier_in(h, rd_group_q[h].index, g, col_group_q[g].index));
-        rd_wins[h][g] = h != g && beats(rd_group_q[h].cand.prio, rd_group_q[g].cand.prio,
-            earlier_in(h, rd_group_q[h].index, g, rd_group_q[g].index));
-      end
     end
 
     for (int g = 0; g < BANK_GROUPS_P; g++) begin
