@@ -1116,3 +1116,42 @@ Found while the fourth round was built
      - The guard monitor restarts its count on every DRFM_CFG write that
        changes a rank's effective window.
      - ``hammer_reset_allbank``, ``hammer_two_resets``
+   * - S18-sched-1
+     - In a drain, bank group 2 of a rank offers a WR that has beaten an
+       overdue read of bank group 5 in the rank's column compare. A W beat
+       to the WR's line lands in the cycle before the rank step, so the slot
+       turns ineligible, the WR is withdrawn, and nothing issues in the
+       slot. A writer whose beats keep landing so repeats this, and no term
+       of the blacklist bound covers those cycles.
+     - high
+     - A WR whose slot is not eligible at the rank step takes no part in the
+       column compare. Each bank group also passes its best RD, which
+       competes in the group's place, so the read of group 5, or a read of
+       group 2 that lost the group step to the WR, takes the slot.
+     - ``wr_withdraw_read``, ``a_slot_not_lost``, ``make formal-ci``
+       (``c_read_after_withdrawal``)
+   * - S18-sched-2
+     - Found while building the fix above. An overdue read's bank owes its
+       writes one turn. The turn's WR, or a WR of the same bank group that
+       beat it in the group step, is withdrawn at every try by the same
+       writer, so the turn never ends and the read behind it waits without
+       bound.
+     - high
+     - A withdrawal ends the write turn of every bank of its group, and in
+       the next cycle no WR of the group takes part in either tree step, so
+       a copy still in the tree cannot issue for the ended turn.
+     - ``make formal-ci`` (``a_blacklisted_served`` with free write
+       eligibility), ``a_group_quiet_after_withdrawal``
+   * - S18-sched-3
+     - Found while building the fix above. The issue stage rejects a WR
+       finalist whose slot has a W beat in flight, and a beat that lands
+       while the WR is at the rank step is not held. The blacklist bound
+       does not count cycles whose slot carries a rejected finalist, so a
+       writer whose beats keep landing so delays the watched read by
+       cycles that the bound leaves out.
+     - medium
+     - None yet. The Scheduling section states that B does not bound this
+       delay. Holding beats from the rank step on would not close it,
+       because a beat compared earlier can stay in flight behind merge
+       fills.
+     - none

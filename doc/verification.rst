@@ -128,8 +128,13 @@ Requests come from free inputs with unique tags, of the right kind for
 their port, at one rank and two banks. Tags are limited to four of each kind
 (reads 0 to 3, merges 64 to 67, writes 96 to 99) and the flops without reset
 start at zero, which lets Yosys drop the unused pool entries. Every entry is
-written at enqueue before it is read. Maintenance, the timing commit, write
-cancellation and ineligible writes are held off. The blacklist threshold is
+written at enqueue before it is read. Maintenance, the timing commit and
+write cancellation are held off. Write-slot eligibility is one free input
+shared by every slot and held high once the input stops, so a WR can be
+withdrawn at the rank step. Both banks are in one bank group, so the harness
+reaches a withdrawal only against a read of the same group. The case of a
+read in another group is left to the arbiter checker and the top-level test
+``wr_withdraw_read``. The blacklist threshold is
 1 and the interval 1,000 cycles, and the write watermarks are 2 and 0, so
 drain mode is entered.
 
@@ -184,6 +189,10 @@ harness does not show that the term is needed. With the bound replaced by
 12, ``abc bmc3`` found a counterexample at step 23, so the harness can
 break a small bound. With the bound replaced by 30 it passed step 48 and
 did not finish step 49 within 20 minutes, so that check is undecided.
+
+The task ``cover`` also reaches ``c_watch_withdrawal``, a withdrawal while
+the watched read is counted, and ``c_read_after_withdrawal``, a RD chosen in
+the cycle of a withdrawal.
 
 The task ``bmc`` allows three outstanding requests, so heads, links and
 drain mode are exercised. It is run to 17 cycles, because the next cycle
@@ -281,6 +290,14 @@ the queue checker, ``a_rd_next_same`` and ``a_wr_next_same`` require that a
 pool entry linked to its successor has its next-same bit equal to the
 requester equality of the two entries, from the link until the entry leaves
 its queue.
+
+The arbiter checker holds three rules of the withdrawal at full size. In
+``a_wr_fin_eligible`` a WR finalist had an eligible slot at the rank step
+and its group withdrew no WR in the cycle before. In
+``a_group_quiet_after_withdrawal`` a group's step chooses no WR in the cycle
+after the group withdrew one. In ``a_slot_not_lost`` the column finalist is
+empty only when no group offers an entry, counting the best RD of a group
+whose WR is withdrawn.
 
 Reference model and ordering
 ----------------------------
