@@ -203,7 +203,8 @@ being issued and a drained scheduler, so the assumptions are not vacuous.
 The table gives the runs of ``make formal-ci`` on a machine shared with
 other runs, so the run times are upper figures. The three scheduler rows
 were run again, with ``make formal-proofs`` and the same tasks, after the
-tie rule of the scheduler tree was added.
+write-slot eligibility of the harness was made free and the withdrawal rules
+of the scheduler tree were added.
 
 .. list-table::
    :header-rows: 1
@@ -227,17 +228,17 @@ tie rule of the scheduler tree was added.
      - abc bmc3
      - 58
      - pass
-     - 188 s
+     - 90 s
    * - ``sched.sby bmc``
      - smtbmc yices
      - 17
      - pass, all assertions
-     - 10 s
+     - 11 s
    * - ``sched.sby cover``
      - smtbmc yices
      - 40
-     - pass, all three covers
-     - 16 s
+     - pass, all five covers
+     - 19 s
 
 Planted faults
 ~~~~~~~~~~~~~~
