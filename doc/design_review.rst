@@ -1129,7 +1129,8 @@ Found while the fourth round was built
        competes in the group's place, so the read of group 5, or a read of
        group 2 that lost the group step to the WR, takes the slot.
      - ``wr_withdraw_read``, ``a_slot_not_lost``, ``make formal-ci``
-       (``c_read_after_withdrawal``)
+       (``c_read_after_withdrawal``). The bound proof also passes with the
+       previous arbiter, so it does not show this fault.
    * - S18-sched-2
      - Found while building the fix above. An overdue read's bank owes its
        writes one turn. The turn's WR, or a WR of the same bank group that
@@ -1140,8 +1141,9 @@ Found while the fourth round was built
      - A withdrawal ends the write turn of every bank of its group, and in
        the next cycle no WR of the group takes part in either tree step, so
        a copy still in the tree cannot issue for the ended turn.
-     - ``make formal-ci`` (``a_blacklisted_served`` with free write
-       eligibility), ``a_group_quiet_after_withdrawal``
+     - ``a_group_quiet_after_withdrawal``. The bound proof passes with free
+       write eligibility, and also with the turn end tied off, so it does
+       not show this fault.
    * - S18-sched-3
      - Found while building the fix above. The issue stage rejects a WR
        finalist whose slot has a W beat in flight, and a beat that lands

@@ -268,6 +268,16 @@ harness was run on the copy with ``abc bmc3``. They are not part of
 The second fault went unseen with an earlier set in which tWR minus tRTP was
 below tWTR_L, which is why tWR is 8 in the set above.
 
+Two deliberate test bugs were applied in the same way to copies of the
+scheduler, and the task ``bound`` was run on each. One takes the arbiter,
+candidate and scheduler files from before the withdrawal rules, so a
+withdrawn WR leaves the column slot empty. The other ties off the end of the
+write turn on a withdrawal. ``a_blacklisted_served`` still passed to depth
+58 on both, in about 90 s each. The harness therefore reaches withdrawals
+but does not show within its depth that either rule is needed, and the
+rules rest on the argument in the Scheduling section of the interface
+specification, on the arbiter checker and on ``wr_withdraw_read``.
+
 Simulation of the same properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
