@@ -91,6 +91,10 @@ The controller issues no command until ``phy_init_done`` is high, and its
 refresh timers start in the cycle it rises, or at the end of reset if it is
 already high. ``phy_init_done`` must stay high once raised.
 
+While ``s_axi_rvalid`` is low, ``s_axi_rid``, ``s_axi_rresp`` and
+``s_axi_rlast`` are 0, in reset and after it, so the R channel shows no
+unknown control value. ``s_axi_rdata`` has no defined value then.
+
 Reset and recovery
 ------------------
 
@@ -1893,7 +1897,10 @@ must hold its value through the access phase, as APB4 requires. A transfer
 may start in the cycle after the access phase of the one before, and a read
 of a RW register then returns the value that the write before it stored.
 An access to an offset not listed below, or not word aligned, gets
-PSLVERR. Fields not listed read as 0 and ignore writes. ``pstrb`` is
+PSLVERR. So does a write that the timing commit refuses (a write to the
+shadow set or REF_CFG, or a CTRL write that changes REF_SAME_BANK, while
+COMMIT reads 1), and such a write changes nothing. No refused access is
+counted or recorded, and none raises an interrupt. Fields not listed read as 0 and ignore writes. ``pstrb`` is
 honoured on RW and W1C registers, so a byte whose strobe is low keeps its
 value. WO registers act on any write whatever its strobes. Access types are RW (read and write), RO (read only, writes ignored), W1C
 (write one to clear) and WO (write only, reads 0).
@@ -1912,7 +1919,7 @@ value. WO registers act on any write whatever its strobes. Access types are RW (
    * - 0x004
      - CTRL
      - RW
-     - 0 REF_ENABLE 1, 1 REF_SAME_BANK 0, 2 RFM_ENABLE 1, 3 DRFM_ENABLE 1, 4 SAMPLER_ENABLE 1, 5 BL_ENABLE 1, 6 PATROL_ENABLE 0, 7 DEMAND_ENABLE 1, 8 AUTO_MARK_ENABLE 1, 9 SCHED_ENABLE 0
+     - 0 REF_ENABLE 1, 1 REF_SAME_BANK 0 (a write that changes it while COMMIT reads 1 gets PSLVERR), 2 RFM_ENABLE 1, 3 DRFM_ENABLE 1, 4 SAMPLER_ENABLE 1, 5 BL_ENABLE 1, 6 PATROL_ENABLE 0, 7 DEMAND_ENABLE 1, 8 AUTO_MARK_ENABLE 1, 9 SCHED_ENABLE 0
    * - 0x008
      - STATUS
      - RO
@@ -1948,7 +1955,7 @@ value. WO registers act on any write whatever its strobes. Access types are RW (
    * - 0x030
      - REF_CFG
      - RW
-     - 3:0 POSTPONE 4
+     - 3:0 POSTPONE 4 (writes while COMMIT reads 1 get PSLVERR; programming limit under `Timing commit`_)
    * - 0x034
      - RAA_CFG
      - RW
@@ -2100,7 +2107,7 @@ value. WO registers act on any write whatever its strobes. Access types are RW (
    * - 0x100 to 0x12C
      - T_* (shadow)
      - RW
-     - shadow timing set, table below
+     - shadow timing set, table below (writes while COMMIT reads 1 get PSLVERR)
    * - 0x140 to 0x16C
      - A_* (active)
      - RO
@@ -2150,6 +2157,9 @@ Counters saturate at their maximum. Timing registers, in nCK:
    * - 0x12C
      - T_REFI
      - 15:0 tREFI
+
+Every set that is committed must keep to the two programming limits given
+under `Timing commit`_, which the hardware does not check.
 
 Reset values are the default set given under `DRAM timing rules`_.
 
@@ -2297,14 +2307,85 @@ above the limit are urgent and issue during the commit. The refresh rules
 bound that wait (see `Reset and recovery`_), and T_commit counts from its
 end.
 
-Writing the shadow set while COMMIT reads 1 is not allowed, because the copy
-can happen in any cycle of the commit. Writing COMMIT while it reads 1 has
-no further effect. REF_CFG and CTRL.REF_SAME_BANK are live registers, not
-part of the shadow set, and writing either while COMMIT reads 1 is not
-allowed either, because a lowered POSTPONE or a mode change would add
-urgent refreshes that T_commit does not count. Every set that is committed
-must satisfy 4 x T_commit < tREFI, with T_commit taken from that set,
-because a third refresh payment could otherwise fall into a commit.
+While COMMIT reads 1, which includes the wait for the end of recovery, the
+register block refuses these writes:
+
+- any write to the shadow set (0x100 to 0x12C), whatever its strobes;
+- any write to REF_CFG, whatever its strobes;
+- a write to CTRL whose REF_SAME_BANK bit, with the byte strobes applied,
+  differs from the bit's present value.
+
+A refused write gets PSLVERR in its access phase and changes no register.
+A CTRL write that changes REF_SAME_BANK together with other fields is
+therefore refused whole, and none of its fields change. A CTRL write that
+leaves REF_SAME_BANK as it is takes effect as usual, so software can still
+set SCHED_ENABLE during a commit. The shadow set is refused because the copy
+can happen in any cycle of the commit. REF_CFG and REF_SAME_BANK are live
+registers, not part of the shadow set, and they are refused because a
+lowered POSTPONE or a mode change would add urgent refreshes that T_commit
+does not count. Software that changes them together with a new set writes
+them before COMMIT. A rank then takes the new mode at its own time (see
+`Refresh`_), which may fall into the commit, and tP in T_commit allows for
+either mode. The refusal is decided from COMMIT in the access phase, so a
+write whose access phase is the swap cycle is refused and one in the cycle
+after it is taken. Writing COMMIT while it reads 1 has no further effect and
+gets no PSLVERR.
+
+The tREFI count runs on across a swap. The refresh timer is not restarted,
+so the interval that is running when the new set becomes active keeps the
+length it started with, and every interval that starts after the swap cycle
+takes the new tREFI. An interval that starts in the swap cycle itself still
+takes the old one. The swap adds no refresh and drops none. For example, a
+swap from tREFI 9,360 to 4,680 nCK that comes 1,000 nCK after a refresh fell
+due makes the next one due 8,360 nCK after the swap, and later ones 4,680 nCK
+apart. While CTRL.REF_ENABLE is 0 the timer holds the active tREFI, and the
+first interval after REF_ENABLE is set has the tREFI active in the cycle
+before. The postponement bound counts intervals as they run, so a rank owes
+at most POSTPONE + 1 refreshes across the swap as at any other time.
+
+Programming limits
+^^^^^^^^^^^^^^^^^^
+
+The bounds of this specification need two limits on the registers. Every set
+that is committed must keep to both, with the POSTPONE, MAINT_HIT and
+REF_SAME_BANK values in force at its swap, and software must keep to them
+when it writes those registers later. The hardware checks neither limit,
+and a set outside them is applied like any other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - limit
+     - condition (nCK)
+     - bound that needs it
+   * - commit
+     - 4 x T_commit < tREFI, with T_commit computed from the committed set
+     - T_commit of every later commit, because a third refresh payment could
+       otherwise fall into it
+   * - postponement
+     - POSTPONE x tREFI > t_close + t_ref
+     - the postponement bound of `Refresh`_
+
+Here 4 x T_commit is T_commit in nCK, and for the postponement limit::
+
+  t_col   = max(tCCD_L, tRTW, CWL + 4 + tWTR_L)
+  t_close = max(tRAS, tRCD + MAINT_HIT x t_col + max(tRTP, CWL + 4 + tWR)) + tRP
+  t_ref   = tRFC (all-bank mode) or 4 x tRFCsb (same-bank mode)
+
+t_close is the time a bank opened just before its block can stay open. It
+takes at most MAINT_HIT + 1 column commands, counting one already chosen,
+spaced by at most one turnaround t_col, then its write recovery and tRP.
+It is the close of one bank alone, and waits for the data bus behind the
+column commands of other banks are not in it.
+At the default set T_commit is 1,097 cycles (4,388 nCK) against tREFI 9,360
+nCK, and t_close + t_ref is 456 + 708 = 1,164 nCK against 37,440 at POSTPONE
+4. At POSTPONE 0 the postponement limit cannot hold, so the bound of
+`Refresh`_ is not claimed there. As tREFI is lowered, the commit limit is
+usually the first to fail. For example, the default set with tRFC and
+tRFM 40, tRFCsb 16 and tDRFM 40 nCK has T_commit 171 cycles (684 nCK), so it
+is outside the commit limit at tREFI 160 nCK, while its postponement limit
+holds there at POSTPONE 4 (640 > 496 nCK in all-bank mode and 520 in
+same-bank mode) and fails at tREFI 96 nCK (384).
 
 Scrub and marking
 ~~~~~~~~~~~~~~~~~
