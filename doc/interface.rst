@@ -2326,7 +2326,11 @@ lowered POSTPONE or a mode change would add urgent refreshes that T_commit
 does not count. Software that changes them together with a new set writes
 them before COMMIT. A rank then takes the new mode at its own time (see
 `Refresh`_), which may fall into the commit, and tP in T_commit allows for
-either mode. The refusal is decided from COMMIT in the access phase, so a
+either mode. A rank in the new mode runs at the old tREFI until the swap, so
+software that changes the mode and tREFI together passes through the shorter
+tREFI. For example, it commits tREFI2 (4,680 nCK) before it sets
+REF_SAME_BANK, and it clears REF_SAME_BANK before it commits tREFI (9,360
+nCK). The refusal is decided from COMMIT in the access phase, so a
 write whose access phase is the swap cycle is refused and one in the cycle
 after it is taken. Writing COMMIT while it reads 1 has no further effect and
 gets no PSLVERR.
