@@ -4,10 +4,10 @@
 // active timing sets, the interrupt status and enable, and reads the units'
 // status and counters. Writing COMMIT raises commit_req until the scheduler
 // reports quiet, and the shadow set is copied to the active set in that cycle.
-// The address is decoded in the setup phase into a one-hot select, so the
-// access phase reads and writes from flops. Strobes toward the units are
-// registered and arrive one cycle after the access phase, together with any
-// register value written in it.
+// Meanwhile writes to the shadow set and REF_CFG, and changes of REF_SAME_BANK,
+// get PSLVERR. The address is decoded in the setup phase into a one-hot select,
+// so the access phase reads and writes from flops. Strobes toward the units are
+// registered and arrive one cycle after the access phase with any value written.
 module oxl_regs
   import oxl_pkg::*;
 (
@@ -389,6 +389,25 @@ module oxl_regs
     end
   end
 
+  // Writes refused while COMMIT reads 1
+  //
+  // The shadow set, REF_CFG and a change of CTRL.REF_SAME_BANK are decoded in
+  // the setup phase from the held pwdata and pstrb, and COMMIT is judged in
+  // the access phase, so a write in the swap cycle is still refused.
+  logic locked_d;
+  logic locked_q;
+  logic refused;
+
+  assign locked_d = pwrite && (select_d[R_REF_CFG] || (|select_d[R_SHADOW+:TIMING_WORDS]) ||
+      (select_d[R_CTRL] && pstrb[0] && (pwdata[CTRL_REF_SAME_BANK] != cfg_q.ref_same_bank)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) locked_q <= 1'b0;
+    else locked_q <= locked_d;
+  end
+
+  assign refused = access && locked_q && commit_req_q;
+
   // Register read views
   word_t ctrl_word;
   word_t status_word;
@@ -513,7 +532,7 @@ module oxl_regs
 
   // APB response
   assign pready  = access;
-  assign pslverr = access && error_q;
+  assign pslverr = access && (error_q || refused);
   assign prdata  = (access && !pwrite) ? read_word : '0;
 
   // Write enables and byte merge
@@ -524,7 +543,7 @@ module oxl_regs
   word_t                 strobe_mask;
   word_t                 merged      [REG_COUNT];
 
-  assign write_sel   = (access && pwrite) ? select_q : '0;
+  assign write_sel   = (access && pwrite && !refused) ? select_q : '0;
   assign strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
 
   always_comb begin
