@@ -486,10 +486,11 @@ module oxl_host_rob
     end
   end
 
+  // The queue entries hold no reset, so the control fields are forced to 0 while RVALID is low
   assign rvalid = (rq_count != 2'd0);
-  assign rid    = rq_meta[rq_rd_ptr].id;
-  assign rresp  = rq_meta[rq_rd_ptr].resp;
-  assign rlast  = rq_meta[rq_rd_ptr].last;
+  assign rid    = rvalid ? rq_meta[rq_rd_ptr].id : '0;
+  assign rresp  = rvalid ? rq_meta[rq_rd_ptr].resp : RESP_OKAY;
+  assign rlast  = rvalid && rq_meta[rq_rd_ptr].last;
   assign rdata  = rq_data[rq_rd_ptr];
 
   // Forward copy buffer

@@ -128,6 +128,8 @@ module oxl_host_chk
   assert property (rvalid && !rready |=> rvalid && $stable({rid, rdata, rresp, rlast}));
   a_b_stable :
   assert property (bvalid && !bready |=> bvalid && $stable({bid, bresp}));
+  a_r_idle_zero :
+  assert property (!rvalid |-> (rid == '0) && (rresp == '0) && !rlast);
 
   // Request ports
   a_rd_tag :
