@@ -1050,6 +1050,7 @@ module oxl_tb;
   `include "scrub_uncorrectable_lines.svh"
   `include "refresh_urgent_drain.svh"
   `include "forward_hold_dense.svh"
+  `include "commit_refused_writes.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
@@ -1213,6 +1214,7 @@ module oxl_tb;
       "oldest_first": test_oldest_first();
       "poisoned_forward_data": test_poisoned_forward_data();
       "wr_bank_group_stream": test_wr_bank_group_stream();
+      "commit_refused_writes": test_commit_refused_writes();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
