@@ -958,10 +958,11 @@ otherwise.
        than T_commit (live) or leaves owed above the new limit at the swap
        (shadowed).
      - high
-     - REF_CFG and CTRL.REF_SAME_BANK are live, and writing them while
-       COMMIT reads 1 is not allowed. Neither the RTL nor a checker enforces
-       it.
-     - none, listed in the README known issues
+     - REF_CFG and CTRL.REF_SAME_BANK stay live. While COMMIT reads 1 the
+       register block refuses writes to the shadow set and REF_CFG, and CTRL
+       writes that change REF_SAME_BANK, with PSLVERR and no effect.
+     - ``commit_refused_writes``, ``a_refused_pslverr``,
+       ``a_refused_no_effect``
    * - R82
      - T_commit holds only while 4 x T_commit is below tREFI. At tREFI2
        with tRFCsb 349 nCK three payments fall into a commit.
@@ -980,16 +981,20 @@ otherwise.
      - The tREFI count at a swap that changes T_REFI is not stated, and one
        likely build drops a due refresh.
      - medium
-     - Open. The refresh unit's count across such a swap was not read.
-     - none, listed in the README known issues
+     - The timer is not restarted at the swap, so the running interval
+       keeps its old length and later ones take the new tREFI, which the
+       specification now states. No refresh is dropped or added, read from
+       the RTL.
+     - none, no test changes T_REFI across traffic and checks the due times
    * - R85
      - CTRL.REF_SAME_BANK written before the commit puts the rank in
        same-bank mode at the all-bank tREFI until the swap.
      - medium
-     - Partly answered: the bit may not be written during a commit. Moving
-       it into the shadow set would change the register map and was not
-       done.
-     - none, listed in the README known issues
+     - The bit stays live and a change of it during a commit is refused.
+       Software that changes the mode and tREFI together passes through the
+       shorter tREFI, which the specification now states. Moving the bit
+       into the shadow set would change the register map and was not done.
+     - ``commit_refused_writes``
    * - R86
      - No command is excluded in the swap cycle itself.
      - low
@@ -1116,3 +1121,40 @@ Found while the fourth round was built
      - The guard monitor restarts its count on every DRFM_CFG write that
        changes a rank's effective window.
      - ``hammer_reset_allbank``, ``hammer_two_resets``
+
+Found while the register block was revised
+------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covering test
+   * - S18-regs-1
+     - The register checker took the end of recovery from the 4-bit owed
+       status, which reads 15 for 15 or more, so at POSTPONE 14 a rank
+       owing 16 looked recovered and a_commit_bound was armed too early.
+     - low
+     - The checker reads the refresh unit's owed counts.
+     - ``reset_raa``, ``reset_recovery``
+   * - S18-regs-2
+     - The hammer and guard tests commit tREFI 2,000 and 160 nCK, where
+       4 x T_commit is 4,388 and 684 nCK, outside the commit limit. No
+       commit runs under those sets, so no bound is broken in them.
+     - low
+     - The swap check only warns, and a commit that starts under a set
+       outside the limit is an error (``a_commit_in_limit``).
+     - ``a_limit_commit``, ``a_commit_in_limit``
+   * - S18-regs-3
+     - The close time of the postponement limit is that of one bank alone.
+       In all-bank mode every bank of the rank is blocked at once, and their
+       up to MAINT_HIT + 1 column commands each share one data bus with the
+       other rank's traffic, so the last bank can close later than t_close.
+     - medium
+     - None yet. The limit is stated as the specification's, and no test
+       measures the longest close under a full rank.
+     - none

@@ -282,6 +282,21 @@ pool entry linked to its successor has its next-same bit equal to the
 requester equality of the two entries, from the link until the entry leaves
 its queue.
 
+The register checker watches the timing commit in every top-level test.
+``a_commit_bound`` holds COMMIT to T_commit, counted from the end of recovery
+for a commit written during it, and reads the owed counts from the refresh
+unit, since STATUS saturates them at 15. ``a_refused_pslverr`` and
+``a_refused_no_effect`` check the writes that a pending commit refuses,
+and ``a_locked_taken`` checks that the same writes are taken while COMMIT
+reads 0. At every swap ``a_limit_commit`` and ``a_limit_postpone`` compare
+the new set with the programming limits of the interface specification
+(Timing commit). They only warn, because the hammer tests commit tREFI 160
+and 2,000 nCK, below the commit limit, to reach a row period in simulation
+time. ``a_commit_in_limit`` is an error, and fires when a commit starts
+under a set outside the commit limit, where T_commit does not hold. Writes
+of POSTPONE, MAINT_HIT or REF_SAME_BANK between commits are not checked
+against the limits.
+
 Reference model and ordering
 ----------------------------
 
