@@ -290,10 +290,11 @@ unit, since STATUS saturates them at 15. ``a_refused_pslverr`` and
 and ``a_locked_taken`` checks that the same writes are taken while COMMIT
 reads 0. At every swap ``a_limit_commit`` and ``a_limit_postpone`` compare
 the new set with the programming limits of the interface specification
-(Timing commit). They only warn, because the hammer tests commit tREFI 160
-and 2,000 nCK, below the commit limit, to reach a row period in simulation
-time. ``a_commit_in_limit`` is an error, and fires when a commit starts
-under a set outside the commit limit, where T_commit does not hold. Writes
+(Timing commit). ``a_limit_commit`` only warns, because the hammer tests
+commit tREFI 160 and 2,000 nCK, below the commit limit, to reach a row
+period in simulation time. ``a_commit_in_limit`` is an error, and fires
+when a commit starts under a set outside the commit limit, where T_commit
+does not hold. ``a_limit_postpone`` is an error too. Writes
 of POSTPONE, MAINT_HIT or REF_SAME_BANK between commits are not checked
 against the limits.
 

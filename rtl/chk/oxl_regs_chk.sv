@@ -140,8 +140,8 @@ module oxl_regs_chk
 
   // Programming limits, checked on the set that each swap makes active, with the live
   // POSTPONE, MAINT_HIT and refresh mode. Writes of those registers outside a commit are not
-  // checked. These two only warn, because the hammer tests commit a tREFI far below the commit
-  // limit to reach a row period in simulation time, and they never commit under it.
+  // checked. The commit limit only warns here, because the hammer tests commit a tREFI far
+  // below it to reach a row period in simulation time, and they never commit under it.
   int unsigned commit_limit_new;
   int unsigned postpone_need_new;
 
@@ -162,7 +162,7 @@ module oxl_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_req && quiet |-> 32'(postpone) * 32'(shadow.refi) > postpone_need_new)
   else
-    $warning(
+    $error(
         "committed set outside the postponement limit: POSTPONE %0d x tREFI %0d nCK, close and refresh %0d nCK",
         postpone,
         shadow.refi,
