@@ -64,7 +64,8 @@
 #define OXL_STATUS_GUARD_R1_SHIFT          27
 #define OXL_STATUS_GUARD_R1_MASK           0x08000000u
 
-/* Timing commit */
+/* Timing commit. While COMMIT reads 1, writes to the shadow set and REF_CFG, and CTRL writes
+ * that change REF_SAME_BANK, get PSLVERR and have no effect. */
 #define OXL_COMMIT                         0x00Cu
 #define OXL_COMMIT_RESET                   0x00000000u
 #define OXL_COMMIT_COMMIT_SHIFT            0
@@ -276,7 +277,9 @@
 #define OXL_PATROL_LINE_LINE_SHIFT         0
 #define OXL_PATROL_LINE_LINE_MASK          0x1FFFFFFFu
 
-/* Timing sets in nCK: shadow (RW) and active (RO, same layout) */
+/* Timing sets in nCK: shadow (RW) and active (RO, same layout). A committed set must keep to
+ * the programming limits of the interface specification (Timing commit), which the hardware
+ * does not check. */
 #define OXL_T_SHADOW_BASE                  0x100u
 #define OXL_T_ACTIVE_BASE                  0x140u
 #define OXL_T_ACTIVE(shadow_offset)        ((shadow_offset) + 0x040u)
