@@ -1051,6 +1051,7 @@ module oxl_tb;
   `include "scrub_uncorrectable_lines.svh"
   `include "refresh_urgent_drain.svh"
   `include "forward_hold_dense.svh"
+  `include "commit_refused_writes.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
@@ -1215,6 +1216,7 @@ module oxl_tb;
       "poisoned_forward_data": test_poisoned_forward_data();
       "wr_bank_group_stream": test_wr_bank_group_stream();
       "wr_withdraw_read": test_wr_withdraw_read();
+      "commit_refused_writes": test_commit_refused_writes();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
