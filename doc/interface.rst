@@ -2508,7 +2508,7 @@ and a set outside them is applied like any other.
      - T_commit of every later commit, because a third refresh payment could
        otherwise fall into it
    * - postponement
-     - POSTPONE x tREFI > t_close + t_ref
+     - max(POSTPONE, 1) x tREFI > t_close + t_ref
      - the postponement bound of `Refresh`_
 
 Here 4 x T_commit is T_commit in nCK, and for the postponement limit::
@@ -2524,13 +2524,20 @@ It is the close of one bank alone, and waits for the data bus behind the
 column commands of other banks are not in it.
 At the default set T_commit is 1,097 cycles (4,388 nCK) against tREFI 9,360
 nCK, and t_close + t_ref is 456 + 708 = 1,164 nCK against 37,440 at POSTPONE
-4. At POSTPONE 0 the postponement limit cannot hold, so the bound of
-`Refresh`_ is not claimed there. As tREFI is lowered, the commit limit is
+4. At POSTPONE 0 the limit takes one interval, because every bank set is
+then closed from the first owed refresh (see `Refresh`_). As tREFI is lowered, the commit limit is
 usually the first to fail. For example, the default set with tRFC and
 tRFM 40, tRFCsb 16 and tDRFM 40 nCK has T_commit 171 cycles (684 nCK), so it
 is outside the commit limit at tREFI 160 nCK, while its postponement limit
 holds there at POSTPONE 4 (640 > 496 nCK in all-bank mode and 520 in
 same-bank mode) and fails at tREFI 96 nCK (384).
+
+The controller issues no mode-register write, so the devices' refresh mode
+(normal or fine-granularity, which REFsb needs) and their limit on postponed
+refreshes are set with the PHY's initialization. Software sets
+CTRL.REF_SAME_BANK and the committed tREFI to agree with that mode, and keeps
+POSTPONE within the devices' own limit for it. A change of REF_SAME_BANK in
+operation is correct only where the devices' mode is changed with it.
 
 Scrub and marking
 ~~~~~~~~~~~~~~~~~

@@ -160,7 +160,8 @@ module oxl_regs_chk
 
   a_limit_postpone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_req && quiet |-> 32'(postpone) * 32'(shadow.refi) > postpone_need_new)
+      commit_req && quiet |->
+          32'(postpone == 4'd0 ? 4'd1 : postpone) * 32'(shadow.refi) > postpone_need_new)
   else
     $error(
         "committed set outside the postponement limit: POSTPONE %0d x tREFI %0d nCK, close and refresh %0d nCK",
