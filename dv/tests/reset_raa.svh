@@ -19,7 +19,10 @@
 // At RAAIMT 1 the recovery RFMs last about 1,000 tRFM, and they are urgent down to RAAMMT.
 // reset_raa therefore commits the short tRFM and tDRFM once they are over and sets
 // SCHED_ENABLE after that. reset_raa_commit commits them before the RFMs, as software restores
-// its registers right after a reset, so the commit meets the whole run of recovery RFMs.
+// its registers right after a reset, so the commit meets the whole run of recovery RFMs. A
+// commit written during recovery waits for the end of recovery (STATUS.RECOVERY 0 and no rank
+// owing more than POSTPONE + 1) and must then end within T_commit. The urgent RFMs do not
+// lengthen it, because a rank takes only the command it shows and urgent refreshes meanwhile.
 localparam int unsigned RESET_RAA_RAAIMT = 1;
 localparam int unsigned RESET_RAA_RAAMMT = 40;
 localparam int unsigned RESET_RAA_REFRESH_NCK = 40;
@@ -85,6 +88,7 @@ task automatic test_reset_raa(bit commit_in_recovery);
   string           over_text = "";
   longint unsigned restore_cycle = 0;
   longint unsigned first_cover_cycle = 0;
+  commit_run_t     commit_run = '{default: 0};
 
   watchdog_limit = 300_000;
   foreach (device[b]) device[b] = 0;
@@ -174,7 +178,14 @@ task automatic test_reset_raa(bit commit_in_recovery);
       reg_write(REG_RAA_CFG, (RESET_RAA_RAAMMT << 16) | RESET_RAA_RAAIMT);
       restore_cycle = cycle;
       if (commit_in_recovery) begin
-        restore_after_reset();
+        timing_active = TIMING_DEFAULT;
+        restore_registers();
+        commit_checked(timing, commit_run, RESET_RAA_RECOVERY);
+        $display("[%0d] reset_raa: commit in recovery %s", cycle, commit_run_text(commit_run));
+        if (commit_run.late)
+          fail($sformatf("COMMIT written during recovery did not read 0 within T_commit of the end of recovery: %s",
+                         commit_run_text(commit_run)));
+        enable_scheduling();
         wait_recovered(RESET_RAA_RECOVERY);
         wait_rfm_quiet();
       end else begin
@@ -222,6 +233,7 @@ task automatic test_reset_raa(bit commit_in_recovery);
       "RESULT reset_raa: rank %0d, highest device count %0d before the reset and %0d at it, %0d after it (RAAMMT %0d, RAAIMT %0d), %0d ACT and %0d RFM after the reset, RAAMMT reached %0d times after it",
       rank, top_before, top_at_reset, top_after, RESET_RAA_RAAMMT, RESET_RAA_RAAIMT, acts_after,
       rfm_after, mmt_after);
+  if (commit_in_recovery) $display("RESULT reset_raa_commit: %s", commit_run_text(commit_run));
   if (over != 0) fail($sformatf("%0d ACTs at or past RAAMMT by the device count, the first: %s",
                                 over, over_text));
   if (first_cover_cycle != 0 && first_cover_cycle <= restore_cycle)
