@@ -1049,6 +1049,7 @@ module oxl_tb;
   `include "mark_during_reads.svh"
   `include "scrub_uncorrectable_lines.svh"
   `include "refresh_urgent_drain.svh"
+  `include "refresh_bound.svh"
   `include "forward_hold_dense.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
@@ -1173,6 +1174,10 @@ module oxl_tb;
       "owed_refresh_reset_samebank": test_owed_refresh_reset(1);
       "hammer_mode_to_samebank": test_hammer_restart(GUARD_MODE_TO_SAME_BANK, test_name);
       "hammer_window_change_samebank": test_hammer_restart(GUARD_WINDOW_CHANGE_SAME_BANK, test_name);
+      "refresh_bound_samebank": test_refresh_bound_samebank(4, test_name);
+      "refresh_bound_samebank_p0": test_refresh_bound_samebank(0, test_name);
+      "refresh_bound_samebank_p1": test_refresh_bound_samebank(1, test_name);
+      "refresh_bound_commit": test_refresh_bound_commit();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
