@@ -1,15 +1,25 @@
 // Refreshes fall due during write drains, at a postponement limit of 0
 
 localparam int unsigned URGENT_DRAIN_HITS = 6;
+localparam int unsigned URGENT_DRAIN_REFI = 4680;
+localparam int unsigned URGENT_DRAIN_OPERATIONS = 6000;
+localparam int unsigned URGENT_DRAIN_HOT_PCT = 30;
 
 task automatic test_refresh_urgent_drain();
   traffic_t        traffic = default_traffic();
+  timing_t         timing = TIMING_DEFAULT;
+  int unsigned     refi = URGENT_DRAIN_REFI;
   int unsigned     hits;
   int unsigned     drains;
   int unsigned     refab;
   longint unsigned begin_cycle;
   longint unsigned intervals;
 
+  traffic.operations = URGENT_DRAIN_OPERATIONS;
+  traffic.hot_pct = URGENT_DRAIN_HOT_PCT;
+  void'($value$plusargs("URGENT_DRAIN_REFI=%d", refi));
+  void'($value$plusargs("URGENT_DRAIN_OPERATIONS=%d", traffic.operations));
+  void'($value$plusargs("URGENT_DRAIN_HOT_PCT=%d", traffic.hot_pct));
   watchdog_limit = 600_000;
   start(0);
 
@@ -17,25 +27,29 @@ task automatic test_refresh_urgent_drain();
   // tick that falls in a drain raises the urgent level there
   set_refresh(1, 0, 0);
   init_phy();
+
+  // A shorter tREFI puts more ticks into the run. The first interval after the swap is left
+  // out of the count below, because the tick that follows a swap is not placed by the rules.
+  timing.refi = 16'(refi);
+  if (refi != TIMING_DEFAULT.refi) commit_timing(timing);
   begin_cycle = cycle;
 
   make_hot_set(16, 4);
-  traffic.operations = 4000;
   traffic.write_pct = 90;
   traffic.partial_pct = 10;
-  traffic.hot_pct = 30;
   traffic.max_len = 4;
   traffic.backlog = 16;
   random_traffic(traffic);
   wait_host_idle(50_000);
 
   hits = u_dut.u_top_cover.count_refresh_urgent_in_drain;
-  intervals = (cycle - begin_cycle) * NCK_PER_CYCLE / TIMING_DEFAULT.refi;
+  intervals = (cycle - begin_cycle) * NCK_PER_CYCLE / refi;
+  if (refi != TIMING_DEFAULT.refi && intervals > 0) intervals--;
   reg_field(REG_CNT_DRAIN, 0, 16, drains);
   reg_field(REG_CNT_REFAB, 0, 16, refab);
   $display(
-      "RESULT refresh_urgent_drain: c_refresh_urgent_in_drain %0d in %0d refresh intervals, %0d drains, %0d REFab",
-      hits, intervals, drains, refab);
+      "RESULT refresh_urgent_drain: c_refresh_urgent_in_drain %0d in %0d refresh intervals of %0d nCK, %0d drains, %0d REFab, %0d operations, %0d cycles",
+      hits, intervals, refi, drains, refab, traffic.operations, cycle - begin_cycle);
   if (hits < URGENT_DRAIN_HITS)
     fail($sformatf("c_refresh_urgent_in_drain reached %0d times, expected at least %0d", hits,
                    URGENT_DRAIN_HITS));
