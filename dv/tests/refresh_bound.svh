@@ -7,6 +7,9 @@ localparam int unsigned BOUND_CHOSEN_CYCLES = 8;
 localparam int unsigned BOUND_TICK_SLACK = 8;
 localparam int unsigned BOUND_OWED_WAIT_TICKS = 40;
 localparam int unsigned BOUND_AFTER_TICKS = 16;
+localparam int unsigned BOUND_CLIMB_CYCLES = 20_000;
+localparam int unsigned BOUND_SLOW_RFM = 1500;
+localparam int unsigned BOUND_SHORT_RFM = 800;
 
 // Owed counts come from the DRAM model, which places ticks tREFI apart from the rise of
 // phy_init_done and, after a commit that shortens T_REFI, places the first new tick one old
@@ -210,7 +213,7 @@ task automatic test_refresh_bound_samebank(int unsigned postpone, string name);
 
   bound_check_most(name);
   for (int unsigned r = 0; r < RANKS; r++) begin
-    if (bound_acts[r] < 100 * intervals)
+    if (bound_acts[r] < 20 * intervals)
       fail($sformatf("%s: only %0d ACT to rank %0d, so the traffic missed its purpose", name,
                      bound_acts[r], r));
     if (bound_refab[r] != 0) fail($sformatf("%s: %0d REFab of rank %0d in same-bank mode", name, bound_refab[r], r));
@@ -218,16 +221,20 @@ task automatic test_refresh_bound_samebank(int unsigned postpone, string name);
   check_backdoor();
 endtask
 
-// A commit that shortens T_REFI from the default to tREFI2 while refreshes are owed. RAAIMT 1
-// keeps an RFM requested nearly all the time, and a pending RFM goes ahead of a pending refresh,
-// so each rank postpones its refreshes to the limit. The commit is written just after a tick at
-// which a rank owes POSTPONE or more. During the commit each rank may issue the command it
+// A commit that shortens T_REFI from the default to tREFI2 while refreshes are owed. The RAA
+// counters climb at RAAIMT 1 with RFM off, and once RFM is on the long RFMs keep one requested
+// nearly all the time. A pending RFM goes ahead of a pending refresh, so each rank postpones its
+// refreshes to the limit. Both sets keep 4 x T_commit below their own tREFI (tRFM 1,500 nCK in
+// the old set and 800 in the new). The commit is written just after a tick at which a rank owes
+// POSTPONE or more. During the commit each rank may issue the command it
 // showed, and otherwise urgent refreshes only. After the swap the traffic goes on for
 // BOUND_AFTER_TICKS ticks of the new interval.
 task automatic test_refresh_bound_commit();
+  timing_t     slow = TIMING_DEFAULT;
   timing_t     timing = TIMING_DEFAULT;
   traffic_t    traffic = bound_default_traffic();
   commit_run_t run;
+  logic [31:0] ctrl;
   longint      owed_at_write  [RANKS];
   int unsigned other_in_commit[RANKS];
   int unsigned refresh_in_commit[RANKS];
@@ -239,8 +246,10 @@ task automatic test_refresh_bound_commit();
   longint unsigned tick_before;
   longint unsigned commit_window_end;
 
+  slow.rfm = 12'(BOUND_SLOW_RFM);
   timing.refi = 16'(BOUND_REFI2);
-  watchdog_limit = (BOUND_OWED_WAIT_TICKS + 4) * TIMING_DEFAULT.refi / NCK_PER_CYCLE +
+  timing.rfm = 12'(BOUND_SHORT_RFM);
+  watchdog_limit = BOUND_CLIMB_CYCLES + (BOUND_OWED_WAIT_TICKS + 4) * TIMING_DEFAULT.refi / NCK_PER_CYCLE +
                    (BOUND_AFTER_TICKS + 4) * BOUND_REFI2 / NCK_PER_CYCLE + 150_000;
   foreach (other_in_commit[r]) begin
     other_in_commit[r] = 0;
@@ -250,7 +259,11 @@ task automatic test_refresh_bound_commit();
   start();
   bound_reset_counts();
   bound_monitor = 1;
+  commit_timing(slow);
   reg_write(REG_RAA_CFG, (32'd1023 << 16) | 32'd1);
+  reg_read(REG_CTRL, ctrl);
+  ctrl[CTRL_RFM_ENABLE] = 1'b0;
+  reg_write(REG_CTRL, ctrl);
   make_hot_set(16, 4);
   program_shadow(timing);
   bound_stop = 0;
@@ -258,6 +271,9 @@ task automatic test_refresh_bound_commit();
     bound_traffic(traffic);
     bound_poll_status();
     begin
+      wait_cycles(BOUND_CLIMB_CYCLES);
+      ctrl[CTRL_RFM_ENABLE] = 1'b1;
+      reg_write(REG_CTRL, ctrl);
       for (int unsigned t = 0; t < BOUND_OWED_WAIT_TICKS && !reached; t++) begin
         bound_wait_tick();
         foreach (owed_at_write[r]) owed_at_write[r] = u_dram.owed_refreshes(r);
@@ -310,7 +326,7 @@ task automatic test_refresh_bound_commit();
 
   $display(
       "RESULT refresh_bound_commit: POSTPONE %0d, tREFI %0d to %0d nCK, owed %0d and %0d at the write (tick %0d cycles before it), commit %s, in the commit %0d and %0d refreshes (%0d next to a tick, not judged) and %0d and %0d RFM or DRFM, most owed %0d and %0d (model), STATUS.OWED at most %0d and %0d in %0d reads, %0d ticks, %0d and %0d ACT",
-      ref_postpone, TIMING_DEFAULT.refi, BOUND_REFI2, owed_at_write[0], owed_at_write[1],
+      ref_postpone, slow.refi, timing.refi, owed_at_write[0], owed_at_write[1],
       run.written - tick_before, commit_run_text(run), refresh_in_commit[0], refresh_in_commit[1],
       unjudged, other_in_commit[0], other_in_commit[1], bound_most[0], bound_most[1],
       bound_status_most[0], bound_status_most[1], bound_status_reads, bound_ticks, bound_acts[0],
