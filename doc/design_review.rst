@@ -1116,3 +1116,32 @@ Found while the fourth round was built
      - The guard monitor restarts its count on every DRFM_CFG write that
        changes a rank's effective window.
      - ``hammer_reset_allbank``, ``hammer_two_resets``
+   * - S18-vrefresh-1
+     - A refresh on the command pins in the cycle in which a rank takes a
+       new window (the cycle after the DRFM_CFG write) or a new refresh mode
+       may count toward the guard's R refreshes or not. In the coverage
+       build of ``hammer_window_change_samebank`` (seed 1) a REFsb of set 1
+       came in that cycle. GUARD_R0 still read 1 19 cycles after the
+       testbench's count ended, and the next REFsb of set 1 came 31 cycles
+       after it, which fits an RTL that leaves the refresh out.
+     - low
+     - Not stated. The guard monitor counts such a refresh in an early
+       reading only and judges GUARD_R0 and GUARD_R1 outside the span
+       between the two ends. Leaving it out would match the rule for a
+       refresh in the cycle of a tick, which counts before the tick.
+     - ``hammer_window_change_samebank``, ``hammer_mode_change``
+   * - S18-vrefresh-2
+     - The postponement bound holds when POSTPONE intervals of T_REFI are
+       longer than a blocked bank's close plus one refresh, which no T_REFI
+       meets at POSTPONE 0, although REF_CFG allows 0.
+     - low
+     - Not stated. ``refresh_bound_samebank_p0`` checks the limit of one
+       owed refresh at POSTPONE 0 and tREFI2 under random traffic all the
+       same.
+     - ``refresh_bound_samebank_p0``
+   * - S18-vrefresh-3
+     - T_commit does not say whether tRAS, tWR, tRFC and the other terms
+       come from the active set or the committed one.
+     - low
+     - Not stated. The testbench takes the larger T_commit of the two sets.
+     - ``reset_raa_commit``, ``refresh_bound_commit``
