@@ -123,6 +123,11 @@ controller therefore starts every reset in recovery:
   initialized afterwards and holds no counts, so the counters start at 0.
 - Recovery and these refreshes use the reset-value timing set, which is safe
   for the devices.
+- Reset drops the maintenance request that each rank shows, along with the
+  DRFM pending registers. After a reset in which ``phy_init_done`` is low a
+  rank therefore shows no request until a refresh falls due or its ACTs
+  raise an RFM or a DRFM, and after one in which it is high each rank shows its urgent refresh from
+  the first cycle.
 
 STATUS.RECOVERY reads 1 until every bank has taken its recovery PRE. No ACT,
 RD or WR is issued for a request until software sets ``CTRL.SCHED_ENABLE``,
@@ -594,7 +599,8 @@ Once the recovery refreshes after a reset are paid, a rank owes at most
 ``REF_CFG.POSTPONE`` + 1 refreshes at any time, so no refresh is postponed
 more than ``POSTPONE`` intervals. This holds during write drains, timing
 commits and any traffic, provided that ``POSTPONE`` intervals of T_REFI
-are longer than the time a blocked bank can stay open (tRAS, up to
+(one interval at ``POSTPONE`` 0) are longer than the time a blocked bank
+can stay open (tRAS, up to
 ``HIT_LIMIT.MAINT_HIT`` column commands with their turnarounds, write
 recovery and tRP) plus one refresh (tRFC, or four REFsb in same-bank mode).
 A shorter T_REFI can pass the bound under traffic, because a bank opened
@@ -618,17 +624,22 @@ below one percent.
 
 In same-bank mode the refresh of the next bank set (in the order 0 to 3) is
 pending while one refresh is owed, and the refresh of every set is pending
-while two or more are owed. For example, a rank that owes one refresh and
-has just taken the REFsb of set 1 keeps set 2 closed to ACTs while sets 0, 1
-and 3 take them, and a tick that raises the count to two closes all four
-sets until the REFsb of set 3 brings it back to one. Closing only the next
+while two or more are owed, or while the owed count is at the limit
+``POSTPONE`` + 1 when that limit is one (``POSTPONE`` 0). For example, a
+rank that owes one refresh at ``POSTPONE`` 4 and has just taken the REFsb
+of set 1 keeps set 2 closed to ACTs while sets 0, 1 and 3 take them, and
+a tick that raises the count to two closes all four sets until the REFsb of set 3 brings it back to one. Closing only the next
 set at one owed refresh keeps three sets open, which is what same-bank mode
 is for. The whole rank is closed from two on because a set that takes an ACT
 and a few writes just after its REFsb stays open for tRAS and write
 recovery, about 70 cycles at the reset values of those parameters. At the
 tREFI2 of 96 nCK and tRFCsb of 16 nCK of the hammer-guard tests, a rank that
 allowed this in every round fell about two refreshes further behind in each
-round. At the reset tRFCsb the close is hidden under the REFsb spacing. In either mode the refresh turns urgent when the owed count reaches
+round. At the reset tRFCsb the close is hidden under the REFsb spacing. At
+``POSTPONE`` 0 a rank that owes one refresh is already at its limit, and
+the tick after it would pass the bound unless all four REFsb issue first,
+so every set is closed from the first owed refresh there, as in all-bank
+mode. In either mode the refresh turns urgent when the owed count reaches
 the limit.
 
 After a reset with the DRAM initialized, the whole rank stays closed to ACTs
@@ -1018,7 +1029,7 @@ A request that waits behind the shown one still closes its banks, because
 the scheduler learns of it only through act_block. In every cycle act_block
 is set for every bank covered by a pending refresh of its rank (the whole
 rank in all-bank mode, and in same-bank mode the next bank set or, from two
-owed refreshes on, the whole rank, see `Refresh`_), by a requested RFM and by a pending DRFM register, whether or
+owed refreshes on or at a limit of one, the whole rank, see `Refresh`_), by a requested RFM and by a pending DRFM register, whether or
 not that request is shown. For example, in all-bank mode a refresh that
 falls due while rank 0 shows the DRFM of bank 5 sets act_block for all 32
 banks of rank 0 in the cycle its owed count rises. Blocked banks close as
