@@ -898,9 +898,10 @@ otherwise.
        owed.
      - medium
      - The reason now names the short tREFI2 and tRFCsb where the close
-       matters. Closing every set while the refresh is urgent at POSTPONE 0
-       was not built, and no case at the reset values breaks the bound.
-     - none, listed in the README known issues
+       matters. At POSTPONE 0 every set is now closed from the first owed
+       refresh, and the bound's condition at that limit is one tREFI.
+     - ``refresh_same_bank_limit_one`` (refresh unit testbench),
+       ``refresh_limit_one_samebank``, ``a_pending_blocks_act``
    * - R74
      - Reset and recovery called a refresh urgent above the limit, while
        Refresh said at or above it. Under the first reading a rank owing 16

@@ -209,15 +209,21 @@ module oxl_refresh
   // the next bank set while one refresh is owed and every set from two on,
   // because a set that takes an ACT and a few writes right after its REFsb
   // stays open for tRAS and write recovery, and at a short tREFI2 the rank
-  // would then fall one refresh further behind in every round. Recovery
-  // covers the whole rank in either mode (see below).
+  // would then fall one refresh further behind in every round. At POSTPONE 0
+  // one owed refresh is the limit already, so every set closes from one.
+  // Recovery covers the whole rank in either mode (see below).
   function automatic logic [BANKS_PER_RANK_P-1:0] refresh_cover(
-      input logic [OWED_W-1:0] owed, input logic per_set, input logic [SET_W-1:0] set);
+      input logic [OWED_W-1:0] owed, input logic per_set, input logic [SET_W-1:0] set,
+      input logic [OWED_W-1:0] all_from);
     for (int i = 0; i < BANKS_PER_RANK_P; i++) begin
       refresh_cover[i] = owed != '0 &&
-          (!per_set || set == SET_W'(i % SETS) || owed > OWED_W'(1));
+          (!per_set || set == SET_W'(i % SETS) || owed >= all_from);
     end
   endfunction
+
+  logic [OWED_W-1:0] cover_all_from;
+
+  assign cover_all_from = (cfg.cfg.ref_postpone == '0) ? OWED_W'(1) : OWED_W'(2);
 
   for (genvar r = 0; r < RANKS_P; r++) begin : g_rank
     logic   [           SET_W-1:0] set_q;
@@ -297,14 +303,15 @@ module oxl_refresh
         recovery_q  <= owed_reset != '0;
         set_q       <= '0;
         same_bank_q <= cfg.cfg.ref_same_bank;
-        ref_block_q <= refresh_cover(owed_reset, 1'b0, '0);
+        ref_block_q <= refresh_cover(owed_reset, 1'b0, '0, cover_all_from);
       end else begin
         owed_q[r]   <= owed_d;
         active_q    <= active_d;
         recovery_q  <= recovery_d;
         set_q       <= set_d;
         same_bank_q <= same_bank_d;
-        ref_block_q <= refresh_cover(active_d ? owed_d : '0, same_bank_d && !recovery_d, set_d);
+        ref_block_q <= refresh_cover(active_d ? owed_d : '0, same_bank_d && !recovery_d, set_d,
+                                     cover_all_from);
       end
     end
 

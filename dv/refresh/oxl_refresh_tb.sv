@@ -833,7 +833,7 @@ module oxl_refresh_tb;
       if (!cfg.ref_enable || owed == 0) return 1'b0;
       if (recovering[r]) return 1'b1;
       if (!rank_same_bank[r]) return batch[r];
-      return owed > 1 || set == refsb_next[r];
+      return owed > 1 || owed >= limit_of_postpone() || set == refsb_next[r];
     endfunction
 
     function automatic bit request_covers(maint_t q, int unsigned k);
@@ -1443,6 +1443,59 @@ module oxl_refresh_tb;
     bench.check_posts();
   endtask
 
+  // Same-bank mode at POSTPONE 0, where one owed refresh is the limit. Every set of the rank must
+  // close from that first owed refresh, and the count must never pass one while the REFsb issue
+  // a few cycles after they are shown.
+  task automatic test_refresh_same_bank_limit_one();
+    int unsigned guard = 0;
+    int unsigned seen_one = 0;
+    int unsigned rounds = 0;
+    int unsigned acts_at_zero = 0;
+    default_config();
+    cfg.post_level = 20'hF_FFFF;
+    cfg.ref_postpone = 4'd0;
+    tim.refi = 16'd400;
+    reset_unit(1'b0);
+    bench.maint_delay_max = 0;
+    cfg.ref_same_bank = 1'b1;
+    while (!(bench.mode_settled(0) && bench.mode_settled(1)) && guard < 5000) begin
+      step();
+      guard++;
+    end
+    if (guard == 5000) bench.fail("the ranks never took same-bank mode");
+
+    bench.maint_delay_max = 4;
+    bench.background_pct = 40;
+    for (int unsigned i = 0; i < 8000; i++) begin
+      int unsigned owed;
+      int unsigned blocked = 0;
+      int unsigned acts_before = bench.acts;
+      int unsigned refsb_before = bench.refsb_count[0][SETS-1];
+      step();
+      // Count and block of the same edge, not the status the bench sampled before it
+      owed = cfg_bus.refresh_st.owed_r0;
+      for (int unsigned k = 0; k < BANKS_PER_RANK; k++) blocked += maint_bus.act_block[k];
+      if (owed == 0) acts_at_zero += bench.acts - acts_before;
+      if (bench.refsb_count[0][SETS-1] != refsb_before) rounds++;
+      if (owed != 0) begin
+        seen_one++;
+        if (blocked != BANKS_PER_RANK)
+          bench.fail($sformatf("rank 0 owes %0d at POSTPONE 0, but only %0d of its banks are closed to ACTs",
+                         owed, blocked));
+      end
+    end
+    $display("RESULT refresh_same_bank_limit_one: %0d cycles with a refresh owed, %0d REFsb rounds, %0d ACT while none was owed, most owed %0d",
+             seen_one, rounds, acts_at_zero, bench.max_owed_seen[0]);
+    if (seen_one == 0 || rounds < 10 || acts_at_zero == 0)
+      bench.fail("too few refresh rounds or ACTs, so the stimulus missed its purpose");
+    if (bench.max_owed_seen[0] > 1)
+      bench.fail($sformatf("rank 0 owed %0d at POSTPONE 0", bench.max_owed_seen[0]));
+
+    bench.background_pct = 0;
+    drain();
+    bench.check_posts();
+  endtask
+
   // Recovery in same-bank mode. At POSTPONE 15 the reset count is urgent for one REFab only, the
   // recovery RFMs then go first, and the rank takes same-bank mode while it owes 15. Every bank
   // of the rank must stay closed to ACTs until the count first reaches zero.
@@ -1895,6 +1948,7 @@ module oxl_refresh_tb;
       "rfm_behind_refresh": test_rfm_behind_refresh();
       "drfm_yield": test_drfm_yield();
       "refresh_same_bank_block": test_refresh_same_bank_block();
+      "refresh_same_bank_limit_one": test_refresh_same_bank_limit_one();
       "refresh_recovery_same_bank": test_refresh_recovery_same_bank();
       "postpone_lowered": test_postpone_lowered();
       "raa": test_raa();

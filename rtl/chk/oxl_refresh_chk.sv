@@ -77,7 +77,12 @@ module oxl_refresh_chk
 
   // Every bank covered by a pending request is closed to ACTs, whether or
   // not its rank shows that request. Recovery covers the whole rank in
-  // either mode.
+  // either mode. The block is registered, so it follows a POSTPONE write one
+  // cycle late.
+  logic limit_one_q;
+
+  always_ff @(posedge clk) limit_one_q <= ref_postpone == '0;
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_cover
     localparam int unsigned RANK = b / BANKS_PER_RANK_P;
     localparam int unsigned SET = b % SETS;
@@ -87,7 +92,7 @@ module oxl_refresh_chk
 
     assign refresh_covers = owed[RANK] != '0 && ref_active[RANK] &&
         (!same_bank[RANK] || recovery_q[RANK] || ref_set[RANK] == SET_BITS'(SET) ||
-         owed[RANK] > OWED_W'(1));
+         owed[RANK] > OWED_W'(1) || limit_one_q);
     assign rfm_covers = rfm_pending[RANK] && rfm_set[RANK] == SET_BITS'(SET);
 
     a_pending_blocks_act :
