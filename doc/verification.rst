@@ -510,7 +510,7 @@ none of them. They keep their drawn text, their fault and their rules.
    * - ``m63``
      - ``m07``
      - ``oxl_refresh.sv``, reset of the maintenance choice
-     - reset_drfm
+     - drfm_reset_cold (refresh testbench)
    * - ``m64``
      - ``m08``
      - ``oxl_sched.sv``, queued-read count
@@ -527,9 +527,7 @@ Each fault runs against one test that passes without it (``bench``,
 ``test`` and ``seed`` in the table). Faults of the refresh and ECC units run
 on their own unit testbenches, so the copy also builds those two benches
 from the same source lists as ``make refresh-test`` and ``make ecc-test``.
-The other faults run against a short top-level test. ``m63`` runs against
-the top-level test reset_drfm, because the refresh testbench applies no
-reset under traffic.
+The other faults run against a short top-level test.
 
 The copy puts every fault behind a selector, so one build of each bench
 serves all of them. The old text on the line becomes
@@ -780,7 +778,20 @@ DRFM is broadcast during it. In the trace the mutated copy leaves the five
 reset cycles showing an urgent DRFM of an arbitrary bank and row, while the
 unmutated one shows its urgent refresh. Read against the scheduler, this
 would be one DRFM that nothing posted, issued after recovery and ahead of
-the owed refreshes. No simulation of that was run. The target passes when the verdict agrees with the
+the owed refreshes. No simulation of that was run.
+
+That run came before a held DRFM gave way to an urgent refresh. Since then
+a reset with ``phy_init_done`` high owes 16 refreshes from its first cycle,
+so a held DRFM yields and a held RFM drops. Within three reset cycles
+``sel_q`` holds the refresh or nothing, and the mutated unit leaves reset
+showing the same urgent refresh as the unmutated one. Every reset of the
+top-level reset tests keeps ``phy_init_done`` high, which is why reset_drfm
+stopped killing it. A reset with ``phy_init_done`` low owes nothing, so a
+DRFM held into it stays shown and later issues with no post pending. The
+refresh-unit test drfm_reset_cold holds a DRFM of bank 5 through such a
+reset and kills ``m63`` (``a_drfm_posted``, ``a_drfm_pending`` and the
+bench's own check of each shown DRFM). ``make mutants-equiv`` has not been
+run again since. The target passes when the verdict agrees with the
 table, so it passes while ``m63`` is listed as killed.
 An unknown verdict, an error or a time-out of ``MUT_EQUIV_TIMEOUT``
 (1,800 s) fails it.

@@ -1358,6 +1358,42 @@ module oxl_refresh_tb;
     bench.check_posts();
   endtask
 
+  // A reset with phy_init_done low while rank 0 holds a DRFM. The reset clears the pending
+  // registers and owes no refresh, so the held DRFM must go with them. Across a reset with
+  // phy_init_done high the urgent recovery refresh replaces a held DRFM anyway, so only this
+  // kind of reset shows whether the hold itself is reset.
+  task automatic test_drfm_reset_cold();
+    int unsigned shown_after = 0;
+    default_config();
+    cfg.sampler_enable = 1'b1;
+    cfg.sampler_prob = 16'hFFFF;
+    cfg.post_level = 20'hF_FFFF;
+    tim.refi = 16'd4000;
+    reset_unit(1'b0);
+    bench.maint_delay_max = 1_000_000;
+    bench.assume_sampled = 1'b1;
+    bench.directed.push_back(act_of(0, 5, 300));
+    play_directed();
+    bench.assume_sampled = 1'b0;
+    run(20);
+    if (!bench.shown[0] || bench.shown_req[0].cmd != CMD_DRFM || bench.shown_req[0].bank != 5)
+      bench.fail($sformatf("rank 0 shows %s before the reset, expected the DRFM of bank 5",
+                     bench.request_text(maint_bus.req[0])));
+
+    reset_unit(1'b0);
+    bench.maint_delay_max = 0;
+    for (int unsigned i = 0; i < 200; i++) begin
+      step();
+      for (int unsigned r = 0; r < RANKS; r++) shown_after += maint_bus.req[r].level != MAINT_IDLE;
+    end
+    $display("RESULT drfm_reset_cold: rank 0 showed the DRFM of bank 5 at the reset, %0d requests shown in 200 cycles after it",
+             shown_after);
+    if (shown_after != 0)
+      bench.fail($sformatf("%0d requests shown after a reset with phy_init_done low, none owed or posted",
+                     shown_after));
+    bench.check_posts();
+  endtask
+
   // Same-bank mode under the guard, where every ACT posts. Each DRFM waits 250 cycles after its
   // post, as if its bank were slow to close, and tREFI2 is 32 cycles, so a DRFM that kept its
   // place would let the owed count pass the limit.
@@ -1947,6 +1983,7 @@ module oxl_refresh_tb;
       "refresh_behind_drfm": test_refresh_behind_drfm();
       "rfm_behind_refresh": test_rfm_behind_refresh();
       "drfm_yield": test_drfm_yield();
+      "drfm_reset_cold": test_drfm_reset_cold();
       "refresh_same_bank_block": test_refresh_same_bank_block();
       "refresh_same_bank_limit_one": test_refresh_same_bank_limit_one();
       "refresh_recovery_same_bank": test_refresh_recovery_same_bank();

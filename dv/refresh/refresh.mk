@@ -8,7 +8,7 @@ REFRESH_RTL := $(filter rtl/oxl_pkg.sv rtl/oxl_refresh%.sv rtl/oxl_issue_if.sv r
 REFRESH_CHK := $(filter rtl/chk/oxl_refresh% rtl/chk/oxl_ram_1r1w_chk.sv,$(shell cat $(CHK_F)))
 REFRESH_SOURCES := $(REFRESH_RTL) $(REFRESH_CHK) dv/refresh/oxl_refresh_tb.sv
 REFRESH_TESTS := refresh refresh_same_bank hammer hammer_same_bank hammer_saturated raa guard_reset \
-	guard_power_up guard_mode_change sampler refresh_behind_drfm rfm_behind_refresh drfm_yield refresh_same_bank_block refresh_same_bank_limit_one \
+	guard_power_up guard_mode_change sampler refresh_behind_drfm rfm_behind_refresh drfm_yield drfm_reset_cold refresh_same_bank_block refresh_same_bank_limit_one \
 	refresh_recovery_same_bank postpone_lowered
 REFRESH_SEED ?= 1
 

@@ -281,6 +281,18 @@ module oxl_refresh_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         req[r].level != MAINT_IDLE && req[r].cmd == CMD_DRFM |-> req[r].level == MAINT_URGENT);
 
+    // A shown DRFM belongs to a post that is still pending, also after a reset
+    logic [FLAT_W-1:0] shown_flat;
+
+    assign shown_flat = FLAT_W'(r) * FLAT_W'(BANKS_PER_RANK_P) + FLAT_W'(IDX_W'(req[r].bank));
+
+    a_drfm_posted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req[r].level != MAINT_IDLE && req[r].cmd == CMD_DRFM |->
+        drfm_pending[shown_flat] && drfm_row[shown_flat] == req[r].row)
+    else $error("rank %0d shows a DRFM of bank %0d row 0x%04h that no post left pending", r,
+                req[r].bank, req[r].row);
+
     // Hammer guard: on after a reset with the DRAM initialized, started by a
     // window restart once the rank has taken an ACT, and ended only after a
     // row period of refreshes in every bank set since its last start
