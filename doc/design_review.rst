@@ -1117,3 +1117,30 @@ Found while the fourth round was built
      - The guard monitor restarts its count on every DRFM_CFG write that
        changes a rank's effective window.
      - ``hammer_reset_allbank``, ``hammer_two_resets``
+   * - S18-refresh-1
+     - Rank 0 holds the DRFM of bank 5 when ``rst_n`` falls with
+       ``phy_init_done`` low. With its choice register left without reset
+       (``m63``), the DRFM stays shown through the reset and issues after it
+       with no post pending. No test reset the unit with ``phy_init_done``
+       low while a DRFM was held, because with it high the urgent recovery
+       refresh replaces a held DRFM within the reset.
+     - medium
+     - The RTL resets the choice. The specification now says that a reset
+       drops the shown request, the checker asserts that a shown DRFM has
+       its post pending, and a refresh-unit test holds a DRFM through such
+       a reset.
+     - ``drfm_reset_cold`` (refresh unit testbench), ``a_drfm_posted``
+   * - S18-refresh-2
+     - A COMMIT written in the recovery wait at RAAIMT 1 now ends with the
+       recovery (cycle 6731 on seed 1), and reset_raa_commit fails its own
+       stimulus check instead. With RFM set after the climb that follows
+       the reset, no bank reaches RAAMMT by the device count, in 20,000
+       cycles or in 100,000, on seeds 1 and 2. A requested RFM closes its
+       set, so a bank reaches RAAMMT only by a coincidence of the request
+       and the ACTs, which reset_raa meets five times on seed 1 and once on
+       seed 2.
+     - low
+     - None yet. The test stays a listed known issue, and it now prints the
+       controller's counters against the device counts and the highest
+       counter per set when RFM is set and at the end of the RFM phase.
+     - ``reset_raa``, ``reset_raa_commit``
