@@ -1144,3 +1144,15 @@ Found while the fourth round was built
        controller's counters against the device counts and the highest
        counter per set when RFM is set and at the end of the RFM phase.
      - ``reset_raa``, ``reset_raa_commit``
+   * - S18-refresh-3
+     - Same-bank mode at POSTPONE 0, tREFI 480 nCK, tRFCsb 16 nCK and
+       write-heavy traffic: a rank owes two refreshes at a tick, although
+       every set now closes from the first owed refresh and the condition
+       of the Refresh section comes to about 300 nCK at this set. The
+       condition does not count the row slot's one PRE per cycle for the
+       32 banks that close, nor the scheduler's cycles per REFsb.
+     - medium
+     - None yet. The test stays a listed known issue, and the suite runs
+       the same stimulus at 800 nCK as well.
+     - ``refresh_limit_one_samebank_short``,
+       ``refresh_limit_one_samebank``

@@ -1049,6 +1049,7 @@ module oxl_tb;
   `include "mark_during_reads.svh"
   `include "scrub_uncorrectable_lines.svh"
   `include "refresh_urgent_drain.svh"
+  `include "refresh_limit_one_samebank.svh"
   `include "forward_hold_dense.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
@@ -1169,6 +1170,8 @@ module oxl_tb;
       "mark_during_reads": test_mark_during_reads();
       "scrub_uncorrectable_lines": test_scrub_uncorrectable_lines();
       "refresh_urgent_drain": test_refresh_urgent_drain();
+      "refresh_limit_one_samebank": test_refresh_limit_one_samebank(LIMIT_ONE_REFI);
+      "refresh_limit_one_samebank_short": test_refresh_limit_one_samebank(LIMIT_ONE_REFI_SHORT);
       "owed_refresh_reset": test_owed_refresh_reset(0);
       "owed_refresh_reset_samebank": test_owed_refresh_reset(1);
       "hammer_mode_to_samebank": test_hammer_restart(GUARD_MODE_TO_SAME_BANK, test_name);

@@ -68,6 +68,28 @@ task automatic reset_raa_hammer(int unsigned rank, int unsigned cycles);
   join
 endtask
 
+// Banks whose RAA counter in the controller differs from the bench's device count. The counter
+// must never be below the device count, and after the recovery RFMs the two step together.
+function automatic string reset_raa_gaps(int unsigned rank, input int unsigned device[BANKS_PER_RANK]);
+  int unsigned above = 0;
+  int unsigned below = 0;
+  int          widest = 0;
+  string       tops = "";
+  for (int unsigned b = 0; b < BANKS_PER_RANK; b++) begin
+    int counter = (rank == 0) ? int'(u_dut.u_refresh.g_rank[0].u_raa.raa_q[b])
+                              : int'(u_dut.u_refresh.g_rank[RANKS-1].u_raa.raa_q[b]);
+    int gap = counter - int'(device[b]);
+    if (gap > 0) above++;
+    if (gap < 0) below++;
+    if (gap > widest || -gap > widest) widest = (gap < 0) ? -gap : gap;
+  end
+  for (int unsigned s = 0; s < BANKS_PER_GROUP; s++)
+    tops = {tops, $sformatf(" %0d", (rank == 0) ? int'(u_dut.u_refresh.g_rank[0].u_raa.set_max_q[s])
+                                                : int'(u_dut.u_refresh.g_rank[RANKS-1].u_raa.set_max_q[s]))};
+  return $sformatf("%0d banks with the counter above the device count, %0d below, widest gap %0d, highest counter per set%s",
+                   above, below, widest, tops);
+endfunction
+
 task automatic test_reset_raa(bit commit_in_recovery);
   int unsigned     rank = rand_below(RANKS);
   int unsigned     device       [BANKS_PER_RANK];
@@ -206,13 +228,14 @@ task automatic test_reset_raa(bit commit_in_recovery);
             ctrl[CTRL_RFM_ENABLE] = 1'b1;
             reg_write(REG_CTRL, ctrl);
             climbing = 0;
-            $display("[%0d] reset_raa: a bank is at %0d after the reset, RFM_ENABLE set", cycle,
-                     RESET_RAA_LEVEL);
+            $display("[%0d] reset_raa: a bank is at %0d after the reset, RFM_ENABLE set; %s", cycle,
+                     RESET_RAA_LEVEL, reset_raa_gaps(rank, device));
             wait_cycles(RESET_RAA_RFM_CYCLES);
           end
           reset_raa_stop = 1;
         end
       join
+      $display("[%0d] reset_raa: end of the RFM phase; %s", cycle, reset_raa_gaps(rank, device));
       wait_quiet(60_000);
       done = 1;
     end
