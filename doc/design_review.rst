@@ -1125,10 +1125,10 @@ Found while the fourth round was built
        low while a DRFM was held, because with it high the urgent recovery
        refresh replaces a held DRFM within the reset.
      - medium
-     - The RTL resets the choice. The specification now says that a reset
-       drops the shown request, the checker asserts that a shown DRFM has
-       its post pending, and a refresh-unit test holds a DRFM through such
-       a reset.
+     - The RTL already resets the choice, so the gap was in the tests. The
+       specification now says that a reset drops the shown request, the
+       checker asserts that a shown DRFM has its post pending, and a
+       refresh-unit test holds a DRFM through such a reset.
      - ``drfm_reset_cold`` (refresh unit testbench), ``a_drfm_posted``
    * - S18-refresh-2
      - A COMMIT written in the recovery wait at RAAIMT 1 now ends with the
