@@ -898,9 +898,10 @@ otherwise.
        owed.
      - medium
      - The reason now names the short tREFI2 and tRFCsb where the close
-       matters. Closing every set while the refresh is urgent at POSTPONE 0
-       was not built, and no case at the reset values breaks the bound.
-     - none, listed in the README known issues
+       matters. At POSTPONE 0 every set is now closed from the first owed
+       refresh, and the bound's condition at that limit is one tREFI.
+     - ``refresh_same_bank_limit_one`` (refresh unit testbench),
+       ``refresh_limit_one_samebank``, ``a_pending_blocks_act``
    * - R74
      - Reset and recovery called a refresh urgent above the limit, while
        Refresh said at or above it. Under the first reading a rank owing 16
@@ -1308,3 +1309,42 @@ Found while the register block was revised
      - low
      - Not stated. The testbench takes the larger T_commit of the two sets.
      - ``reset_raa_commit``, ``refresh_bound_commit``
+   * - S18-refresh-1
+     - Rank 0 holds the DRFM of bank 5 when ``rst_n`` falls with
+       ``phy_init_done`` low. With its choice register left without reset
+       (``m63``), the DRFM stays shown through the reset and issues after it
+       with no post pending. No test reset the unit with ``phy_init_done``
+       low while a DRFM was held, because with it high the urgent recovery
+       refresh replaces a held DRFM within the reset.
+     - medium
+     - The RTL already resets the choice, so the gap was in the tests. The
+       specification now says that a reset drops the shown request, the
+       checker asserts that a shown DRFM has its post pending, and a
+       refresh-unit test holds a DRFM through such a reset.
+     - ``drfm_reset_cold`` (refresh unit testbench), ``a_drfm_posted``
+   * - S18-refresh-2
+     - A COMMIT written in the recovery wait at RAAIMT 1 now ends with the
+       recovery (cycle 6731 on seed 1), and reset_raa_commit fails its own
+       stimulus check instead. With RFM set after the climb that follows
+       the reset, no bank reaches RAAMMT by the device count, in 20,000
+       cycles or in 100,000, on seeds 1 and 2. A requested RFM closes its
+       set, so a bank reaches RAAMMT only by a coincidence of the request
+       and the ACTs, which reset_raa meets five times on seed 1 and once on
+       seed 2.
+     - low
+     - None yet. The test stays a listed known issue, and it now prints the
+       controller's counters against the device counts and the highest
+       counter per set when RFM is set and at the end of the RFM phase.
+     - ``reset_raa``, ``reset_raa_commit``
+   * - S18-refresh-3
+     - Same-bank mode at POSTPONE 0, tREFI 480 nCK, tRFCsb 16 nCK and
+       write-heavy traffic: a rank owes two refreshes at a tick, although
+       every set now closes from the first owed refresh and the condition
+       of the Refresh section comes to about 300 nCK at this set. The
+       condition does not count the row slot's one PRE per cycle for the
+       32 banks that close, nor the scheduler's cycles per REFsb.
+     - medium
+     - None yet. The test stays a listed known issue, and the suite runs
+       the same stimulus at 800 nCK as well.
+     - ``refresh_limit_one_samebank_short``,
+       ``refresh_limit_one_samebank``

@@ -77,7 +77,12 @@ module oxl_refresh_chk
 
   // Every bank covered by a pending request is closed to ACTs, whether or
   // not its rank shows that request. Recovery covers the whole rank in
-  // either mode.
+  // either mode. The block is registered, so it follows a POSTPONE write one
+  // cycle late.
+  logic limit_one_q;
+
+  always_ff @(posedge clk) limit_one_q <= ref_postpone == '0;
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_cover
     localparam int unsigned RANK = b / BANKS_PER_RANK_P;
     localparam int unsigned SET = b % SETS;
@@ -87,7 +92,7 @@ module oxl_refresh_chk
 
     assign refresh_covers = owed[RANK] != '0 && ref_active[RANK] &&
         (!same_bank[RANK] || recovery_q[RANK] || ref_set[RANK] == SET_BITS'(SET) ||
-         owed[RANK] > OWED_W'(1));
+         owed[RANK] > OWED_W'(1) || limit_one_q);
     assign rfm_covers = rfm_pending[RANK] && rfm_set[RANK] == SET_BITS'(SET);
 
     a_pending_blocks_act :
@@ -275,6 +280,18 @@ module oxl_refresh_chk
     a_drfm_urgent :
     assert property (@(posedge clk) disable iff (!rst_n)
         req[r].level != MAINT_IDLE && req[r].cmd == CMD_DRFM |-> req[r].level == MAINT_URGENT);
+
+    // A shown DRFM belongs to a post that is still pending, also after a reset
+    logic [FLAT_W-1:0] shown_flat;
+
+    assign shown_flat = FLAT_W'(r) * FLAT_W'(BANKS_PER_RANK_P) + FLAT_W'(IDX_W'(req[r].bank));
+
+    a_drfm_posted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req[r].level != MAINT_IDLE && req[r].cmd == CMD_DRFM |->
+        drfm_pending[shown_flat] && drfm_row[shown_flat] == req[r].row)
+    else $error("rank %0d shows a DRFM of bank %0d row 0x%04h that no post left pending", r,
+                req[r].bank, req[r].row);
 
     // Hammer guard: on after a reset with the DRAM initialized, started by a
     // window restart once the rank has taken an ACT, and ended only after a
