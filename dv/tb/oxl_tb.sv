@@ -1050,6 +1050,7 @@ module oxl_tb;
   `include "scrub_uncorrectable_lines.svh"
   `include "refresh_urgent_drain.svh"
   `include "forward_hold_dense.svh"
+  `include "forward_two_copies.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
@@ -1129,6 +1130,8 @@ module oxl_tb;
       "forward_hold_bound_marked": test_forward_hold_bound(1);
       "forward_hold_dense": test_forward_hold_dense(0);
       "forward_hold_dense_marked": test_forward_hold_dense(1);
+      "forward_two_copies": test_forward_two_copies(0);
+      "forward_copy_behind_held": test_forward_two_copies(1);
       "tag_block_hold_start": test_tag_block(0);
       "tag_block_count_zero": test_tag_block(1);
       "wr_choice_sweep": test_wr_choice_sweep();
