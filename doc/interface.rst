@@ -1743,8 +1743,22 @@ testbench turns each into a test of the same name. ``L`` is one line,
        the cycle in which the first copy's bubble leaves the decoder
      - both reads return the write
 
-The testbench has no test yet for ``forward_two_copies`` and
-``forward_copy_behind_held``, which come from the two-tag weakened copies.
+``forward_two_copies`` and ``forward_copy_behind_held`` come from the two-tag
+weakened copies. A bubble cannot be told apart at the PHY from any other
+empty slot 1, so both tests read CNT_BUBBLE back to back while row-hit read
+bursts and a stream of full writes keep the RAM ports busy, and they place
+each bubble only to within one poll. With ``FWD_WAIT`` at 2 they run 96
+rounds of one full write to ``L`` and two one-line reads of ``L`` from two
+requesters, and the held variant also stops new read bursts at an offset
+swept over 48 cycles. A round of ``forward_two_copies`` reaches its timing
+when both reads forward, two bubbles are seen, each R beat comes at least
+``RD_LATENCY`` + 3 cycles after its own bubble, and the two R beats are at
+least ``RD_LATENCY`` apart. A round of ``forward_copy_behind_held`` reaches
+it when both reads forward and both R beats come within 4 cycles of each
+other and at least ``RD_LATENCY`` + 3 cycles after the first bubble. Each
+test fails when no round reaches its timing, and when two bubbles are seen
+closer than ``RD_LATENCY`` + 3 cycles less one poll period. Neither test has
+been run yet.
 
 Bursts
 ------
