@@ -1054,6 +1054,7 @@ module oxl_tb;
   `include "refresh_limit_one_samebank.svh"
   `include "forward_hold_dense.svh"
   `include "commit_refused_writes.svh"
+  `include "forward_two_copies.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
@@ -1133,6 +1134,8 @@ module oxl_tb;
       "forward_hold_bound_marked": test_forward_hold_bound(1);
       "forward_hold_dense": test_forward_hold_dense(0);
       "forward_hold_dense_marked": test_forward_hold_dense(1);
+      "forward_two_copies": test_forward_two_copies(0);
+      "forward_copy_behind_held": test_forward_two_copies(1);
       "tag_block_hold_start": test_tag_block(0);
       "tag_block_count_zero": test_tag_block(1);
       "wr_choice_sweep": test_wr_choice_sweep();
