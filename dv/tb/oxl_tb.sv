@@ -1050,6 +1050,8 @@ module oxl_tb;
   `include "scrub_uncorrectable_lines.svh"
   `include "refresh_urgent_drain.svh"
   `include "forward_hold_dense.svh"
+  `include "wr_withdraw.svh"
+  `include "reset_r_channel.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
@@ -1136,6 +1138,8 @@ module oxl_tb;
       "event_drop_count": test_event_drop_count();
       "top_bucket_bound": test_top_bucket_bound(1);
       "top_bucket_bound_default": test_top_bucket_bound(0);
+      "wr_withdraw_read": test_wr_withdraw_read();
+      "reset_r_channel": test_reset_r_channel();
       default: dispatch_missed++;
     endcase
     dispatch_done++;

@@ -83,8 +83,18 @@ function automatic bit top_maint(int unsigned rank, int unsigned bank);
   return longint'(NCK_PER_CYCLE * cycle) < maint_until[rank][bank] || top_maint_now(rank, bank);
 endfunction
 
-// Cycle of every bank with a read queued, by what its head's next command waits for
+// The monitor of perf.svh calls top_account before it applies the commands of the cycle, so
+// each watcher sees the bank state that the cycle's commands were chosen from
+bit top_bucket_watch = 0;
+bit withdraw_watch = 0;
+
 task automatic top_account();
+  if (top_bucket_watch) top_bucket_account();
+  if (withdraw_watch) withdraw_account();
+endtask
+
+// Cycle of every bank with a read queued, by what its head's next command waits for
+task automatic top_bucket_account();
   bit row_taken = phy_cmd0_valid;
   bit column_taken = phy_cmd1_valid;
   for (int unsigned r = 0; r < RANKS; r++) begin
@@ -261,6 +271,7 @@ task automatic test_top_bucket_bound(bit slow_set);
   top_samples = 0;
   top_most_ahead = 0;
   model.clear_stats();
+  top_bucket_watch = 1;
   top_watch = 1;
 
   // Hold the scheduler while one read per bank of both ranks queues, so that every bank starts
@@ -314,6 +325,7 @@ task automatic test_top_bucket_bound(bit slow_set);
   join
   wait_quiet(60_000);
   top_watch = 0;
+  top_bucket_watch = 0;
   recovery_check = 1;
 
   for (int k = 1; k >= 0; k--)
