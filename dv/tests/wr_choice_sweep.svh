@@ -14,12 +14,21 @@
 // also steps over -5 after such a trial. A second phase therefore aims W2 from 9 to 2 cycles
 // before a WR at a fixed delay, with row-miss writes to one bank of the other rank filling
 // every write-queue slot ahead of W1. It reaches -5 with W2 held until W1's WR has freed its
-// slot. It has not reached -6, because a beat that coalesces is accepted there although every
+// slot. It cannot reach -6, because a beat that coalesces is accepted there although every
 // slot is in use.
+//
+// A third phase holds W2 at -6 with the landing of a merge result of another line. A partial
+// write P to an idle bank of rank 1 goes first, and W1 follows it by a delay that is swept, so
+// that the merge fill of P's slot falls on some cycle around W1's choice while W2 is aimed at
+// -6. In every second trial a full write Z to a third line is presented just ahead of W2, so
+// that Z's RAM write can wait behind the fill while W2 is on the channel. W2 counts there when
+// it is first presented at -6 or -5 and accepted after W1's WR.
 localparam int WR_CHOICE_EARLY = 10;
 localparam int WR_CHOICE_LATE = 6;
 localparam int WR_CHOICE_FULL_FIRST = -6;
 localparam int WR_CHOICE_FULL_LAST = -5;
+localparam int WR_CHOICE_MERGE_FIRST = 6;
+localparam int WR_CHOICE_MERGE_SPAN = 24;
 
 task automatic test_wr_choice_sweep();
   localparam int unsigned CALIBRATION = 4;
@@ -40,15 +49,22 @@ task automatic test_wr_choice_sweep();
   int unsigned     full_hits[WR_CHOICE_FULL_LAST - WR_CHOICE_FULL_FIRST + 1][2];
   int unsigned     full_trials = 0;
   int unsigned     full_early = 0;
+  int unsigned     merge_hits[WR_CHOICE_FULL_LAST - WR_CHOICE_FULL_FIRST + 1][2];
+  int unsigned     merge_trials = 0;
+  int unsigned     merge_early = 0;
+  int              merge_delay = 0;
+  int              merge_fill = 0;
+  string           merge_aims = "";
 
   void'($value$plusargs("WR_CHOICE_FILLERS=%d", full_fillers));
-  watchdog_limit = 700_000;
+  watchdog_limit = 900_000;
   start();
   wait_recovered();
   u_sb.clear_w_holds();
   u_sb.w_hold_log = 1;
   foreach (hits[o, k]) hits[o][k] = 0;
   foreach (full_hits[o, k]) full_hits[o][k] = 0;
+  foreach (merge_hits[o, k]) merge_hits[o][k] = 0;
 
   // W1 handshake to its WR at the PHY, and hand-over to handshake of a lone write
   for (trial = 0; trial < CALIBRATION; trial++) begin
@@ -178,6 +194,86 @@ task automatic test_wr_choice_sweep();
     if (u_mon.writes_of(line) < 1 || u_mon.writes_of(line) > 2)
       fail($sformatf("line 0x%07h took %0d WRs for two writes", line, u_mon.writes_of(line)));
   end
+  wait_host_idle();
+
+  // Merge fill of another line: P's merge RD follows its handshake by merge_fill cycles, W1's WR
+  // its own by merge_delay, and W1 is sent so that the WR lands WR_CHOICE_MERGE_SPAN cycles from
+  // WR_CHOICE_MERGE_FIRST on after P's merge RD plus its read latency, with and without Z ahead
+  // of W2. The fill held W2 at -6 where the WR came about 35 cycles after the merge RD.
+  for (int unsigned n = 0; n < 4 * WR_CHOICE_MERGE_SPAN + 2 && !verdict_given; n++) begin
+    bit              full = 1'(n % 2);
+    bit              lead_beat = 1'((n / 2) % 2);
+    int              shift = (n < 2) ? 0 : int'((n - 2) / 4) + WR_CHOICE_MERGE_FIRST;
+    line_t           partial_line = make_line(1, 25 + n % 6, 4000 + n, (3 * n) % 128);
+    line_t           line = make_line(0, 9 + n % 6, 4100 + n, (5 * n) % 128);
+    line_t           third_line = make_line(1, 17 + n % 4, 4200 + n, (7 * n) % 128);
+    int unsigned     from;
+    int              wait_for;
+    int              offset;
+    longint unsigned partial_accept;
+    longint unsigned accept;
+    longint unsigned present;
+    longint unsigned second_accept;
+    longint unsigned wr;
+    longint unsigned merge_rd;
+
+    if (n >= 2 && merge_hits[0][0] != 0 && merge_hits[0][1] != 0) break;
+    lines.push_back(partial_line);
+    lines.push_back(line);
+    write_line(8'h05, partial_line, random_data(), random_strb());
+    wait_w_handshake(partial_accept);
+
+    // The first two trials measure both delays with W1 well clear of P and no W2
+    wait_for = (n < 2) ? 60 : merge_fill + int'(rd_latency) + shift - merge_delay - int'(lead);
+    if (wait_for > 0) wait_cycles(wait_for);
+    write_line(8'h01, line, random_data());
+    wait_w_handshake(accept);
+    if (n < 2) begin
+      wait_host_idle();
+      wr = u_mon.first_wr_after(line, accept);
+      merge_rd = u_mon.first_rd_after(partial_line, partial_accept);
+      if (wr == 0 || merge_rd == 0) begin
+        fail($sformatf("no WR of line 0x%07h or no merge RD of line 0x%07h", line, partial_line));
+        break;
+      end
+      merge_delay = int'(wr - accept);
+      merge_fill = int'(merge_rd - partial_accept);
+      continue;
+    end
+    wait_for = merge_delay + WR_CHOICE_FULL_FIRST - int'(lead) - int'(lead_beat);
+    if (wait_for > 0) wait_cycles(wait_for);
+    from = u_sb.w_holds.size();
+    if (lead_beat) begin
+      lines.push_back(third_line);
+      write_line(8'h06, third_line, random_data());
+    end
+    write_line(8'h02, line, random_data(), full ? STRB_FULL : random_strb());
+    do wait_w_handshake(second_accept); while (u_sb.w_holds[u_sb.w_holds.size()-1].line != line);
+    wait_host_idle();
+    read_line(8'h03, line);
+    read_line(8'h03, partial_line);
+    wait_host_idle();
+
+    wr = u_mon.first_wr_after(line, accept);
+    merge_rd = u_mon.first_rd_after(partial_line, partial_accept);
+    present = second_accept;
+    for (int unsigned i = from; i < u_sb.w_holds.size(); i++)
+      if (u_sb.w_holds[i].line == line) present = u_sb.w_holds[i].present;
+    if (wr == 0 || merge_rd == 0) begin
+      missing++;
+      continue;
+    end
+    offset = int'(present) - int'(wr);
+    merge_trials++;
+    merge_aims = {merge_aims, $sformatf(" %0d:%0d%s%s", int'(wr) - int'(merge_rd), offset,
+                                        (second_accept > wr) ? "h" : "", lead_beat ? "z" : "")};
+    if (offset >= WR_CHOICE_FULL_FIRST && offset <= WR_CHOICE_FULL_LAST && second_accept > wr)
+      merge_hits[offset-WR_CHOICE_FULL_FIRST][full]++;
+    else if (offset >= WR_CHOICE_FULL_FIRST && offset <= WR_CHOICE_FULL_LAST)
+      merge_early++;
+    if (u_mon.writes_of(line) < 1 || u_mon.writes_of(line) > 2)
+      fail($sformatf("line 0x%07h took %0d WRs for two writes", line, u_mon.writes_of(line)));
+  end
   u_sb.w_hold_log = 0;
   wait_host_idle();
   check_backdoor();
@@ -198,7 +294,8 @@ task automatic test_wr_choice_sweep();
     for (int o = WR_CHOICE_FULL_FIRST; o <= WR_CHOICE_FULL_LAST; o++) begin
       full_list_queue = {full_list_queue, $sformatf(" %0d:%0d/%0d", o,
                          full_hits[o-WR_CHOICE_FULL_FIRST][0], full_hits[o-WR_CHOICE_FULL_FIRST][1])};
-      if (full_hits[o-WR_CHOICE_FULL_FIRST][0] == 0 || full_hits[o-WR_CHOICE_FULL_FIRST][1] == 0)
+      if ((full_hits[o-WR_CHOICE_FULL_FIRST][0] == 0 && merge_hits[o-WR_CHOICE_FULL_FIRST][0] == 0) ||
+          (full_hits[o-WR_CHOICE_FULL_FIRST][1] == 0 && merge_hits[o-WR_CHOICE_FULL_FIRST][1] == 0))
         unhit++;
     end
     $display("RESULT wr_choice_sweep: %0d trials, %0d pairs coalesced into one WR, %0d WRs, %0d trials with no WR after W1",
@@ -208,6 +305,16 @@ task automatic test_wr_choice_sweep();
     $display("RESULT wr_choice_sweep: the same, full W2:%s", full_list);
     $display("RESULT wr_choice_sweep: full write queue, %0d trials, W2 held from 6 or 5 cycles before W1's WR until after it (offset:partial/full):%s, %0d more W2 presented there but accepted before the WR",
              full_trials, full_list_queue, full_early);
+    begin
+      string merge_list = "";
+      for (int o = WR_CHOICE_FULL_FIRST; o <= WR_CHOICE_FULL_LAST; o++)
+        merge_list = {merge_list, $sformatf(" %0d:%0d/%0d", o,
+                      merge_hits[o-WR_CHOICE_FULL_FIRST][0], merge_hits[o-WR_CHOICE_FULL_FIRST][1])};
+      $display("RESULT wr_choice_sweep: merge fill of another line, %0d trials (P handshake to merge RD %0d cycles, W1 handshake to WR %0d), W2 held from 6 or 5 cycles before W1's WR until after it (offset:partial/full):%s, %0d more W2 presented there but accepted before the WR",
+               merge_trials, merge_fill, merge_delay, merge_list, merge_early);
+      $display("RESULT wr_choice_sweep: merge fill trials as W1's WR less P's merge RD, then W2's offset, h where W2 was accepted after the WR, z where Z went ahead of W2:%s",
+               merge_aims);
+    end
     if (unhit != 0)
       fail($sformatf("%0d offsets from %0d to %0d around the WR were not hit with both kinds of W2 (%0d and %0d with a full write queue)",
                      unhit, -WR_CHOICE_EARLY, WR_CHOICE_LATE, WR_CHOICE_FULL_FIRST,
