@@ -2,17 +2,22 @@
 
 localparam int unsigned DENSE_WINDOW = 20_000;
 localparam int unsigned DENSE_TARGET_GAP = 40;
-localparam int unsigned DENSE_MAX_READERS = 6;
+localparam int unsigned DENSE_MAX_READERS = 7;
 localparam int unsigned DENSE_BUS_GOAL_PCT = 90;
 localparam int unsigned DENSE_ROB_LINES = 64;
 
 // Stimulus knobs, with plusargs of the same names for exploring denser mixes
-int unsigned dense_readers = 6;
-int unsigned dense_rob_cap = 10;
+int unsigned dense_readers = 7;
+int unsigned dense_depth = 4;
+int unsigned dense_len = 4;
+int unsigned dense_rob_cap = 8;
 int unsigned dense_wr_max = 255;
 int unsigned dense_rd_min = 255;
 int unsigned dense_rd_age = 1024;
 int unsigned dense_writers = 8;
+int unsigned dense_write_gap = 0;
+int unsigned dense_target_gap = DENSE_TARGET_GAP;
+int unsigned dense_second_delay = 2;
 bit          dense_busy[longint unsigned];
 
 int unsigned dense_run;
@@ -42,29 +47,37 @@ always @(posedge clk) begin
   end
 end
 
-// Row-hit read bursts of 16 lines on both ranks, two outstanding per requester. Requester r
-// reads bank group r of both ranks, and the rank of each new burst alternates over all
-// requesters' bursts.
+// Short row-hit read bursts from up to seven requesters (every one but the target requester),
+// each keeping dense_depth bursts outstanding. Reader i takes bank 0 or 3 of every bank group
+// of both ranks in its own order, so that consecutive bursts change rank and bank group, and
+// each bank is read along one row at a time.
 task automatic dense_read_streams();
-  int unsigned column[2 * DENSE_MAX_READERS];
-  int unsigned row[2 * DENSE_MAX_READERS];
-  int unsigned next = 0;
-  for (int unsigned s = 0; s < 2 * DENSE_MAX_READERS; s++) begin
-    column[s] = 0;
-    row[s] = 24000 + 64 * s;
-  end
+  int unsigned column[RANKS][BANKS_PER_RANK];
+  int unsigned row[RANKS][BANKS_PER_RANK];
+  int unsigned turn[DENSE_MAX_READERS];
+  for (int unsigned r = 0; r < RANKS; r++)
+    for (int unsigned b = 0; b < BANKS_PER_RANK; b++) begin
+      column[r][b] = 0;
+      row[r][b] = 24000 + 64 * (r * BANKS_PER_RANK + b);
+    end
+  foreach (turn[i]) turn[i] = 5 * i;
   while (!hold_stop) begin
-    for (int unsigned r = 0; r < dense_readers; r++) begin
-      if (model.outstanding_reads_of(r) < 2 && u_axi.ar_backlog() < 2) begin
-        int unsigned s = 2 * r + next % 2;
-        u_axi.read(8'(r) | 8'(rand_below(4) << 3),
-                   line_addr(make_line(s % 2, 4 * (s / 2), row[s], column[s])), 8'd15);
-        column[s] += 16;
-        if (column[s] == 128) begin
-          column[s] = 0;
-          row[s]++;
+    for (int unsigned i = 0; i < dense_readers; i++) begin
+      int unsigned requester = (i < HOLD_TARGET_REQ) ? i : i + 1;
+      if (model.outstanding_reads_of(requester) < dense_depth && u_axi.ar_backlog() < 2) begin
+        int unsigned step = turn[i] % (2 * GROUPS_PER_RANK * 2);
+        int unsigned rank = step % 2;
+        int unsigned group = (step / 2) % GROUPS_PER_RANK;
+        int unsigned bank = BANKS_PER_GROUP * group + ((step / (2 * GROUPS_PER_RANK)) % 2) * 3;
+        u_axi.read(8'(requester) | 8'(rand_below(4) << 3),
+                   line_addr(make_line(rank, bank, row[rank][bank], column[rank][bank])),
+                   8'(dense_len - 1));
+        column[rank][bank] += dense_len;
+        if (column[rank][bank] + dense_len > 128) begin
+          column[rank][bank] = 0;
+          row[rank][bank]++;
         end
-        next++;
+        turn[i] += 3;
       end
     end
     @(posedge clk);
@@ -89,6 +102,7 @@ task automatic dense_write_stream();
                                              32000 + base / 128, base % 128)),
                   8'd7, BURST_INCR, data_list, strb_list);
       n++;
+      if (dense_write_gap != 0) wait_cycles(dense_write_gap);
     end
     @(posedge clk);
   end
@@ -110,11 +124,11 @@ task automatic dense_targets();
         if (u_sb.w_holds[i].line == line) accepted = 1;
     end
     read_line(8'(HOLD_TARGET_REQ) | 8'((k % 32) << 3), line);
-    wait_cycles(2 + k % 4);
+    wait_cycles(dense_second_delay + k % 4);
     hold_second_beat[line] = 1;
     write_line(8'h0F, line, random_data(), (k % 2 == 0) ? STRB_FULL : random_strb());
     k++;
-    wait_cycles(DENSE_TARGET_GAP);
+    wait_cycles(dense_target_gap);
   end
 endtask
 
@@ -142,11 +156,17 @@ task automatic test_forward_hold_dense(bit marked);
   string           name = marked ? "forward_hold_dense_marked" : "forward_hold_dense";
 
   void'($value$plusargs("DENSE_READERS=%d", dense_readers));
+  void'($value$plusargs("DENSE_DEPTH=%d", dense_depth));
+  void'($value$plusargs("DENSE_LEN=%d", dense_len));
+  if (dense_len == 0 || dense_len > 16) dense_len = 4;
   void'($value$plusargs("DENSE_ROB_CAP=%d", dense_rob_cap));
   void'($value$plusargs("DENSE_WR_MAX=%d", dense_wr_max));
   void'($value$plusargs("DENSE_RD_MIN=%d", dense_rd_min));
   void'($value$plusargs("DENSE_RD_AGE=%d", dense_rd_age));
   void'($value$plusargs("DENSE_WRITERS=%d", dense_writers));
+  void'($value$plusargs("DENSE_WRITE_GAP=%d", dense_write_gap));
+  void'($value$plusargs("DENSE_TARGET_GAP=%d", dense_target_gap));
+  void'($value$plusargs("DENSE_SECOND_DELAY=%d", dense_second_delay));
   if (dense_readers > DENSE_MAX_READERS) dense_readers = DENSE_MAX_READERS;
   if (dense_writers > 8) dense_writers = 8;
 
@@ -254,9 +274,10 @@ task automatic test_forward_hold_dense(bit marked);
   $display("RESULT %s: %0d held beats waited FWD_WAIT or longer with the data bus busy in every cycle of the hold, the longest %0d cycles",
            name, starved, starved_max);
   $display(
-      "RESULT %s: data bus in use in %0.1f%% of %0d cycles (%0d read returns, %0d write beats), longest busy run %0d cycles, %0d runs longer than FWD_WAIT %0d, tRANK 0, refresh off, %0d read requesters, %0d write streams, ROB_CAP %0d, WR_MAX %0d, RD_MIN %0d, RD_AGE_LIMIT %0d, CNT_BUBBLE %0d%s",
+      "RESULT %s: data bus in use in %0.1f%% of %0d cycles (%0d read returns, %0d write beats), longest busy run %0d cycles, %0d runs longer than FWD_WAIT %0d, tRANK 0, refresh off, %0d read requesters with %0d bursts of %0d lines each, %0d write streams with %0d cycles between bursts, a target every %0d cycles with its second write %0d cycles after the read, ROB_CAP %0d, WR_MAX %0d, RD_MIN %0d, RD_AGE_LIMIT %0d, CNT_BUBBLE %0d%s",
       name, bus_pct, DENSE_WINDOW, hold_rd_valids, hold_wr_valids, dense_run_max,
-      dense_runs_past_wait, hold_fwd_wait, dense_readers, dense_writers, dense_rob_cap,
+      dense_runs_past_wait, hold_fwd_wait, dense_readers, dense_depth, dense_len, dense_writers,
+      dense_write_gap, dense_target_gap, dense_second_delay, dense_rob_cap,
       dense_wr_max, dense_rd_min, dense_rd_age, bubbles[15:0], bubble_error ? " (PSLVERR)" : "");
 
   if (target_max > worst_bound)
