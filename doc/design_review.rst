@@ -666,8 +666,8 @@ faults (R57 to R61).
      - high
      - A copy that has waited FWD_WAIT cycles asks for a column bubble, and
        the W-beat hold has a bound in cycles (Ordering contract).
-     - ``forward_hold_bound``, ``forward_hold_dense`` (which does not yet
-       reach a busy bus, README known issues)
+     - ``forward_hold_bound``, ``forward_hold_dense`` (which reaches 90% bus
+       use but no hold with the bus busy throughout, README known issues)
    * - R55
      - The whole controller misses setup by 350 ps although each unit meets
        timing alone. The path runs from the host's merge select through the

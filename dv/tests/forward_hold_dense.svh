@@ -8,13 +8,13 @@ localparam int unsigned DENSE_ROB_LINES = 64;
 
 // Stimulus knobs, with plusargs of the same names for exploring denser mixes
 int unsigned dense_readers = 7;
-int unsigned dense_depth = 4;
-int unsigned dense_len = 4;
-int unsigned dense_rob_cap = 8;
+int unsigned dense_depth = 8;
+int unsigned dense_len = 8;
+int unsigned dense_rob_cap = 9;
 int unsigned dense_wr_max = 255;
 int unsigned dense_rd_min = 255;
 int unsigned dense_rd_age = 1024;
-int unsigned dense_writers = 8;
+int unsigned dense_writers = 0;
 int unsigned dense_write_gap = 0;
 int unsigned dense_target_gap = DENSE_TARGET_GAP;
 int unsigned dense_second_delay = 2;
@@ -133,9 +133,11 @@ task automatic dense_targets();
 endtask
 
 // The densest traffic we can make: the smallest rank turnaround, no refresh, long read and
-// write phases, read streams on both ranks and write bursts on both ranks. Refresh is off
-// because a REFab takes one rank out for 177 cycles, and one rank alone fills only every
-// second burst slot.
+// write phases, and read bursts over both ranks. Refresh is off because a REFab takes one rank
+// out for 177 cycles, and one rank alone fills only every second burst slot. The write streams
+// are off by default, because with them the reads lose more bus cycles than the writes fill
+// (in one run a single write stream took bus use from 88% to 43%), so the only writes are
+// those of the targets.
 task automatic test_forward_hold_dense(bit marked);
   timing_t         dense = TIMING_DEFAULT;
   line_t           targets[$];
@@ -148,6 +150,8 @@ task automatic test_forward_hold_dense(bit marked);
   int unsigned     second_beats = 0;
   int unsigned     held_beats = 0;
   int unsigned     starved = 0;
+  int unsigned     long_holds = 0;
+  int unsigned     least_idle = DENSE_WINDOW;
   longint unsigned starved_max = 0;
   int unsigned     worst_bound;
   real             bus_pct;
@@ -249,8 +253,14 @@ task automatic test_forward_hold_dense(bit marked);
           // case the column bubble exists for
           if (hold >= hold_fwd_wait) begin
             bit all_busy = 1;
+            int unsigned idle = 0;
             for (longint unsigned c = u_sb.w_holds[i].present; c < u_sb.w_holds[i].accept; c++)
-              if (!dense_busy.exists(c) || !dense_busy[c]) all_busy = 0;
+              if (!dense_busy.exists(c) || !dense_busy[c]) begin
+                all_busy = 0;
+                idle++;
+              end
+            long_holds++;
+            if (idle < least_idle) least_idle = idle;
             if (all_busy) begin
               starved++;
               if (hold > starved_max) starved_max = hold;
@@ -271,8 +281,8 @@ task automatic test_forward_hold_dense(bit marked);
       name, target_max, worst_bound, hold_worst_forwards, held_beats, second_beats, forwarded,
       targets.size(), other_max, dense_wait_max,
       forward_hold_bound(hold_fwd_wait, rd_latency, DENSE_ROB_LINES), DENSE_ROB_LINES);
-  $display("RESULT %s: %0d held beats waited FWD_WAIT or longer with the data bus busy in every cycle of the hold, the longest %0d cycles",
-           name, starved, starved_max);
+  $display("RESULT %s: %0d held beats waited FWD_WAIT or longer with the data bus busy in every cycle of the hold, the longest %0d cycles; %0d beats waited FWD_WAIT or longer, with at least %0d idle bus cycles in each hold",
+           name, starved, starved_max, long_holds, (long_holds != 0) ? least_idle : 0);
   $display(
       "RESULT %s: data bus in use in %0.1f%% of %0d cycles (%0d read returns, %0d write beats), longest busy run %0d cycles, %0d runs longer than FWD_WAIT %0d, tRANK 0, refresh off, %0d read requesters with %0d bursts of %0d lines each, %0d write streams with %0d cycles between bursts, a target every %0d cycles with its second write %0d cycles after the read, ROB_CAP %0d, WR_MAX %0d, RD_MIN %0d, RD_AGE_LIMIT %0d, CNT_BUBBLE %0d%s",
       name, bus_pct, DENSE_WINDOW, hold_rd_valids, hold_wr_valids, dense_run_max,
