@@ -340,6 +340,102 @@ the second design review round and check the host and the targets.
      - TARGET lines for targets 1 to 3, target 1 also against the 4/(4 +
        tRANK) ceiling, target 3 at POST_LEVEL 280 and WINDOW_LOG2 6
 
+Service bound and write-path tests
+----------------------------------
+
+``wr_withdraw_read`` sets a read R of a blacklisted requester in bank 0 of
+rank 0 against a writer that sends single beats to one line X of bank 5, in
+another bank group of the same rank, one every 2 to 6 cycles, full and
+partial in turn. Each beat clears the eligibility of X's slot for a few
+cycles, so a WR of X that was sampled eligible can win the rank's column slot
+and then not issue. The period and R's offset against the beats are swept
+over 40 trials. In half of them row-miss writes to one bank of rank 1 keep 14
+lines queued, so that the drain does not offer R until it is overdue, and R
+then meets X's WR in the top age bucket. Refresh, RFM and DRFM are off, so M
+is zero, and the age limits are at their reset values, so B is 510 cycles.
+
+The test counts R's cycles as the Scheduling section does, from R's arrival
+on the descriptor interface into the scheduler (the one internal signal it
+reads) to its RD. A cycle is not counted when R's next command waits for a
+DRAM timing rule, when the slot carries a command of the other rank, or when
+it carries a command of another bank of the rank and R was not ready three
+cycles earlier. The ports do not show a rejected finalist, so a cycle in
+which R is ready and its slot is empty is counted. That is stricter than the
+specification wherever a finalist was rejected, and it is the cycle that a
+WR withdrawn after the rank step leaves. The test reports these empty-slot
+cycles beside the raw wait from the AR handshake.
+
+The check is meant to hold whether or not an ineligible WR can beat R, so it
+asks only for what the stimulus controls: R listed throughout in at least
+half of the trials, beats of X accepted while R waits in at least half, and
+at least one drain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - worst counted wait
+     - its raw wait from AR
+     - of it, empty-slot cycles with R ready
+     - empty-slot cycles with R ready, all trials
+   * - 1
+     - 253 of 510
+     - 275
+     - 246
+     - 4,957
+   * - 2
+     - 253 of 510
+     - 275
+     - 246
+     - 4,950
+
+The worst waits are those of trials with the rank-1 writes, where R waits
+for the overdue rule. No trial came near B, so the weakness that the README
+lists for a WR withdrawn at the rank step was not shown to cost more than
+the bound allows in these runs. Its empty-slot cycles fall mostly while R is
+not yet overdue, where the first term of B covers them.
+
+``reset_r_channel`` checks that RID and RRESP are known after reset. Our
+simulator has no unknown value, so the test compares values instead. It
+reads RID and RRESP from the end of the power-up reset to the first AR, then
+sends 80 reads and 8 DECERR reads with another ID and response under RREADY
+backpressure, resets the controller with the DRAM kept, and reads them again
+up to the next AR. Storage that the reads never reach keeps its initial value
+through both resets, so the test then runs a second copy of the testbench
+binary from another random initial state and hands it the first values,
+which it must see after its own power-up reset. On this tree the test fails
+on seeds 1 and 2 and is a listed known issue. Seed 1 reads RID 0x3c RRESP 1
+after both of its resets, although the reads between them carried RID 0xc3,
+and its second copy reads RID 0x23 RRESP 2. Seed 2 reads RID 0x9a RRESP 2,
+and its copy RID 0x98 RRESP 1.
+
+``wr_choice_sweep`` reaches offset -6 in a third phase. A partial write P to
+an idle bank of rank 1 goes first, W1 follows after a delay that is swept,
+and W2 is aimed at 6 cycles before W1's WR. Where W1's WR came 35 cycles
+after P's merge RD, and a full write to a third line went just ahead of W2,
+W2 was first presented 6 cycles before the WR and held until after it, with
+a partial and with a full W2 (seeds 1 and 2). Both hits had the third
+line ahead of W2, and the trials at that timing without it gave -7. A beat
+presented 6 cycles early can therefore be held there while another line's
+merge result lands, which the first two phases could not show.
+
+``forward_hold_dense`` now keeps seven requesters (every one but the target
+requester) at eight outstanding read bursts of eight lines each, with a
+reorder-buffer cap of 9. Each requester walks bank 0 and bank 3 of every
+bank group of both ranks in its own order, so consecutive bursts change rank
+and bank group. With no write streams the data bus was in use in 91.3% of
+the 20,000 measured cycles on seed 1 and 90.8% on seed 2 (90.5% and 90.1%
+marked), and every W-beat hold was within its bound. The write streams of
+the earlier stimulus took bus use down to between 43% and 75% in every mix
+tried, because reads lose more cycles to the drains than the writes fill.
+No W beat was held for FWD_WAIT cycles with the bus busy throughout, and
+the longest hold was 10 cycles. By the Ordering contract a copy ends in a
+cycle in which no decoded line writes the reorder buffer and no WR fetch
+reads the write queue, or through a bubble, whose empty column slot leaves
+one bus cycle without data. On read traffic that busy a hold can therefore
+end with the bus busy throughout only where a write beat falls in the right
+cycle. This is our reading of the specification, and no run shows it.
+
 Mutants
 -------
 

@@ -1140,6 +1140,7 @@ module oxl_tb;
       "top_bucket_bound_default": test_top_bucket_bound(0);
       "wr_withdraw_read": test_wr_withdraw_read();
       "reset_r_channel": test_reset_r_channel();
+      "r_channel_reset_peer": test_r_channel_reset_peer();
       default: dispatch_missed++;
     endcase
     dispatch_done++;

@@ -4,9 +4,9 @@
 // period cycles, while a read R of a blacklisted requester waits in bank 0 (bank group 0) of the
 // same rank. Each beat clears the eligibility of X's slot for a few cycles, so a WR of X that
 // was sampled eligible can be chosen over R and then fail to issue. The period and the offset
-// of R's AR against the beats are swept. In half of the trials a second writer keeps row-miss
-// writes to rank 1 queued, so that the drain does not offer R until it is overdue, and R then
-// meets X's WR in the top age bucket. Every trial is checked against the blacklist bound B with
+// of R's AR against the beats are swept, with a random lead that the seed sets. In half of the
+// trials a second writer keeps row-miss writes to rank 1 queued, so that the drain does not
+// offer R until it is overdue, and R then meets X's WR in the top age bucket. Every trial is checked against the blacklist bound B with
 // no read ahead, counted as Scheduling counts cycles, and reports its raw wait too.
 localparam int unsigned WD_LISTED = 7;
 localparam int unsigned WD_WRITER = 6;
@@ -19,6 +19,7 @@ localparam int unsigned WD_FIRST_PERIOD = 2;
 localparam int unsigned WD_LAST_PERIOD = 6;
 localparam int unsigned WD_LEAD = 48;
 localparam int unsigned WD_FILL_LEAD = 40;
+localparam int unsigned WD_LEAD_SPREAD = 16;
 localparam int unsigned WD_WR_AGE = 32;
 localparam int unsigned WD_TIMEOUT = 6000;
 
@@ -259,7 +260,7 @@ task automatic test_wr_withdraw_read();
 
           // R, at its offset against the beats once X's slot has aged into a drain
           begin
-            wait_cycles(WD_LEAD + offset + (fill ? WD_FILL_LEAD : 0));
+            wait_cycles(WD_LEAD + offset + (fill ? WD_FILL_LEAD : 0) + rand_below(WD_LEAD_SPREAD));
             read_line(req_id(WD_LISTED, index++), read_line_r);
             wait_ar_handshake(withdraw_now.ar);
             while (!withdraw_done && cycle - begin_cycle < WD_TIMEOUT) @(posedge clk);
