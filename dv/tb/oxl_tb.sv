@@ -1055,6 +1055,8 @@ module oxl_tb;
   `include "forward_hold_dense.svh"
   `include "commit_refused_writes.svh"
   `include "forward_two_copies.svh"
+  `include "wr_withdraw.svh"
+  `include "reset_r_channel.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
@@ -1143,6 +1145,9 @@ module oxl_tb;
       "event_drop_count": test_event_drop_count();
       "top_bucket_bound": test_top_bucket_bound(1);
       "top_bucket_bound_default": test_top_bucket_bound(0);
+      "wr_withdraw_blacklisted": test_wr_withdraw_blacklisted();
+      "reset_r_channel": test_reset_r_channel();
+      "r_channel_reset_peer": test_r_channel_reset_peer();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
