@@ -86,11 +86,11 @@ endfunction
 // The monitor of perf.svh calls top_account before it applies the commands of the cycle, so
 // each watcher sees the bank state that the cycle's commands were chosen from
 bit top_bucket_watch = 0;
-bit withdraw_watch = 0;
+bit blacklisted_watch = 0;
 
 task automatic top_account();
   if (top_bucket_watch) top_bucket_account();
-  if (withdraw_watch) withdraw_account();
+  if (blacklisted_watch) withdraw_account();
 endtask
 
 // Cycle of every bank with a read queued, by what its head's next command waits for

@@ -198,7 +198,7 @@ task automatic test_wr_withdraw_blacklisted();
   worst_counted = '{default: 0};
   worst_raw = '{default: 0};
   top_watch = 1;
-  withdraw_watch = 1;
+  blacklisted_watch = 1;
 
   for (int unsigned fill = 0; fill < 2; fill++)
     for (int unsigned period = WD_FIRST_PERIOD; period <= WD_LAST_PERIOD; period++)
@@ -308,7 +308,7 @@ task automatic test_wr_withdraw_blacklisted();
         end
       end
   top_watch = 0;
-  withdraw_watch = 0;
+  blacklisted_watch = 0;
   reg_field(REG_CNT_DRAIN, 0, 16, drains_after);
 
   $display("RESULT wr_withdraw_blacklisted: %0d trials, %0d checked against B = %0d counted cycles (Q = 0, BL_AGE_LIMIT %0d, RD_AGE_LIMIT %0d), %0d over B, %0d without an RD in %0d cycles, %0d not listed throughout, %0d met maintenance, %0d with beats of X accepted while R waited, %0d drains",
