@@ -68,7 +68,9 @@ a frequent-row table and a checked random sampler.
   requester blacklisting with an age limit that bounds a listed request's
   wait, ties in the top age bucket broken in favour of the bank whose last
   command issued earliest, reads past the read age limit that hold their
-  bank from writes, maintenance arbitration, and a scheduling enable.
+  bank from writes, a WR whose write-queue slot turns ineligible at the
+  rank step left out of the column compare in favour of its bank group's
+  best read, maintenance arbitration, and a scheduling enable.
 - Forward hold bound: a forward copy that has waited HOST_CFG.FWD_WAIT
   cycles takes a column bubble, whose empty entry travels through the
   return FIFO and the decoder, so a W beat held on a forward count waits a
@@ -81,7 +83,8 @@ a frequent-row table and a checked random sampler.
   pipeline finishes every WR issued before the reset.
 - Refresh: all-bank or same-bank refresh with bounded postponement, RAA
   counters with RFM, a rank closed to ACTs in every bank set from two owed
-  refreshes in same-bank mode and through recovery, a shown DRFM that gives
+  refreshes in same-bank mode (from one at POSTPONE 0) and through
+  recovery, a shown DRFM that gives
   way to an urgent refresh, and a row-hammer bound for any traffic: a 16-entry
   overcounting frequent-row table per bank in register-file macros, windows
   counted in refreshes, a DRFM pending register per bank that blocks the
@@ -97,7 +100,10 @@ a frequent-row table and a checked random sampler.
   device marking, patrol and demand scrub with corrected write-back.
 - Registers: APB4 with a shadowed timing set, whose commit takes only
   urgent refreshes after the maintenance each rank shows and ends within a
-  stated bound, interrupt status and enable. `sw/oxl_regs.h` is the C register header.
+  stated bound, writes to the shadow set or REF_CFG and changes of
+  CTRL.REF_SAME_BANK refused with PSLVERR while a commit is pending,
+  interrupt status and enable. The R channel's ID, response and last flag
+  read 0 while RVALID is low. `sw/oxl_regs.h` is the C register header.
 
 The port, register and ordering contract is in `doc/interface.rst`. The
 design-review findings and their covering tests are in
@@ -244,21 +250,27 @@ a routed netlist race the flops in Icarus.
 | oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +922.7 ps | +457.1 ps | +1,045.5 ps | +472.7 ps | every output known |
 | oxl_regs | whole | 4,741 | 1,476 um2 | 0 | 0 | +237.1 ps | +91.0 ps | +468.3 ps | +45.6 ps | every output known |
 | oxl_scrub | whole | 13,472 | 3,830 um2 | 0 | 0 | +101.9 ps | +97.9 ps | +409.3 ps | +47.6 ps | every output known |
-| oxl_refresh | whole | 37,871 | stopped in detailed routing | | | | | | | every output known |
+| oxl_refresh | whole | 37,859 | stopped twice in detailed routing | | | | | | | every output known |
 | oxl_timing | 2 ranks of 2 groups of 2 banks | 24,617 | 7,069 um2 | 0 | 0 | +158.3 ps | +96.2 ps | +737.0 ps | +45.2 ps | every output known |
 | oxl_ecc_enc | the ECC encoder alone | 6,252 | 2,268 um2 | 0 | 0 | +695.7 ps | +100.4 ps | +937.0 ps | +49.6 ps | every output known |
 
 These rows were measured by `make pnr-unit-<unit>`, run one unit after
 another in the order of PNR_UNITS on a copy of the tree at the start of this
 round (so the host and ECC unit were still split into parts there). The RTL
-of oxl_map, oxl_regs, oxl_scrub and the ECC encoder is the same on this
-tree. The timing unit's readiness toward the scheduler has changed since
+of oxl_map, oxl_scrub and the ECC encoder is the same on this tree. The
+register block has since gained the refusal of writes during a commit, a
+decode flop and a few gates, and has not been laid out again. The timing unit's readiness toward the scheduler has changed since
 (design review R98), so its row is of the earlier RTL. The encoder was laid
 out alone because that tree still split the ECC unit, and the next part, an
 ECC decoder lane, was stopped before it finished to free the machine for the
 CI run. The layout of
 oxl_refresh was stopped in the first iteration of detailed routing, where
-it held 11 GB, because the machine's other builds ran out of memory. Its
+it held 11 GB, because the machine's other builds ran out of memory. A
+second attempt (`make pnr-unit-oxl_refresh PNR_CORES=4` on a copy of the
+tree at the start of this round) ended the first pass of detailed routing
+with 10,216 violations and had 5,565 left at 60% of the second, 42 minutes
+into detailed routing and at 13.4 GB, when it was stopped so that it would
+not hold the machine through the CI run. Its
 reset run is on that tree's refresh RTL, and the reset run of this tree's
 synthesized refresh unit (`make synth-unit-oxl_refresh`, then
 `scripts/gate_reset.py` with the arguments of the reset step) leaves every
