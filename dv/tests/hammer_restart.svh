@@ -31,39 +31,23 @@ typedef enum int unsigned {
 // Guard monitor. The bench starts its own view of each rank's guard at the restart, counts the
 // refreshes of every bank set from there, and ends it once each set has R of the mode in force.
 // While it is on, every ACT of the rank must be followed by a DRFM of its row before the bank's
-// next ACT.
+// next ACT. A mode change is taken to start the guard at the first refresh of the new kind,
+// because the rank takes the new mode in a cycle the pins do not show, and no refresh lies
+// between that cycle and the first refresh of the new kind.
 //
 // A DRFM_CFG write that changes the effective WINDOW_LOG2 of a rank starts its guard again in
-// the cycle after the write, the first one in which the register holds the new window. This
-// includes the first write after a reset, which takes the window from its reset value back to
-// the one software runs with, often after several recovery refreshes. A rank takes a new mode
-// in a cycle that the pins do not show, after the last refresh of the old kind and before the
-// first of the new kind, so the bench starts that guard at the first refresh of the new kind.
-//
-// The rules do not say on which side of the start a refresh falls that is on the pins in the
-// start cycle itself. That is the refresh in the cycle after a DRFM_CFG write, or the last
-// refresh of the old kind when the rank may have taken the mode in its cycle. The bench counts
-// such a refresh in an early reading only, so the guard has an early and a late end. It checks
-// ACTs and a STATUS of 1 only before the early end, and a STATUS of 0 only after the late end.
+// the cycle of the write. This includes the first write after a reset, which takes the window
+// from its reset value back to the one software runs with, often after several recovery
+// refreshes.
 bit              guard_monitor = 0;
 bit              guard_started    [RANKS];
 bit              guard_on         [RANKS];
-bit              guard_sure       [RANKS];
 bit              guard_same_bank  [RANKS];
 bit              guard_arm_pending[RANKS];
 bit              guard_arm_refsb  [RANKS];
 int unsigned     guard_refreshes  [RANKS][BANKS_PER_GROUP];
-int unsigned     guard_tie_extra  [RANKS][BANKS_PER_GROUP];
 longint unsigned guard_start_cycle[RANKS];
 longint unsigned guard_end_cycle  [RANKS];
-longint unsigned guard_early_end_cycle[RANKS];
-longint unsigned guard_tie_cycle  [RANKS];
-longint unsigned guard_ctrl_write_cycle = 0;
-bit              guard_ctrl_same_bank = 0;
-longint unsigned guard_last_refresh_cycle[RANKS];
-bit              guard_last_refresh_all[RANKS];
-int unsigned     guard_last_refresh_set[RANKS];
-int unsigned     guard_ties = 0;
 bit              guard_owes       [RANKS][BANKS_PER_RANK];
 int unsigned     guard_owed_row   [RANKS][BANKS_PER_RANK];
 int unsigned     guard_acts = 0;
@@ -80,12 +64,10 @@ function automatic int unsigned guard_period(bit same_bank);
   return same_bank ? HAMMER_ROW_PERIOD_SAME_BANK : HAMMER_ROW_PERIOD_ALL_BANK;
 endfunction
 
-function automatic int unsigned guard_least(int unsigned rank, bit early = 0);
-  int unsigned least = guard_refreshes[rank][0] + (early ? guard_tie_extra[rank][0] : 0);
-  for (int unsigned s = 1; s < BANKS_PER_GROUP; s++) begin
-    int unsigned count = guard_refreshes[rank][s] + (early ? guard_tie_extra[rank][s] : 0);
-    if (count < least) least = count;
-  end
+function automatic int unsigned guard_least(int unsigned rank);
+  int unsigned least = guard_refreshes[rank][0];
+  for (int unsigned s = 1; s < BANKS_PER_GROUP; s++)
+    if (guard_refreshes[rank][s] < least) least = guard_refreshes[rank][s];
   return least;
 endfunction
 
@@ -98,17 +80,11 @@ endfunction
 function automatic void guard_start(int unsigned rank, bit same_bank);
   guard_started[rank] = 1;
   guard_on[rank] = 1;
-  guard_sure[rank] = 1;
   guard_same_bank[rank] = same_bank;
   guard_arm_pending[rank] = 0;
   guard_start_cycle[rank] = cycle;
   guard_end_cycle[rank] = 0;
-  guard_early_end_cycle[rank] = 0;
-  guard_tie_cycle[rank] = 0;
-  for (int unsigned s = 0; s < BANKS_PER_GROUP; s++) begin
-    guard_refreshes[rank][s] = 0;
-    guard_tie_extra[rank][s] = 0;
-  end
+  foreach (guard_refreshes[rank][s]) guard_refreshes[rank][s] = 0;
   $display("[%0d] guard: rank %0d starts, R %0d", cycle, rank, guard_period(same_bank));
 endfunction
 
@@ -128,54 +104,24 @@ function automatic void guard_window_write(int unsigned window_log2);
              cycle, guard_window_reg, window_log2, r, guard_least(r));
     guard_window_starts++;
     guard_start(r, same_bank);
-    guard_tie_cycle[r] = cycle + 1;
   end
   guard_window_reg = window_log2;
 endfunction
 
-// A CTRL write that changes REF_SAME_BANK arms the start of every rank that has taken an ACT
 function automatic void guard_arm_at_refresh(int unsigned rank, bit refsb);
   guard_arm_pending[rank] = 1;
   guard_arm_refsb[rank] = refsb;
 endfunction
 
-// A tie refresh counts in the early reading only
-function automatic void guard_refresh(int unsigned rank, int unsigned set, bit all_sets,
-                                      bit tie = 0);
+function automatic void guard_refresh(int unsigned rank, int unsigned set, bit all_sets);
   for (int unsigned s = 0; s < BANKS_PER_GROUP; s++)
-    if (all_sets || s == set) begin
-      if (tie) guard_tie_extra[rank][s]++;
-      else guard_refreshes[rank][s]++;
-    end
-  if (tie) begin
-    guard_ties++;
-    $display("[%0d] guard: rank %0d refresh of %s in the start cycle, counted in the early reading only",
-             cycle, rank, all_sets ? "every set" : $sformatf("set %0d", set));
-  end
-  if (guard_sure[rank] && guard_least(rank, 1) >= guard_period(guard_same_bank[rank])) begin
-    guard_sure[rank] = 0;
-    guard_early_end_cycle[rank] = cycle;
-  end
+    if (all_sets || s == set) guard_refreshes[rank][s]++;
   if (guard_on[rank] && guard_least(rank) >= guard_period(guard_same_bank[rank])) begin
     guard_on[rank] = 0;
     guard_end_cycle[rank] = cycle;
     $display("[%0d] guard: rank %0d has taken %0d refreshes in every set, %0d cycles after its start",
              cycle, rank, guard_period(guard_same_bank[rank]), cycle - guard_start_cycle[rank]);
   end
-endfunction
-
-function automatic void guard_last_refresh(int unsigned rank, int unsigned set, bit all_sets);
-  guard_last_refresh_cycle[rank] = cycle;
-  guard_last_refresh_all[rank] = all_sets;
-  guard_last_refresh_set[rank] = set;
-endfunction
-
-// Start at the first refresh of the new kind. The last refresh of the old kind may share the
-// cycle in which the rank took the mode, when it came after the CTRL write.
-function automatic void guard_mode_start(int unsigned rank, bit same_bank);
-  guard_start(rank, same_bank);
-  if (guard_last_refresh_cycle[rank] > guard_ctrl_write_cycle)
-    guard_refresh(rank, guard_last_refresh_set[rank], guard_last_refresh_all[rank], 1);
 endfunction
 
 function automatic void guard_slot0();
@@ -188,7 +134,7 @@ function automatic void guard_slot0();
         guard_error($sformatf(
                     "ACT of rank %0d bank %0d row 0x%04h before the DRFM of row 0x%04h that its guard ACT posted",
                     rank, bank, row, guard_owed_row[rank][bank]));
-      if (guard_sure[rank]) begin
+      if (guard_on[rank]) begin
         guard_owes[rank][bank] = 1;
         guard_owed_row[rank][bank] = row;
         guard_acts++;
@@ -204,16 +150,14 @@ function automatic void guard_slot0();
       end
     end
     CMD_REFAB: begin
-      if (guard_arm_pending[rank] && !guard_arm_refsb[rank]) guard_mode_start(rank, 0);
+      if (guard_arm_pending[rank] && !guard_arm_refsb[rank]) guard_start(rank, 0);
       guard_rank_same_bank[rank] = 0;
-      guard_refresh(rank, 0, 1, cycle == guard_tie_cycle[rank]);
-      guard_last_refresh(rank, 0, 1);
+      guard_refresh(rank, 0, 1);
     end
     CMD_REFSB: begin
-      if (guard_arm_pending[rank] && guard_arm_refsb[rank]) guard_mode_start(rank, 1);
+      if (guard_arm_pending[rank] && guard_arm_refsb[rank]) guard_start(rank, 1);
       guard_rank_same_bank[rank] = 1;
-      guard_refresh(rank, phy_cmd0_bank[BA_W-1:0], 0, cycle == guard_tie_cycle[rank]);
-      guard_last_refresh(rank, phy_cmd0_bank[BA_W-1:0], 0);
+      guard_refresh(rank, phy_cmd0_bank[BA_W-1:0], 0);
     end
     default: ;
   endcase
@@ -225,7 +169,6 @@ endfunction
 always @(posedge clk) begin
   if (rst_n !== 1'b1) begin
     guard_window_reg = GUARD_WINDOW_RESET;
-    guard_ctrl_same_bank = 0;
     foreach (guard_rank_same_bank[r]) guard_rank_same_bank[r] = 0;
     if (phy_init_done !== 1'b1) foreach (guard_rank_acted[r]) guard_rank_acted[r] = 0;
   end else if (phy_cmd0_valid === 1'b1 && cmd_e'(phy_cmd0_cmd) == CMD_ACT) begin
@@ -239,29 +182,19 @@ always @(posedge clk) begin
     if (guard_monitor) guard_window_write(pwdata[3:0]);
     else guard_window_reg = pwdata[3:0];
   end
-  if (rst_n === 1'b1 && psel && penable && pready && pwrite && paddr == REG_CTRL && pstrb[0] &&
-      pwdata[CTRL_REF_SAME_BANK] != guard_ctrl_same_bank) begin
-    guard_ctrl_same_bank = pwdata[CTRL_REF_SAME_BANK];
-    guard_ctrl_write_cycle = cycle;
-    if (guard_monitor)
-      for (int unsigned r = 0; r < RANKS; r++)
-        if (guard_rank_acted[r]) guard_arm_at_refresh(r, guard_ctrl_same_bank);
-  end
 end
 
-// STATUS.GUARD_R0 and GUARD_R1 against the bench's view. A bit must read 1 while the guard is
-// on through the whole read in both readings, and 0 once the late end came GUARD_END_MARGIN
-// cycles before the read or if the guard never started. Reads during a pending mode-change
-// start are not judged.
+// STATUS.GUARD_R0 and GUARD_R1 against the bench's view. A bit must read 1 while the bench has
+// the guard on through the whole read, and 0 once the guard ended GUARD_END_MARGIN cycles
+// before the read or if it never started. Reads during a pending mode-change start are not
+// judged.
 task automatic guard_poll(string what = "");
   logic        [31:0] status;
   bit                 on_before          [RANKS];
-  bit                 sure_before        [RANKS];
   bit                 pending_before     [RANKS];
   longint unsigned    read_cycle = cycle;
   foreach (on_before[r]) begin
     on_before[r] = guard_on[r];
-    sure_before[r] = guard_sure[r];
     pending_before[r] = guard_arm_pending[r];
   end
   reg_read(REG_STATUS, status);
@@ -269,7 +202,7 @@ task automatic guard_poll(string what = "");
   for (int unsigned r = 0; r < RANKS; r++) begin
     bit value = status[GUARD_STATUS_BIT+r];
     if (pending_before[r] || guard_arm_pending[r]) continue;
-    if (sure_before[r] && guard_sure[r] && !value)
+    if (on_before[r] && guard_on[r] && !value)
       guard_error($sformatf("STATUS.GUARD_R%0d reads 0%s with the least set of the rank at %0d of %0d refreshes since the restart",
                             r, what, guard_least(r), guard_period(guard_same_bank[r])));
     if (!on_before[r] && !guard_on[r] && value &&
@@ -313,6 +246,7 @@ task automatic guard_reset(int unsigned window_log2, int unsigned post_level);
   restore_registers();
   guard_hammer_registers(window_log2, post_level);
   guard_poll(" right after the reset");
+  if (ref_same_bank) for (int unsigned r = 0; r < RANKS; r++) guard_arm_at_refresh(r, 1);
   enable_scheduling();
   wait_recovered();
 endtask
@@ -344,20 +278,6 @@ task automatic guard_traffic(line_t aggressors[$], int unsigned max_cycles, bit 
         throttle(traffic.backlog);
         if (!stop) random_request(traffic);
         wait_cycles(rand_below(12));
-      end
-    end
-    // One read just past each late end, so an end that comes late is seen within a few cycles
-    begin
-      longint unsigned checked[RANKS];
-      foreach (checked[r]) checked[r] = guard_end_cycle[r];
-      while (!stop) begin
-        @(posedge clk);
-        for (int unsigned r = 0; r < RANKS; r++)
-          if (guard_started[r] && !guard_on[r] && guard_end_cycle[r] != checked[r] &&
-              cycle >= guard_end_cycle[r] + GUARD_END_MARGIN) begin
-            checked[r] = guard_end_cycle[r];
-            guard_poll(" just after a late end");
-          end
       end
     end
     begin
@@ -432,6 +352,7 @@ task automatic test_hammer_restart(guard_case_e kind, string name);
   case (kind)
     GUARD_MODE_CHANGE: begin
       set_refresh(1, 0, ref_postpone);
+      for (int unsigned r = 0; r < RANKS; r++) guard_arm_at_refresh(r, 0);
       post_level = hammer_post_level(GUARD_VICTIM_LIMIT, 0, window_log2);
       reg_write(REG_POST_LEVEL, post_level);
     end
@@ -439,6 +360,7 @@ task automatic test_hammer_restart(guard_case_e kind, string name);
       post_level = hammer_post_level(GUARD_VICTIM_LIMIT, 1, window_log2);
       reg_write(REG_POST_LEVEL, post_level);
       set_refresh(1, 1, ref_postpone);
+      for (int unsigned r = 0; r < RANKS; r++) guard_arm_at_refresh(r, 1);
     end
     GUARD_WINDOW_CHANGE, GUARD_WINDOW_CHANGE_SAME_BANK: begin
       int unsigned starts = guard_window_starts;
@@ -466,14 +388,12 @@ task automatic test_hammer_restart(guard_case_e kind, string name);
   reg_read(REG_STATUS, status);
 
   $display(
-      "RESULT %s: max victim count %0d against T %0d (%0d steps over it), %0d ACT checked under the guard, %0d DRFM of their rows, %0d DRFM since the restart, guard over after %0d and %0d cycles (R %0d, tREFI %0d nCK, early end %0d and %0d cycles before), %0d refreshes in a start cycle, %0d STATUS reads, %0d guard errors",
+      "RESULT %s: max victim count %0d against T %0d (%0d steps over it), %0d ACT checked under the guard, %0d DRFM of their rows, %0d DRFM since the restart, guard over after %0d and %0d cycles (R %0d, tREFI %0d nCK), %0d STATUS reads, %0d guard errors",
       name, u_dram.max_victim_count, GUARD_VICTIM_LIMIT, u_dram.victims_over_limit, guard_acts,
       guard_drfms, u_dram.cnt_drfm - drfm_base,
       guard_end_cycle[0] > guard_start_cycle[0] ? guard_end_cycle[0] - guard_start_cycle[0] : 0,
       guard_end_cycle[1] > guard_start_cycle[1] ? guard_end_cycle[1] - guard_start_cycle[1] : 0,
-      guard_period(guard_same_bank[0]), refi,
-      guard_end_cycle[0] - guard_early_end_cycle[0], guard_end_cycle[1] - guard_early_end_cycle[1],
-      guard_ties, guard_polls, guard_errors);
+      guard_period(guard_same_bank[0]), refi, guard_polls, guard_errors);
 
   if (guard_errors != 0) fail($sformatf("%0d hammer guard errors, the first: %s", guard_errors, guard_first_error));
   for (int unsigned r = 0; r < RANKS; r++)
