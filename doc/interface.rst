@@ -1804,8 +1804,10 @@ least ``RD_LATENCY`` apart. A round of ``forward_copy_behind_held`` reaches
 it when both reads forward and both R beats come within 4 cycles of each
 other and at least ``RD_LATENCY`` + 3 cycles after the first bubble. Each
 test fails when no round reaches its timing, and when two bubbles are seen
-closer than ``RD_LATENCY`` + 3 cycles less one poll period. Neither test has
-been run yet.
+closer than ``RD_LATENCY`` + 3 cycles less one poll period. On seed 1 no
+round of either test reaches its timing, because the RAM ports never keep
+the second copy off long enough for it to need a bubble of its own, so both
+are listed as known issues. Every read returned the write.
 
 Bursts
 ------

@@ -218,6 +218,7 @@ task automatic test_refresh_bound_samebank(int unsigned postpone, string name);
                      bound_acts[r], r));
     if (bound_refab[r] != 0) fail($sformatf("%s: %0d REFab of rank %0d in same-bank mode", name, bound_refab[r], r));
   end
+  wait_host_idle();
   check_backdoor();
 endtask
 
@@ -345,5 +346,6 @@ task automatic test_refresh_bound_commit();
   if (other_text != "")
     fail($sformatf("more than one RFM or DRFM of a rank during the commit, the second: %s", other_text));
   bound_check_most("refresh_bound_commit");
+  wait_host_idle();
   check_backdoor();
 endtask
