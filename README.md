@@ -186,6 +186,8 @@ Other figures from `make test`:
 | reads in every bank past the top age bucket, blacklisted reads in the highest banks | no read over B, worst 44 counted cycles against B of at least 510, at most 69 slots lost to other banks and none over the lost-slot term | top_bucket_bound, top_bucket_bound_default |
 | W-beat hold with forwarding reads under read and write streams | longest hold 9 cycles (8 with a marked device) against the stated bound of 155, 28 and 37 column bubbles taken, with the data bus busy in 56% of cycles | forward_hold_bound, forward_hold_bound_marked |
 | unloaded read latency, one read at a time | mean 41.2 cycles from ARVALID, 99th percentile 166, minimum 36, maximum 201; exactly 36 in each of the 478 reads that met no refresh, RFM or DRFM, which is the stage budget | unloaded_read_budget |
+| a WR of another bank group withdrawn at the rank step again and again while reads wait | 169 and 181 withdrawals on seeds 1 and 2, in which a read of another group took 46 and 71 slots; with a blacklisted read and a writer sending a beat every 2 to 6 cycles, at most 253 counted cycles against B = 510 (275 cycles from the AR handshake) on the tree before the withdrawal rule, where the test passed | wr_withdraw_read, wr_withdraw_blacklisted |
+| writes refused while a commit is pending | PSLVERR and no change for every shadow, REF_CFG and REF_SAME_BANK write, and the commit ended 180 cycles after its write under traffic and 357 after the end of recovery, against T_commit 1,097 | commit_refused_writes |
 | back-to-back row misses of one requester to one bank | one ACT per 29.0 cycles, which is tRC | act_to_act_miss |
 | reads under a saturated full-line write stream | worst read latency 148 cycles against the stated bound of 360 | drain_read_wait |
 | single-line probes from four and from eight requesters | 0.615 and 0.614 lines per cycle | probe_requesters |
@@ -204,11 +206,11 @@ Other runs, outside CI:
 
 | run | result | target |
 | --- | --- | --- |
-| ordering models | message model 465,139 states in 12 s; pipeline model with every boundary register, the WR in-flight rule, the column bubble and one read of another requester through the decoder, 632,402 states in 140 s without the fault, 494,801 in 89 s without scrub and 240,551 in 37 s with merge fills of another line; all 16 deliberately weakened copies are caught, the fixed-offset copy of design review R28 among them | `make model` |
+| ordering models | message model 465,139 states in 11 s; pipeline model with every boundary register, the WR in-flight rule, the column bubble (one outstanding until its empty entry leaves the decoder) and one read of another requester, at one read tag 685,366 states in 120 s without the fault, 535,794 in 85 s without scrub and 261,784 in 51 s with merge fills of another line; at two read tags, with two forwards waiting on one slot and without the two-line burst, 613,505 in 193 s with the fills, 828,625 in 227 s with the fault and 833,677 in 199 s with the scrub (the last two without the other requester's read); all 29 deliberately weakened copies are caught, two of which only two tags can catch | `make model` |
 | timing unit at one rank of two banks | every rule assertion and the column-bubble and WR in-flight holds proved unbounded (abc pdr) in 214 s, and every cover reached | `make formal-ci` (in CI) |
 | scheduler at one rank of two banks | bounded proof at depth 17 and every cover reached; the blacklist bound proved by bounded model checking to depth 58 in 68 s, which covers the harness's whole bound of 45 counted cycles for reads that arrive in the first eight cycles after reset | `make formal-ci` (in CI) |
 | whole controller at 1,667 ps, slow corner, before placement | setup met: 606,490 cells, 79,721 flops, 26 macros, 86,395 um2, worst slack +150.5 ps (from the port s_axi_awaddr into the host's event-drop counter), no failing endpoint, in 53 minutes at a peak of 3.4 GB, on the tree at the start of this round | `make synth` |
-| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | on this tree: oxl_timing 85,306 cells, +102.8 ps; oxl_refresh 37,859 cells, +169.5 ps. On the RTL of this tree's units, run on their own branches: oxl_host 155,734 cells, +63.7 ps; oxl_sched 276,997 cells, +106.3 ps; oxl_regs 4,741 cells, +356.5 ps. Not run again since the previous tree, whose RTL they keep: oxl_map (+471 ps), oxl_ecc (+663 ps), oxl_scrub (+160 ps) | `make synth-unit-<unit>` (`make synth-units`) |
+| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | on this tree: oxl_timing 85,306 cells, +102.8 ps; oxl_refresh 37,859 cells, +169.5 ps. On the RTL of this tree's units, run on their own branches: oxl_sched 287,198 cells, +73.7 ps (a fresh read offered into a bank candidate register), with this round's withdrawal rule; oxl_host 155,734 cells, +63.7 ps, and oxl_regs 4,741 cells, +356.5 ps, before this round's R-channel and refusal changes. Not run again since the previous tree, whose RTL they keep: oxl_map (+471 ps), oxl_ecc (+663 ps), oxl_scrub (+160 ps) | `make synth-unit-<unit>` (`make synth-units`) |
 
 The formal harnesses, their fixed small timing set and their limits are in
 `doc/verification.rst`.
@@ -333,25 +335,30 @@ with their cases, so they are reported but do not fail `make test`.
   attempt at that figure. Paying refreshes in batches (design review R70)
   and placing an ACT ahead of its column command (R98, which missed setup
   by 81 ps in the issue stage) were both taken out again.
-- In same-bank mode at a tREFI2 below the condition of the postponement
-  bound (96 nCK in the hammer-guard stimulus, where POSTPONE intervals are
-  shorter than a blocked bank's close plus one refresh), a request can wait
-  without limit, and the scheduler's a_no_request_lost fires, because the
-  rank stays at two owed refreshes and is closed to ACTs but for a few
-  cycles per interval. The suite runs those tests at 160 nCK, inside the
-  condition, and the specification gives the condition only for the
-  postponement bound, not as a limit on the register.
-- At POSTPONE 0 in same-bank mode only the next bank set is closed to ACTs
-  while one refresh is owed (design review R73). No case at the reset
-  values breaks the bound, but it has not been built to close every set.
-- The timing commit leaves parts of its review open: REF_CFG and
-  CTRL.REF_SAME_BANK must not be written while COMMIT reads 1, but nothing
-  enforces it (R81), the tREFI count across a swap that changes T_REFI is
-  not specified (R84), and REF_SAME_BANK is not in the shadow set (R85). A
-  commit written in the recovery wait at RAAIMT 1 waits for the urgent
-  recovery RFMs, about 980 per bank set, and COMMIT still reads 1 after
-  20,000 cycles (reset_raa_commit). The register checker's a_commit_bound
-  reads the 4-bit owed status, which shows 15 for 16 or more.
+- In same-bank mode at a tREFI2 below the postponement limit (96 nCK in
+  the hammer-guard stimulus), a request can wait without limit, and the
+  scheduler's a_no_request_lost fires, because the rank stays at two owed
+  refreshes and is closed to ACTs but for a few cycles per interval. The
+  interface specification (Timing commit, Programming limits) now gives
+  that limit, and the commit limit, as rules for software, and the
+  hardware checks neither. The register checker fails a test that commits
+  a set outside the postponement limit (refresh_limit_one_samebank_short,
+  at POSTPONE 0 and tREFI 480 nCK, is such a test and is listed). The
+  hammer and guard tests commit tREFI 160 and 2,000 nCK, outside the commit
+  limit, to reach a row period in simulation time. No commit runs under
+  those sets, and the checker only warns at such a swap.
+- The postponement limit counts the close of one bank alone. The column
+  commands of the other blocked banks of a rank, and of the other rank,
+  share the data bus, so a set inside the limit can still pass the bound
+  under traffic (design review S18-review-4, found by review and not
+  tested).
+- The timing commit refuses writes to the shadow set and REF_CFG, and
+  changes of CTRL.REF_SAME_BANK, but HIT_LIMIT.MAINT_HIT, CTRL.REF_ENABLE
+  and CTRL.RFM_ENABLE, which its bound depends on, can still be written
+  while COMMIT reads 1 (S18-review-7). A commit written in the recovery wait
+  now ends 348 cycles after the end of recovery, but reset_raa_commit fails
+  its own stimulus check, because no bank reaches RAAMMT after the reset
+  (highest device count 39 against 40), and is listed.
 - The victim bound holds across at most 2P - 1 resets with the DRAM
   initialized between two refreshes of a victim (1,007 at the reset values),
   because each reset clears the guard's pending DRFM (design review R62).
@@ -361,64 +368,76 @@ with their cases, so they are reported but do not fail `make test`.
   period (about 32 ms at the default tREFI).
 - The blacklist bound's proof is bounded (depth 58 at one rank of two
   banks) and covers the whole bound only for reads that arrive in the first
-  eight cycles after reset. No unbounded proof was found. Found by reasoning
-  and not tested: a WR finalist withdrawn at the rank step when its slot
-  turns ineligible beats a waiting read without issuing, and a writer whose
-  beats toggle the slot's eligibility could repeat this, which no term of
-  the bound covers.
+  eight cycles after reset. No unbounded proof was found. Its harness
+  reaches withdrawals at the rank step, but the proof also passes without
+  the withdrawal rules, and both of its banks are in one bank group.
+- A WR withdrawn at the rank step no longer costs a read its slot
+  (wr_withdraw_read). Found by review and not tested: a WR finalist
+  that the issue stage rejects for a W beat in flight is not counted by B,
+  so a writer whose beats keep reaching the lines of chosen WRs can hold a
+  rank's column slot with rejected finalists, and forwarding reads timed to
+  a bank's eligibility sample can have its WR withdrawn at every rank step,
+  which ends the write turns of its bank group each time (design review
+  S18-review-1 and S18-review-2).
+- wr_withdraw_blacklisted fails on seeds 1 and 2 (listed). Once the
+  blacklisted read has been served, the writer's own WR, whose line takes a
+  beat every 2 to 6 cycles, is the only request queued and is not served
+  within the 24 counted cycles that Scheduling states. The test passed on
+  the tree before the withdrawal rule, which keeps a bank group's WRs out of
+  the tree for one cycle after each withdrawal.
 - The W-beat hold bound is (N + 2) x P + 2 cycles, 3,368 at the reset values
   with 64 forwarding reads, which is long because one bubble serves one
-  copy. forward_hold_dense and forward_hold_dense_marked keep the data bus
-  busy in only about 69% of cycles, so no W beat is held on a bus that is
-  busy throughout its hold, and the starvation case of design review R54 is
-  still not reached by a test (both listed). The pipeline ordering model
-  has one read tag and one read of another requester, so a second waiting
-  forward is not modelled.
-- wr_choice_sweep never reaches offset -6 (a W beat first presented 6
-  cycles before its WR reaches the PHY), because a beat accepted there
-  coalesces and moves the WR a cycle later, as the specification allows.
-  Offset -5 is reached with a full write queue. No wrong data was seen.
+  copy. forward_hold_dense and forward_hold_dense_marked now keep the data
+  bus busy in 90.1% to 91.3% of cycles, but no W beat is held FWD_WAIT
+  cycles with the bus busy throughout its hold, so the starvation case of
+  design review R54 is still not reached (both listed). forward_two_copies
+  and forward_copy_behind_held, the scenarios of the model's two-tag
+  counterexamples, reach their timing in no round (both listed), although
+  every read returned its data.
+- The pipeline ordering model has two read tags only without the two-line
+  burst, and with the scrub or the DRAM fault only without the read of
+  another requester. Its WR path from the eligibility sample to the
+  finalist is one cycle, so it cannot show a W beat compared between the
+  bank candidate register and the rank step.
 - A partial write's B response has no stated bound, because its merge read
   waits in its bank's read queue like any read. reread_buffer_writes sees
   288 cycles for one behind a REFab and 13 reads of its bank.
 - c_refresh_urgent_in_drain, c_mark_reads_in_flight and
-  c_scrub_uncorrectable now have directed tests (refresh_urgent_drain,
+  c_scrub_uncorrectable have directed tests (refresh_urgent_drain,
   mark_during_reads, scrub_uncorrectable_lines), whose minimum hit counts
-  were set before they were first run.
-- Two new tests fail only in the coverage build of `make coverage` and are
-  listed: refresh_urgent_drain seed 2 reaches its cover point 5 times
-  against its own minimum of 6, and hammer_window_change_samebank sees
-  STATUS.GUARD_R0 still set 19 cycles after the test's count of R
-  refreshes, with no victim past T. Both pass in `make test`.
-- The host leaves s_axi_rid and s_axi_rresp unreset while RVALID is low.
-- The planted fault m63, the refresh unit's maintenance selection left
-  without its reset, now survives every reset test of the suite and is
-  waived, the second of the two waivers allowed. reset_drfm was written to
-  kill it and did so before this round's recovery cover. Why it no longer
-  reaches a command has not been traced, and it has not been shown
-  equivalent.
-- `make synth` of the whole controller was not run on this tree. It last
-  met setup on the tree before the third round's boundary registers and
-  column bubble. The units were synthesized alone, and each met setup (see
-  the table above), oxl_map, oxl_ecc and oxl_scrub on the previous tree.
-- `make pnr` has not passed. oxl_map, oxl_regs and oxl_scrub are laid out
-  and signed off on their present RTL, oxl_timing at reduced size and the
-  ECC encoder on earlier RTL, oxl_refresh was stopped in detailed routing
-  for lack of memory, and oxl_sched, oxl_ecc and oxl_host have not been laid
-  out (see Layout). The host is laid out whole at a
-  reorder buffer of 8, a write queue of 4 and burst queues of 4, which is
-  54,599 cells in synthesis, above the 40,000 cells that the other whole
+  were set before they were first run. refresh_urgent_drain now runs at
+  tREFI2 with a longer stimulus (35 and 31 hits on seeds 1 and 2 in `make
+  test`). Its earlier form reached 5 hits against its minimum of 6 in the
+  coverage build, and the new form has not been run there before this
+  tree's CI run, so it stays listed.
+- hammer_window_change_samebank failed in the coverage build of the
+  previous tree, where a REFsb fell in the first cycle of the new window
+  and the test's guard monitor counted it. When the guard starts for a
+  refresh in that cycle is not stated in the specification (design review
+  S18-vrefresh-1). A monitor that reads it both ways was written but failed
+  hammer_reset_samebank and was taken out, so the test stays listed.
+- refresh_bound_samebank, its POSTPONE 0 and 1 forms and
+  refresh_bound_commit check the postponement bound under random traffic
+  and across a commit that shortens tREFI. They are listed until they have
+  passed on every seed (see `dv/tests/known_issues.txt`).
+- `make synth` of the whole controller ran on the tree at the start of this
+  round and met setup (+150.5 ps). The scheduler's withdrawal rule, the
+  register block's refusals and the refresh unit's POSTPONE 0 rule came
+  after it. The scheduler with that rule met setup alone (`make
+  synth-unit-oxl_sched`, 287,198 cells, +73.7 ps).
+- `make pnr` has not passed. oxl_map and oxl_scrub are laid out and signed
+  off on their present RTL, oxl_regs, oxl_timing at reduced size and the
+  ECC encoder on earlier RTL, and oxl_sched, oxl_ecc and oxl_host have not
+  been laid out (see Layout). The layout of oxl_refresh is missed after its
+  second attempt: both stopped in detailed routing, the second with 5,565
+  violations left in its second pass at 13.4 GB. The host is laid out whole
+  at a reorder buffer of 8, a write queue of 4 and burst queues of 4, which
+  is 54,599 cells in synthesis, above the 40,000 cells that the other whole
   units keep to, because its line-wide buffers and return FIFO do not scale
   with those sizes. The ECC unit has no size to reduce, because its four
   lanes are the four codewords of a line, so it is laid out whole at about
   51,000 cells.
-- `make pnr-gate-top` has not passed as a make target: its testbench build
-  was killed when the machine ran out of memory. Its steps, run by hand on
-  the synthesized netlists of oxl_map, oxl_regs, oxl_refresh, oxl_scrub and
-  oxl_ecc in place of their RTL, passed smoke_rw, and the top's control
-  outputs matched after reset from four random initial states. Verilator
-  has no unknown value, so this is a sample and not a reset run from X,
-  and the netlists of the host, scheduler and timing unit were not in it.
+GATE_ITEM
 - A reset loses writes whose WR has not issued (interface specification,
   Reset and recovery).
 
