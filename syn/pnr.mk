@@ -118,5 +118,64 @@ pnr-gate-top: $(PNR_GATE_NETLISTS)
 	set -o pipefail; python3 scripts/gate_top.py compare \
 	  $(foreach seed,$(PNR_GATE_SEEDS),$(PNR_GATE_DIR)/reset.$(seed).log) | tee $(PNR_GATE_DIR)/reset.txt
 	python3 scripts/summary.py $(PNR_GATE_DIR)/results.txt
-	@grep -qx "pass smoke_rw" $(PNR_GATE_DIR)/results.txt \
+	@grep -qx "pass smoke_rw.1" $(PNR_GATE_DIR)/results.txt \
 	  || { echo "pnr-gate-top: smoke_rw did not pass on the netlists"; exit 1; }
+
+# Top-level test with the whole-controller netlist
+#
+# The flat netlist of make synth takes the place of the whole RTL of oxl_top
+# under the top-level testbench. Its ports are checked by name, direction and
+# width against the RTL top and the testbench's instance of it first. Every
+# bound checker and every test other than smoke_rw is left out of the build,
+# because they read signals inside the units by name and the flat netlist
+# keeps none of them. The reset run starts the same netlist from unknown
+# values in Icarus and holds reset for 8 cycles, then every control output
+# must be known in each of the next 32 cycles. The B and R payload counts only
+# in cycles where its valid is set. Without -j the reset run goes first.
+#
+# Icarus takes our flop model and no specify blocks here, because the
+# zero-delay path delays of the PDK models cost more memory than the cells
+# themselves and the PDK flop needs them for its timing-check nets. Each step
+# checks the ports into its own folder, so the two can run side by side.
+GATE_NETLIST ?= $(SYN_DIR)/results/asap7/oxl_top/base/1_2_yosys.v
+GATE_DIR := $(abspath $(BUILD)/gate)
+GATE_JOBS ?= 2
+GATE_TIMEOUT ?= 7200
+GATE_TESTS := smoke_rw
+GATE_MODELS = $(PNR_COMB_MODELS) $(CURDIR)/syn/asap7_dff_model.v $(CURDIR)/syn/fakeregfile_64x64_model.v
+GATE_DATA_OUTPUTS := s_axi_rdata prdata phy_wr_data
+GATE_QUALIFIED := s_axi_bid=s_axi_bvalid s_axi_bresp=s_axi_bvalid s_axi_rid=s_axi_rvalid \
+  s_axi_rresp=s_axi_rvalid s_axi_rlast=s_axi_rvalid
+GATE_PREPARE = python3 scripts/gate_top.py flat --netlist $(abspath $(GATE_NETLIST)) --rtl-list $(RTL_F) \
+  --checker-list $(CHK_F) --tb-list $(TB_F) --tests $(GATE_TESTS)
+
+.PHONY: gate-top gate-top-reset gate-top-test
+
+gate-top: gate-top-reset gate-top-test
+
+gate-top-reset:
+	rm -rf $(GATE_DIR)/reset $(GATE_DIR)/reset.txt
+	$(GATE_PREPARE) --out $(GATE_DIR)/reset/src
+	set -o pipefail; python3 scripts/gate_reset.py --top oxl_top --netlist $(abspath $(GATE_NETLIST)) \
+	  --out $(GATE_DIR)/reset --no-specify --trace --models $(GATE_MODELS) \
+	  --data $(GATE_DATA_OUTPUTS) --qualify $(GATE_QUALIFIED) | tee $(GATE_DIR)/reset.txt
+
+gate-top-test:
+	rm -rf $(GATE_DIR)/src $(GATE_DIR)/obj $(GATE_DIR)/Voxl_tb $(GATE_DIR)/logs \
+	  $(GATE_DIR)/tests.txt $(GATE_DIR)/results.txt
+	$(GATE_PREPARE) --out $(GATE_DIR)/src
+	@start=$$(date +%s); \
+	verilator --binary --timing --assert -j $(GATE_JOBS) -Wno-fatal \
+	  --x-initial unique --x-assign unique -f $(GATE_DIR)/src/gate_top.f $(GATE_MODELS) \
+	  --top-module oxl_tb -Mdir $(GATE_DIR)/obj -o ../Voxl_tb > $(GATE_DIR)/build.log 2>&1 \
+	  || { tail -40 $(GATE_DIR)/build.log; echo "gate-top: testbench build failed"; exit 1; }; \
+	echo "gate-top: testbench built in $$(( $$(date +%s) - start )) s"
+	@! grep -h "%Warning-WIDTH[A-Z]*: $(GATE_DIR)/src/oxl_tb.sv:.*port connection" $(GATE_DIR)/build.log \
+	  || { echo "gate-top: width mismatch at a port of the netlist"; exit 1; }
+	$(foreach test,$(GATE_TESTS),echo "$(test) 1" >> $(GATE_DIR)/tests.txt;)
+	python3 scripts/run_tests.py $(GATE_DIR)/Voxl_tb --list $(GATE_DIR)/tests.txt \
+	  --known dv/tests/known_issues.txt --logs $(GATE_DIR)/logs --jobs 1 \
+	  --timeout $(GATE_TIMEOUT) --results $(GATE_DIR)/results.txt
+	python3 scripts/summary.py $(GATE_DIR)/results.txt
+	@for test in $(GATE_TESTS); do grep -qx "pass $$test.1" $(GATE_DIR)/results.txt \
+	  || { echo "gate-top: $$test did not pass on the netlist"; exit 1; }; done
