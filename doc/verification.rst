@@ -1070,3 +1070,38 @@ unreset, and every other output was equal. The testbench build took
 machine. ``make pnr-gate-top`` itself has not passed, because its
 testbench build was killed for lack of memory while layouts ran on the
 same machine.
+
+Whole-controller netlist
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` takes the flat netlist of the whole controller that
+``make synth`` writes (``GATE_NETLIST`` names another copy) and runs two
+checks on it. Each first compares the netlist's ports with the RTL top, as
+slang elaborates it, and with the signals that the testbench connects to its
+instance, by name, direction and width, and stops on any difference.
+
+``make gate-top-reset`` resets the netlist from unknown values in Icarus with
+``scripts/gate_reset.py``, as ``make pnr`` does for each unit. Every flop and
+register-file word starts unknown, rst_n is held low for 8 cycles while the
+inputs take random known values, and every control output must then be known
+in each of the next 32 cycles. Read data, APB read data and PHY write data
+are data outputs, whose unknown bits are listed but not counted. The B and R
+channel IDs, responses and RLAST count only in cycles where their valid is
+set. A failing run lists, for the first unknown bit of each output, the
+unknown flops and macros that reach it through logic alone, by the RTL line
+that synthesis recorded for them. Icarus reads the PDK's combinational cell
+models without their specify blocks and takes our flop model, because those
+zero-delay paths more than double the memory (1.05 GB against 0.40 GB to
+compile the netlist of oxl_refresh), and the PDK flop model works only with
+them.
+
+``make gate-top-test`` builds the top-level testbench around the netlist
+with Verilator at ``GATE_JOBS`` (2 by default), with the cell, flop and
+register-file models of ``make pnr-gate-top``, and runs smoke_rw on seed 1
+through ``scripts/run_tests.py``. Every bound checker is left out, because
+each one binds into a unit or reads signals inside oxl_top. Seven tests read
+signals inside oxl_top by hierarchical name as well, which a flat netlist
+does not keep, so ``scripts/gate_top.py`` builds the testbench from a copy of
+``oxl_tb.sv`` that keeps only the dispatch line and include file of
+smoke_rw. A missing netlist, a port mismatch, a failed build, a result that
+cannot be parsed or a test that does not pass fails the target.
