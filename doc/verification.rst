@@ -1105,3 +1105,21 @@ does not keep, so ``scripts/gate_top.py`` builds the testbench from a copy of
 ``oxl_tb.sv`` that keeps only the dispatch line and include file of
 smoke_rw. A missing netlist, a port mismatch, a failed build, a result that
 cannot be parsed or a test that does not pass fails the target.
+
+The pieces of the target were run on the unit netlists that the layout runs
+of this round synthesized. With our flop model and without specify blocks,
+the reset runs of oxl_map, oxl_regs, oxl_scrub, oxl_timing (at 2 ranks of 2
+groups of 2 banks) and oxl_refresh left every output known, as the runs of
+``make pnr`` with the PDK models had. The netlist of one ECC decoder lane
+fails, because the lane has no reset and oxl_ecc keeps the valid bits that
+qualify its outputs. A copy of the oxl_regs netlist whose commit-request
+flop holds its own value failed in both forms with the same 1,670 unknown
+bit samples, and the trace named that flop (the always block at line 649 of
+``rtl/oxl_regs.sv``). ``make gate-top-test`` was run with a stand-in netlist
+that has the ports of oxl_top and no logic. It passed the port check, built
+in 39 seconds, and failed smoke_rw, because nothing drives the outputs.
+Verilating eight copies of the oxl_regs netlist (37,928 cells) took 462 MB
+against 132 MB for one copy, so the 590,000 cells of the whole controller
+should take about 6 GB in Verilator itself. The C++ is split into files of
+about 2 MB, each compiled in about 0.6 GB. These figures are estimates, and
+``make gate-top`` has not yet been run on a netlist of the whole controller.
