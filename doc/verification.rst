@@ -1224,3 +1224,57 @@ unreset, and every other output was equal. The testbench build took
 machine. ``make pnr-gate-top`` itself has not passed, because its
 testbench build was killed for lack of memory while layouts ran on the
 same machine.
+
+Whole-controller netlist
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` takes the flat netlist of the whole controller that
+``make synth`` writes (``GATE_NETLIST`` names another copy) and runs two
+checks on it. Each first compares the netlist's ports with the RTL top, as
+slang elaborates it, and with the signals that the testbench connects to its
+instance, by name, direction and width, and stops on any difference.
+
+``make gate-top-reset`` resets the netlist from unknown values in Icarus with
+``scripts/gate_reset.py``, as ``make pnr`` does for each unit. Every flop and
+register-file word starts unknown, rst_n is held low for 8 cycles while the
+inputs take random known values, and every control output must then be known
+in each of the next 32 cycles. Read data, APB read data and PHY write data
+are data outputs, whose unknown bits are listed but not counted. The B and R
+channel IDs, responses and RLAST count only in cycles where their valid is
+set. A failing run lists, for the first unknown bit of each output, the
+unknown flops and macros that reach it through logic alone, by the RTL line
+that synthesis recorded for them. Icarus reads the PDK's combinational cell
+models without their specify blocks and takes our flop model, because those
+zero-delay paths more than double the memory (1.05 GB against 0.40 GB to
+compile the netlist of oxl_refresh), and the PDK flop model works only with
+them.
+
+``make gate-top-test`` builds the top-level testbench around the netlist
+with Verilator at ``GATE_JOBS`` (2 by default), with the cell, flop and
+register-file models of ``make pnr-gate-top``, and runs smoke_rw on seed 1
+through ``scripts/run_tests.py``. Every bound checker is left out, because
+each one binds into a unit or reads signals inside oxl_top. Seven tests read
+signals inside oxl_top by hierarchical name as well, which a flat netlist
+does not keep, so ``scripts/gate_top.py`` builds the testbench from a copy of
+``oxl_tb.sv`` that keeps only the dispatch line and include file of
+smoke_rw. A missing netlist, a port mismatch, a failed build, a result that
+cannot be parsed or a test that does not pass fails the target.
+
+The pieces of the target were run on the unit netlists that the layout runs
+of this round synthesized. With our flop model and without specify blocks,
+the reset runs of oxl_map, oxl_regs, oxl_scrub, oxl_timing (at 2 ranks of 2
+groups of 2 banks) and oxl_refresh left every output known, as the runs of
+``make pnr`` with the PDK models had. The netlist of one ECC decoder lane
+fails, because the lane has no reset and oxl_ecc keeps the valid bits that
+qualify its outputs. A copy of the oxl_regs netlist whose commit-request
+flop holds its own value failed in both forms with the same 1,670 unknown
+bit samples, and the trace named that flop (the always block at line 649 of
+``rtl/oxl_regs.sv``). ``make gate-top-test`` was run with a stand-in netlist
+that has the ports of oxl_top and no logic. It passed the port check, built
+in 39 seconds, and failed smoke_rw, because nothing drives the outputs.
+Verilating eight copies of the oxl_regs netlist (37,928 cells) took 462 MB
+against 132 MB for one copy, so the 606,490 cells (79,695 flops and 26
+register-file macros) of the whole-controller netlist of ``make synth``
+should take about 6 GB in Verilator itself. The C++ is split into files of
+about 2 MB, each compiled in about 0.6 GB. These figures are estimates, and
+``make gate-top`` has not yet been run on a netlist of the whole controller.
