@@ -1276,5 +1276,13 @@ Verilating eight copies of the oxl_regs netlist (37,928 cells) took 462 MB
 against 132 MB for one copy, so the 606,490 cells (79,695 flops and 26
 register-file macros) of the whole-controller netlist of ``make synth``
 should take about 6 GB in Verilator itself. The C++ is split into files of
-about 2 MB, each compiled in about 0.6 GB. These figures are estimates, and
-``make gate-top`` has not yet been run on a netlist of the whole controller.
+about 2 MB, each compiled in about 0.6 GB. These figures are estimates.
+
+``make gate-top-reset`` on the whole-controller netlist of ``make synth`` at
+the start of this round (606,490 cells) left every control output known in
+each of the 32 cycles after reset. It took 22 minutes and 6.2 GB, most of it
+in Icarus elaboration. Read data and PHY write data were unknown in the
+first cycles, and so were the R channel's ID, response and RLAST while
+RVALID was low, which that netlist did not yet clear. ``make gate-top-test``
+has not finished on that netlist: verilating it held 5.7 GB and had not
+ended after 34 minutes, so smoke_rw has not run on it.

@@ -143,7 +143,10 @@ every port, reporting cells, flops, macros, area and the worst slow-corner
 paths of each) and `make pnr` (layout and two-corner sign-off of each unit,
 see Layout below, with `make pnr-unit-<unit>` for one unit, and `make
 pnr-gate-top`, which runs one top-level test with unit netlists in place of
-their RTL). `make ecc-target4` and `make refresh-test` run parts of
+their RTL) and `make gate-top` (the flat netlist of `make synth`, or
+`GATE_NETLIST`, checked port by port against the RTL, reset from unknown
+values in Icarus by `make gate-top-reset`, and run through smoke_rw under
+the top-level testbench in Verilator by `make gate-top-test`). `make ecc-target4` and `make refresh-test` run parts of
 `make test` on their own.
 
 Tools used: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
@@ -437,7 +440,14 @@ with their cases, so they are reported but do not fail `make test`.
   with those sizes. The ECC unit has no size to reduce, because its four
   lanes are the four codewords of a line, so it is laid out whole at about
   51,000 cells.
-GATE_ITEM
+- The gate-level top test has not passed. `make gate-top-reset` left every
+  control output of the whole-controller netlist known after reset from
+  unknown values in Icarus (606,490 cells, 22 minutes, 6.2 GB), on the
+  netlist of the tree at the start of this round. `make gate-top-test`, its
+  smoke_rw run under the top-level testbench in Verilator, has not run,
+  because verilating the netlist had not ended after 34 minutes at 5.7 GB.
+  `make pnr-gate-top`, the same test with unit netlists, has not passed as
+  a target either.
 - A reset loses writes whose WR has not issued (interface specification,
   Reset and recovery).
 
