@@ -212,6 +212,7 @@ Other runs, outside CI:
 | ordering models | message model 465,139 states in 11 s; pipeline model with every boundary register, the WR in-flight rule, the column bubble (one outstanding until its empty entry leaves the decoder) and one read of another requester, at one read tag 685,366 states in 120 s without the fault, 535,794 in 85 s without scrub and 261,784 in 51 s with merge fills of another line; at two read tags, with two forwards waiting on one slot and without the two-line burst, 613,505 in 193 s with the fills, 828,625 in 227 s with the fault and 833,677 in 199 s with the scrub (the last two without the other requester's read); all 29 deliberately weakened copies are caught, two of which only two tags can catch | `make model` |
 | timing unit at one rank of two banks | every rule assertion and the column-bubble and WR in-flight holds proved unbounded (abc pdr) in 214 s, and every cover reached | `make formal-ci` (in CI) |
 | scheduler at one rank of two banks | bounded proof at depth 17 and every cover reached; the blacklist bound proved by bounded model checking to depth 58 in 68 s, which covers the harness's whole bound of 45 counted cycles for reads that arrive in the first eight cycles after reset | `make formal-ci` (in CI) |
+| whole-controller netlist of `make synth`, reset from unknown values in Icarus | every one of the 30 control outputs known in each of the 32 cycles after an 8-cycle reset, in 22 minutes at 6.2 GB, on the netlist of the tree at the start of this round | `make gate-top-reset` |
 | whole controller at 1,667 ps, slow corner, before placement | setup met: 606,490 cells, 79,721 flops, 26 macros, 86,395 um2, worst slack +150.5 ps (from the port s_axi_awaddr into the host's event-drop counter), no failing endpoint, in 53 minutes at a peak of 3.4 GB, on the tree at the start of this round | `make synth` |
 | every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | on this tree: oxl_timing 85,306 cells, +102.8 ps; oxl_refresh 37,859 cells, +169.5 ps. On the RTL of this tree's units, run on their own branches: oxl_sched 287,198 cells, +73.7 ps (a fresh read offered into a bank candidate register), with this round's withdrawal rule; oxl_host 155,734 cells, +63.7 ps, and oxl_regs 4,741 cells, +356.5 ps, before this round's R-channel and refusal changes. Not run again since the previous tree, whose RTL they keep: oxl_map (+471 ps), oxl_ecc (+663 ps), oxl_scrub (+160 ps) | `make synth-unit-<unit>` (`make synth-units`) |
 
