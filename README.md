@@ -184,6 +184,7 @@ Other figures from `make test`:
 | row hammer, victim limit T at or above the lowest figure without saturation (short tREFI) | no victim above T in double-sided, 16-row many-sided, 24-row, window-straddling and same-bank runs (largest count 137 against T = 15,420) | hammer_double_sided, hammer_many_sided, hammer_wide, hammer_straddle, hammer_same_bank |
 | row hammer, low T with the table saturated | no victim above T (for example 30 against 96), saturation posts counted and signalled | the same tests with `_low` |
 | row hammer across a refresh-mode change, a window change and resets with the DRAM initialized, in both modes | no victim above T (largest count 31 against 96), every ACT under the hammer guard followed by the DRFM of its row, the guard over when the specification says | hammer_mode_change, hammer_window_change, hammer_reset_allbank, hammer_reset_samebank, hammer_two_resets, hammer_mode_to_samebank, hammer_window_change_samebank |
+| postponement bound in same-bank mode under random reads and writes over both ranks at tREFI2 4,680 nCK, and across a commit that shortens tREFI from 9,360 to 4,680 nCK while 4 refreshes are owed | at POSTPONE 4, 1 and 0 at most 1 refresh owed (model and STATUS.OWED) over 31 intervals on seeds 1 and 2; COMMIT read 0 300 cycles after its write on seed 1 and 246 on seed 2, against T_commit 1,493 | refresh_bound_samebank, refresh_bound_samebank_p1, refresh_bound_samebank_p0, refresh_bound_commit |
 | owed refresh across a reset at POSTPONE 15 | 25 refreshes before the first ACT of each rank in all-bank mode, 41 in same-bank mode, against the 16 owed | owed_refresh_reset, owed_refresh_reset_samebank |
 | blacklisted requester against seven saturating requesters | every listed read served within the bound B of the interface specification; worst 566 cycles from arrival at BL_AGE_LIMIT 256, 765 at BL_AGE_LIMIT 0, and 516 with a writer that keeps the watched bank's write queue full | blacklist_age_bound, blacklist_age_bound_min, blacklist_age_bound_writer |
 | reads in every bank past the top age bucket, blacklisted reads in the highest banks | no read over B, worst 44 counted cycles against B of at least 510, at most 69 slots lost to other banks and none over the lost-slot term | top_bucket_bound, top_bucket_bound_default |
@@ -420,10 +421,6 @@ with their cases, so they are reported but do not fail `make test`.
   refresh in that cycle is not stated in the specification (design review
   S18-vrefresh-1). A monitor that reads it both ways was written but failed
   hammer_reset_samebank and was taken out, so the test stays listed.
-- refresh_bound_samebank, its POSTPONE 0 and 1 forms and
-  refresh_bound_commit check the postponement bound under random traffic
-  and across a commit that shortens tREFI. They are listed until they have
-  passed on every seed (see `dv/tests/known_issues.txt`).
 - `make synth` of the whole controller ran on the tree at the start of this
   round and met setup (+150.5 ps). The scheduler's withdrawal rule, the
   register block's refusals and the refresh unit's POSTPONE 0 rule came
