@@ -1122,7 +1122,7 @@ Found while the fourth round was built
      - The guard monitor restarts its count on every DRFM_CFG write that
        changes a rank's effective window.
      - ``hammer_reset_allbank``, ``hammer_two_resets``
-   * - S18-review-1
+   * - R101
      - A writer that keeps a W beat in flight to the line of one queued WR
        in half of the cycles and to another in the other half can keep a
        rejected WR finalist in a rank's column slot in every cycle. Those
@@ -1134,7 +1134,7 @@ Found while the fourth round was built
        cycles or takes a new slot, and the issue stage never rejects a WR
        for a beat in flight. Listed as a known issue.
      - none yet
-   * - S18-review-2
+   * - R102
      - Forwarding reads timed to the age of a bank's eligibility sample can
        have the bank's WR withdrawn at every rank step. Each withdrawal ends
        the write turns of its bank group, so a write of an overdue bank in
@@ -1143,7 +1143,7 @@ Found while the fourth round was built
      - Not fixed. A slot whose WR was withdrawn could hold further forwards
        and merges until the WR issues. Listed as a known issue.
      - none yet
-   * - S18-review-3
+   * - R103
      - The postponement limit read "POSTPONE x tREFI", which fails at
        POSTPONE 0 and so made that value illegal, while the refresh rules
        close every bank set from the first owed refresh there to keep the
@@ -1152,7 +1152,7 @@ Found while the fourth round was built
      - The limit takes one interval at POSTPONE 0, as the refresh rules
        state it.
      - ``refresh_same_bank_limit_one``
-   * - S18-review-4
+   * - R104
      - The postponement limit counts the close of one bank alone. The
        column commands of the other blocked banks of the rank, and of the
        other rank, share the data bus, so a set inside the limit (tREFI 700
@@ -1162,7 +1162,7 @@ Found while the fourth round was built
      - Not fixed. A whole-rank term would need the scheduler's slot bound
        for the blocked banks' hits. Listed as a known issue.
      - none yet
-   * - S18-review-5
+   * - R105
      - REFsb needs the devices in fine-granularity refresh mode, which is a
        mode register setting, and the controller issues no mode-register
        write. Clearing REF_SAME_BANK alone would then leave the devices in
@@ -1172,7 +1172,7 @@ Found while the fourth round was built
        with the PHY's initialization and that REF_SAME_BANK and the
        committed tREFI must agree with it.
      - none (a programming rule)
-   * - S18-review-6
+   * - R106
      - A reset under traffic drops the pending DRFM registers and the
        frequent-row table, so an aggressor could take nearly another
        threshold of ACTs.
@@ -1181,21 +1181,21 @@ Found while the fourth round was built
        guard, which follows every ACT with the DRFM of its row until each
        bank set has taken R refreshes (R62).
      - ``hammer_reset_allbank``, ``hammer_reset_samebank``
-   * - S18-review-7
+   * - R107
      - HIT_LIMIT.MAINT_HIT, CTRL.REF_ENABLE and CTRL.RFM_ENABLE feed the
        commit's bound and the programming limits, but they can still be
        written while COMMIT reads 1.
      - low
      - Not changed. Listed with the other open points of the commit.
      - none
-   * - S18-review-8
+   * - R108
      - POSTPONE can be programmed up to 15, above the number of refreshes
        that the devices allow to be postponed.
      - low
      - The specification now says that software keeps POSTPONE within the
        devices' own limit for the refresh mode.
      - none (a programming rule)
-   * - S18-review-9
+   * - R109
      - The blacklist bound proof has both banks in one bank group, so a
        withdrawal across groups is never exercised there, and rejected
        finalists can push the last counted cycle past the proof depth.
@@ -1203,7 +1203,7 @@ Found while the fourth round was built
      - Not changed. The top-level test of the withdrawal runs across
        groups.
      - ``wr_withdraw_read``
-   * - S18-sched-1
+   * - R110
      - In a drain, bank group 2 of a rank offers a WR that has beaten an
        overdue read of bank group 5 in the rank's column compare. A W beat
        to the WR's line lands in the cycle before the rank step, so the slot
@@ -1218,7 +1218,7 @@ Found while the fourth round was built
      - ``wr_withdraw_read``, ``a_slot_not_lost``, ``make formal-ci``
        (``c_read_after_withdrawal``). The bound proof also passes with the
        previous arbiter, so it does not show this fault.
-   * - S18-sched-2
+   * - R111
      - Found while building the fix above. An overdue read's bank owes its
        writes one turn. The turn's WR, or a WR of the same bank group that
        beat it in the group step, is withdrawn at every try by the same
@@ -1231,7 +1231,7 @@ Found while the fourth round was built
      - ``a_group_quiet_after_withdrawal``. The bound proof passes with free
        write eligibility, and also with the turn end tied off, so it does
        not show this fault.
-   * - S18-sched-3
+   * - R112
      - Found while building the fix above. The issue stage rejects a WR
        finalist whose slot has a W beat in flight, and a beat that lands
        while the WR is at the rank step is not held. The blacklist bound
@@ -1256,14 +1256,14 @@ Found while the register block was revised
      - severity
      - fix, or reason for none
      - covering test
-   * - S18-regs-1
+   * - R113
      - The register checker took the end of recovery from the 4-bit owed
        status, which reads 15 for 15 or more, so at POSTPONE 14 a rank
        owing 16 looked recovered and a_commit_bound was armed too early.
      - low
      - The checker reads the refresh unit's owed counts.
      - ``reset_raa``, ``reset_recovery``
-   * - S18-regs-2
+   * - R114
      - The hammer and guard tests commit tREFI 2,000 and 160 nCK, where
        4 x T_commit is 4,388 and 684 nCK, outside the commit limit. No
        commit runs under those sets, so no bound is broken in them.
@@ -1271,7 +1271,7 @@ Found while the register block was revised
      - The swap check only warns, and a commit that starts under a set
        outside the limit is an error (``a_commit_in_limit``).
      - ``a_limit_commit``, ``a_commit_in_limit``
-   * - S18-regs-3
+   * - R115
      - The close time of the postponement limit is that of one bank alone.
        In all-bank mode every bank of the rank is blocked at once, and their
        up to MAINT_HIT + 1 column commands each share one data bus with the
@@ -1280,7 +1280,7 @@ Found while the register block was revised
      - None yet. The limit is stated as the specification's, and no test
        measures the longest close under a full rank.
      - none
-   * - S18-vrefresh-1
+   * - R116
      - A refresh on the command pins in the cycle in which a rank takes a
        new window (the cycle after the DRFM_CFG write) or a new refresh mode
        may count toward the guard's R refreshes or not. In the coverage
@@ -1289,27 +1289,30 @@ Found while the register block was revised
        testbench's count ended, and the next REFsb of set 1 came 31 cycles
        after it, which fits an RTL that leaves the refresh out.
      - low
-     - Not stated. The guard monitor counts such a refresh in an early
-       reading only and judges GUARD_R0 and GUARD_R1 outside the span
-       between the two ends. Leaving it out would match the rule for a
-       refresh in the cycle of a tick, which counts before the tick.
+     - Not stated. A guard monitor that counts such a refresh in an early
+       reading only, and judges GUARD_R0 and GUARD_R1 outside the span
+       between the two ends, was written, but it failed
+       ``hammer_reset_samebank`` and was taken out, so the test stays a
+       listed known issue. Leaving the refresh out would match the rule for
+       a refresh in the cycle of a tick, which counts before the tick.
      - ``hammer_window_change_samebank``, ``hammer_mode_change``
-   * - S18-vrefresh-2
+   * - R117
      - The postponement bound holds when POSTPONE intervals of T_REFI are
        longer than a blocked bank's close plus one refresh, which no T_REFI
        meets at POSTPONE 0, although REF_CFG allows 0.
      - low
-     - Not stated. ``refresh_bound_samebank_p0`` checks the limit of one
-       owed refresh at POSTPONE 0 and tREFI2 under random traffic all the
-       same.
+     - The condition and the programming limit now take one interval at
+       POSTPONE 0, where every set closes from the first owed refresh
+       (R103). ``refresh_bound_samebank_p0`` checks the limit of one owed
+       refresh at POSTPONE 0 and tREFI2 under random traffic.
      - ``refresh_bound_samebank_p0``
-   * - S18-vrefresh-3
+   * - R118
      - T_commit does not say whether tRAS, tWR, tRFC and the other terms
        come from the active set or the committed one.
      - low
      - Not stated. The testbench takes the larger T_commit of the two sets.
      - ``reset_raa_commit``, ``refresh_bound_commit``
-   * - S18-refresh-1
+   * - R119
      - Rank 0 holds the DRFM of bank 5 when ``rst_n`` falls with
        ``phy_init_done`` low. With its choice register left without reset
        (``m63``), the DRFM stays shown through the reset and issues after it
@@ -1322,7 +1325,7 @@ Found while the register block was revised
        checker asserts that a shown DRFM has its post pending, and a
        refresh-unit test holds a DRFM through such a reset.
      - ``drfm_reset_cold`` (refresh unit testbench), ``a_drfm_posted``
-   * - S18-refresh-2
+   * - R120
      - A COMMIT written in the recovery wait at RAAIMT 1 now ends with the
        recovery (cycle 6731 on seed 1), and reset_raa_commit fails its own
        stimulus check instead. With RFM set after the climb that follows
@@ -1336,7 +1339,7 @@ Found while the register block was revised
        controller's counters against the device counts and the highest
        counter per set when RFM is set and at the end of the RFM phase.
      - ``reset_raa``, ``reset_raa_commit``
-   * - S18-refresh-3
+   * - R121
      - Same-bank mode at POSTPONE 0, tREFI 480 nCK, tRFCsb 16 nCK and
        write-heavy traffic: a rank owes two refreshes at a tick, although
        every set now closes from the first owed refresh and the condition
@@ -1344,7 +1347,10 @@ Found while the register block was revised
        condition does not count the row slot's one PRE per cycle for the
        32 banks that close, nor the scheduler's cycles per REFsb.
      - medium
-     - None yet. The test stays a listed known issue, and the suite runs
-       the same stimulus at 800 nCK as well.
+     - The postponement limit of Timing commit, which counts MAINT_HIT
+       column commands and their turnarounds, comes to 520 nCK at this set,
+       so 480 nCK lies outside it and the register checker fails the test
+       at its commit. The test stays a listed known issue, and the suite
+       runs the same stimulus at 800 nCK, inside the limit.
      - ``refresh_limit_one_samebank_short``,
        ``refresh_limit_one_samebank``

@@ -355,12 +355,12 @@ with their cases, so they are reported but do not fail `make test`.
 - The postponement limit counts the close of one bank alone. The column
   commands of the other blocked banks of a rank, and of the other rank,
   share the data bus, so a set inside the limit can still pass the bound
-  under traffic (design review S18-review-4, found by review and not
+  under traffic (design review R104, found by review and not
   tested).
 - The timing commit refuses writes to the shadow set and REF_CFG, and
   changes of CTRL.REF_SAME_BANK, but HIT_LIMIT.MAINT_HIT, CTRL.REF_ENABLE
   and CTRL.RFM_ENABLE, which its bound depends on, can still be written
-  while COMMIT reads 1 (S18-review-7). A commit written in the recovery wait
+  while COMMIT reads 1 (R107). A commit written in the recovery wait
   now ends 348 cycles after the end of recovery, but reset_raa_commit fails
   its own stimulus check, because no bank reaches RAAMMT after the reset
   (highest device count 39 against 40), and is listed.
@@ -383,7 +383,7 @@ with their cases, so they are reported but do not fail `make test`.
   rank's column slot with rejected finalists, and forwarding reads timed to
   a bank's eligibility sample can have its WR withdrawn at every rank step,
   which ends the write turns of its bank group each time (design review
-  S18-review-1 and S18-review-2).
+  R101 and R102).
 - wr_withdraw_blacklisted fails on seeds 1 and 2 (listed). Once the
   blacklisted read has been served, the writer's own WR, whose line takes a
   beat every 2 to 6 cycles, is the only request queued and is not served
@@ -419,7 +419,7 @@ with their cases, so they are reported but do not fail `make test`.
   previous tree, where a REFsb fell in the first cycle of the new window
   and the test's guard monitor counted it. When the guard starts for a
   refresh in that cycle is not stated in the specification (design review
-  S18-vrefresh-1). A monitor that reads it both ways was written but failed
+  R116). A monitor that reads it both ways was written but failed
   hammer_reset_samebank and was taken out, so the test stays listed.
 - `make synth` of the whole controller ran on the tree at the start of this
   round and met setup (+150.5 ps). The scheduler's withdrawal rule, the
