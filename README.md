@@ -119,7 +119,7 @@ make ci
 
 It runs six targets side by side, and the unit testbenches run while the
 top-level testbench builds. A clean run of `.ci/run` with an empty HOME
-on the previous tree took 16 minutes 17 seconds on 8 cores, coverage and
+on this tree took 29 minutes 35 seconds on 8 cores, coverage and
 mutants included.
 
 | target | what it runs |
@@ -201,10 +201,10 @@ Figures from `make coverage`:
 
 | run | result | target |
 | --- | --- | --- |
-| line points of the RTL over the top-level suite and both unit testbenches | 99.6% (943 of 947) against the 90% target | `make coverage` (in CI) |
-| branch points, likewise | 97.8% (1,234 of 1,262) against the 90% target | `make coverage` (in CI) |
-| the test plan's seven cover points | every one hit (hits in cycles: c_drfm_queued_hits 121,066, c_mark_reads_in_flight 50, c_rd_held_for_write 2,072,171, c_refresh_urgent_in_drain 134, c_sampler_seed_zero 2,111, c_scrub_uncorrectable 18, c_wr_held_for_read 403,575) | `make coverage` (in CI) |
-| planted faults | 30 drawn and 5 carried: 33 killed, 0 equivalent, 2 waived, 0 survived. m33 (the host's read-issue flag without the column slot's valid bit) is waived by reasoning and not by proof, because an idle slot is all zero. m63 (the refresh unit's maintenance selection without its reset) is waived because it now survives every reset test, reset_drfm included, which was written to kill it, and why was not traced | `make mutants` (in CI) |
+| line points of the RTL over the top-level suite and both unit testbenches | 99.6% (947 of 951) against the 90% target | `make coverage` (in CI) |
+| branch points, likewise | 97.8% (1,268 of 1,296) against the 90% target | `make coverage` (in CI) |
+| the test plan's seven cover points | every one hit (hits in cycles: c_drfm_queued_hits 122,519, c_mark_reads_in_flight 50, c_rd_held_for_write 2,319,492, c_refresh_urgent_in_drain 483, c_sampler_seed_zero 2,111, c_scrub_uncorrectable 18, c_wr_held_for_read 463,998), and the two checker covers of this round, c_refused_write 60 and c_withdrawn_read 403 | `make coverage` (in CI) |
+| planted faults | 30 drawn and 5 carried: 34 killed, 0 equivalent, 1 waived, 0 survived. m33 (the host's read-issue flag without the column slot's valid bit) is waived by reasoning and not by proof, because an idle slot is all zero. m63 (the refresh unit's maintenance selection without its reset) is now killed by drfm_reset_cold on the refresh unit testbench, which holds a DRFM through a reset with phy_init_done low | `make mutants` (in CI) |
 
 Other runs, outside CI:
 
@@ -410,13 +410,9 @@ with their cases, so they are reported but do not fail `make test`.
 - c_refresh_urgent_in_drain, c_mark_reads_in_flight and
   c_scrub_uncorrectable have directed tests (refresh_urgent_drain,
   mark_during_reads, scrub_uncorrectable_lines), whose minimum hit counts
-  were set before they were first run. refresh_urgent_drain now runs at
-  tREFI2 with a longer stimulus (35 and 31 hits on seeds 1 and 2 in `make
-  test`). Its earlier form reached 5 hits against its minimum of 6 in the
-  coverage build, and the new form has not been run there before this
-  tree's CI run, so it stays listed.
-- hammer_window_change_samebank failed in the coverage build of the
-  previous tree, where a REFsb fell in the first cycle of the new window
+  were set before they were first run.
+- hammer_window_change_samebank fails in the coverage build of `make
+  coverage` (it passes in `make test`), as on the previous tree, where a REFsb fell in the first cycle of the new window
   and the test's guard monitor counted it. When the guard starts for a
   refresh in that cycle is not stated in the specification (design review
   R116). A monitor that reads it both ways was written but failed
