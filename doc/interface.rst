@@ -140,13 +140,17 @@ hammer registers. AXI requests that arrive earlier are accepted and wait in
 the queues. Maintenance and recovery commands do not wait for the enable
 (see `Hammer management`_ for RAA_CFG).
 
-The write-data pipeline, from the write-queue read to ``phy_wr_data``, is a
-chain of ``WRDATA_DELAY`` stages that hold no reset. Reset only stops new WRs
-from entering it, so every WR issued before the reset, including one issued
-in a cycle in which ``rst_n`` is low, still gets its data ``WRDATA_DELAY``
-cycles after the WR. ``rst_n`` must be held low for at least ``WRDATA_DELAY``
-+ 1 cycles (five), so that the chain is empty when reset ends, also after
-power-up, when its stages start with unknown values. In the first
+The write-data pipeline starts at the WR on the broadcast and runs through
+the write-queue read, the beat merge and the encoder to ``phy_wr_data``. It
+is a chain of ``WRDATA_DELAY`` stages that hold no reset, and it carries the
+slot number, the valid and the choice of beat-buffer entries to merge, which
+is made in the broadcast cycle. A reset that clears the beat buffer after
+the broadcast therefore takes no beat away from the WR. Reset only stops new
+WRs from entering the chain, so every WR issued before the reset, including
+one issued in a cycle in which ``rst_n`` is low, still gets its data
+``WRDATA_DELAY`` cycles after the WR. ``rst_n`` must be held low for at
+least ``WRDATA_DELAY`` + 1 cycles (five), so that the chain is empty when
+reset ends, also after power-up, when its stages start with unknown values. In the first
 ``WRDATA_DELAY`` + 1 cycles after power-up, ``phy_wr_valid`` and
 ``phy_wr_data`` come from those unknown values and may be high with no WR
 behind them, and the PHY ignores them there. From then on, during a reset
@@ -1188,13 +1192,55 @@ RLAST before it issues the AW.
 
 No W beat waits for a read burst, so WREADY never depends on the R channel.
 A W beat is compared against the write queue and the split stage in every
-cycle in which it is presented. It is held while reads wait to forward from
-the write-queue slot of its line, until their copies are in the reorder
-buffer, which needs no R handshake. It is also held in any cycle that
-follows the tag of a read of its line, because that read makes its forward
-decision in that cycle. These two holds together are the beat's forward
-hold. Its other holds (a chosen WR of the slot, a merge result landing, no
-free slot, a full beat buffer, a scrub turn) do not concern the splitter.
+cycle in which it is presented. A beat to a line that has an unissued
+write-queue slot coalesces into that slot, and its strobes are OR-ed into
+the slot's. A slot takes beats up to and including the cycle in which the
+host sees its WR on the issued-command broadcast. That cycle is the slot's
+cutoff, and it is the same for beats, reads and the WR data fetch:
+
+- A beat compared in the cutoff cycle or earlier is written by the WR. A
+  beat compared later takes a new slot.
+- A read of the line tagged in the cutoff cycle or earlier forwards from the
+  slot and returns the slot's data with every beat up to the cutoff. A read
+  tagged later does not forward from it, so it goes to DRAM behind the WR,
+  or forwards from a newer slot of the line if there is one.
+- The WR data fetch reads the slot in the cycle after the cutoff. Every beat
+  of the slot that is still in the two-entry beat buffer on its way to the
+  write-queue RAM is merged into the fetched line under its strobes, in beat
+  order. Merge fills of other slots take the RAM write port first, so a beat
+  can wait there for several cycles.
+
+Once a slot is eligible for its WR it stays eligible until the WR issues.
+After that the slot changes only by coalescing beats and by reads that
+forward from it, and neither holds its WR back. A slot is freed once its WR
+has issued, the fetch has read it, no beat of it is left in the beat buffer
+and no read waits to forward from it.
+
+For example, the host sees the WR of slot 5 (line ``L``) on the broadcast in
+cycle 20. A beat to ``L`` compared in cycle 19 waits in the beat buffer while
+merge fills of two other slots take the RAM write port in cycles 20 and 21.
+The fetch reads slot 5 in cycle 21 without that beat and merges it from the
+beat buffer, so the WR carries it. A beat to ``L`` compared in cycle 20 is
+carried the same way. A read of ``L`` tagged in cycle 20 forwards from slot
+5 and returns both beats, while a read of ``L`` tagged in cycle 21 finds no
+unissued slot of ``L`` and goes to DRAM, where its RD follows the WR. A beat
+to ``L`` accepted from cycle 21 on takes a new slot.
+
+A beat is held while reads wait to forward from the unissued slot of its
+line, until their copies are in the reorder buffer, which needs no R
+handshake, or until the cycle after the slot's cutoff, when the beat takes a
+new slot. It is also held in any cycle that follows the tag of a read of its
+line, because that read makes its forward decision in that cycle. These two
+holds together are the beat's forward hold. Its other holds (a merge result
+landing, no free slot, a full beat buffer, a scrub turn) do not concern the
+splitter.
+
+A slot whose merge result marks it for cancel (a scrub that needs no
+write-back) or for drop (a partial write whose merge read was
+uncorrectable) takes no new forwards. A read of its line tagged after the
+mark goes to DRAM, which holds the same data or the same poison, so the
+slot's forward count only falls and a line that is polled cannot keep the
+slot from being cancelled or dropped.
 
 The splitter sees the forward hold through a register, one cycle late. In
 cycle ``c + 1`` it tags no new read of a line whose W beat was in its
@@ -1202,7 +1248,7 @@ forward hold in cycle ``c``. A read of the line can therefore still be
 tagged in the first cycle of the hold, and it then joins the wait. Reads of
 the line also stay untagged in the cycle after the hold ends. The hold ends
 once the copies of the reads of its line tagged up to its first cycle are
-done.
+done, or after the cutoff of their slot.
 
 A copy reads the write-queue RAM and writes the reorder buffer. Both ports
 belong first to accesses whose time is fixed (WR data fetches, decoded
@@ -1234,11 +1280,13 @@ forward hold whose slot has complete data waits for at most ``(N + 2) x P +
 2`` cycles, where ``N`` is the number of reads in the reorder buffer that
 forward (at most 64). The two extra periods drain the copy buffer. At the
 reset values (``FWD_WAIT`` 16, ``RD_LATENCY`` 16) ``P`` is 51 cycles, and
-the hold is at most 66 x 51 + 2 = 3,368 cycles. The bound holds while
-``RD_LATENCY`` is not changed, and it assumes that the issue stage grants
-the bubble in the cycle it first sees the request. A slot that still waits
-for its merge read or for a W beat to reach its RAM starts its copies
-after that.
+the hold is at most 66 x 51 + 2 = 3,368 cycles. The hold ends earlier if the
+slot's cutoff comes first, but the WR's own wait is not bounded here, so the
+bound in cycles stays that of the copies. It holds while ``RD_LATENCY`` is
+not changed, and it assumes that the issue stage grants the bubble in the
+cycle it first sees the request. A slot that still waits for its merge read
+or for a W beat to reach its RAM starts its copies after that, because a
+copy that read the RAM in that gap would miss the beat.
 
 For example, a W beat to ``L`` is presented in cycle 10 while one copy from
 the slot of ``L`` is pending, so its forward hold starts in cycle 10. A read
@@ -1261,6 +1309,9 @@ cycle 14.
      - the read returns either the old or the new data; the order is free
    * - two writes to one line
      - the line holds the later one, byte by byte for the bytes each strobes
+   * - W beat and the WR of the slot of its line
+     - a beat compared up to the cycle in which the host sees the WR on the
+       broadcast is written by that WR; a later beat takes a new slot
    * - write whose merge read is uncorrectable and whose strobes are not all set
      - dropped; the line keeps its old contents; the burst gets BRESP SLVERR
    * - reads with one ARID
