@@ -1198,8 +1198,8 @@ the slot's. A slot takes beats up to and including the cycle in which the
 host sees its WR on the issued-command broadcast. That cycle is the slot's
 cutoff, and it is the same for beats, reads and the WR data fetch:
 
-- A beat compared in the cutoff cycle or earlier is written by the WR. A
-  beat compared later takes a new slot.
+- A beat accepted in the cutoff cycle or earlier is written by the WR. A
+  beat accepted later takes a new slot.
 - A read of the line tagged in the cutoff cycle or earlier forwards from the
   slot and returns the slot's data with every beat up to the cutoff. A read
   tagged later does not forward from it, so it goes to DRAM behind the WR,
@@ -1235,12 +1235,16 @@ holds together are the beat's forward hold. Its other holds (a merge result
 landing, no free slot, a full beat buffer, a scrub turn) do not concern the
 splitter.
 
-A slot whose merge result marks it for cancel (a scrub that needs no
-write-back) or for drop (a partial write whose merge read was
-uncorrectable) takes no new forwards. A read of its line tagged after the
-mark goes to DRAM, which holds the same data or the same poison, so the
-slot's forward count only falls and a line that is polled cannot keep the
-slot from being cancelled or dropped.
+A merge result marks a slot for cancel when the slot is still a scrub
+slot and needs no write-back, and for drop when its merge read was
+uncorrectable and its OR-ed strobes are not all set. A host beat that
+coalesced before the result lands makes a scrub slot an ordinary write, so
+it is written and not cancelled. A marked slot takes no beats and no new
+forwards. A beat to its line takes a new slot, and a read of its line
+tagged after the mark goes to DRAM, which holds the same data or the same
+poison. The slot's forward count therefore only falls, so a line that is
+polled cannot keep the slot, and the slot is cancelled or dropped, and
+freed, once its count is zero and no beat of it is left in the beat buffer.
 
 The splitter sees the forward hold through a register, one cycle late. In
 cycle ``c + 1`` it tags no new read of a line whose W beat was in its
@@ -1265,21 +1269,23 @@ passes through the decoder in order, and in the cycle that entry leaves the
 decoder the oldest buffered copy writes the reorder buffer. A PHY valid in
 the due cycle of a bubble is a stray. The empty entry is never poisoned,
 counted or reported to scrub. One bubble is outstanding at a time. Copies
-start in turn over the reorder-buffer slots, so copies of other lines
-cannot keep one waiting.
+start in turn over the reorder-buffer slots, among the copies whose slot is
+ready (merge resolved and no beat in the beat buffer), so copies of other
+lines cannot keep one waiting, and a copy that cannot start yet does not
+hold back the turn or the read-port cycle of a bubble.
 
 While a copy waits, at most
 
-``P = max(FWD_WAIT, RD_LATENCY + 8) + RD_LATENCY + 11``
+``C = max(FWD_WAIT, RD_LATENCY + 8) + RD_LATENCY + 11``
 
-cycles pass between two finished copies. ``P`` counts the request
+cycles pass between two finished copies. ``C`` counts the request
 register, one cycle to the bubble broadcast, the read latency and the
 correction path of the decoder (8 cycles, its longest), and the first term
 covers a bubble still on its way for an earlier copy. A W beat in its
-forward hold whose slot has complete data waits for at most ``(N + 2) x P +
+forward hold whose slot has complete data waits for at most ``(N + 2) x C +
 2`` cycles, where ``N`` is the number of reads in the reorder buffer that
 forward (at most 64). The two extra periods drain the copy buffer. At the
-reset values (``FWD_WAIT`` 16, ``RD_LATENCY`` 16) ``P`` is 51 cycles, and
+reset values (``FWD_WAIT`` 16, ``RD_LATENCY`` 16) ``C`` is 51 cycles, and
 the hold is at most 66 x 51 + 2 = 3,368 cycles. The hold ends earlier if the
 slot's cutoff comes first, but the WR's own wait is not bounded here, so the
 bound in cycles stays that of the copies. It holds while ``RD_LATENCY`` is
