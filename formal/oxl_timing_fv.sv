@@ -18,7 +18,6 @@ module oxl_timing_fv
     input logic                     phy_init_done,
     input cand_t [FIN_PER_RANK-1:0] fin_in,
     input logic                     bubble_req_in,
-    input logic  [    WQ_DEPTH-1:0] inflight_in,
     input logic                     act_bound_in
 );
 
@@ -112,7 +111,6 @@ module oxl_timing_fv
   oxl_cand_if #(.NUM_RANKS(RANKS_FV)) cand ();
   oxl_bank_if #(.NUM_BANKS(BANKS_FV)) bank ();
   oxl_issue_if issue ();
-  oxl_wq_if wq ();
   oxl_cfg_if cfg ();
 
   // The set is taken with tRANK 0 or 1, fixed at reset. At tRANK 0 the
@@ -134,7 +132,6 @@ module oxl_timing_fv
   assign cfg.tim = timing_set;
   assign cfg.tim_swap = 1'b0;
   assign issue.bubble_req = bubble_req_in;
-  assign wq.inflight = inflight_in;
   assign cfg.cfg = '0;
 
   oxl_timing #(
@@ -149,7 +146,6 @@ module oxl_timing_fv
       .cand         (cand),
       .bank         (bank),
       .issue        (issue),
-      .wq           (wq),
       .cfg          (cfg)
   );
 
@@ -488,28 +484,23 @@ module oxl_timing_fv
   end
 
   // Column holds. A bubble is granted on request unless granted in the cycle
-  // before. The column finalist of a bubble cycle, and a WR finalist whose
-  // slot was in flight, are rejected.
+  // before, and the column finalist of a bubble cycle is rejected.
   logic bubble_req_q;
   logic bubble_prev_q;
-  logic wr_held_q;
   logic hold_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bubble_req_q  <= 1'b0;
       bubble_prev_q <= 1'b0;
-      wr_held_q     <= 1'b0;
     end else begin
       bubble_req_q <= bubble_req_in;
       bubble_prev_q <= issue.bubble;
-      wr_held_q <= fin_in[FIN_COL].cmd == CMD_WR && inflight_in[fin_in[FIN_COL].tag[WQ_IDX_W-1:0]];
     end
   end
 
   assign hold_ok = issue.bubble == (bubble_req_q && !bubble_prev_q) &&
-      !(issue.bubble && (issue.slot[1].valid || cand.issued[0][FIN_COL])) &&
-      !(wr_held_q && cand.issued[0][FIN_COL]);
+      !(issue.bubble && (issue.slot[1].valid || cand.issued[0][FIN_COL]));
 
   // Shadow bank state agrees with the readiness port
   logic shadow_ok;
@@ -588,7 +579,5 @@ module oxl_timing_fv
   cover property (@(posedge clk) checking && issue.slot[0].valid && issue.slot[1].valid);
   c_bubble_beside_row :
   cover property (@(posedge clk) checking && issue.bubble && issue.slot[0].valid);
-  c_wr_held :
-  cover property (@(posedge clk) checking && wr_held_q && cand.rejected[0][FIN_COL]);
 
 endmodule

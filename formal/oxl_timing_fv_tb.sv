@@ -9,7 +9,6 @@ module oxl_timing_fv_tb;
   logic                           phy_init_done = 1'b0;
   cand_t       [FIN_PER_RANK-1:0] fin = '0;
   logic                           bubble_req = 1'b0;
-  logic        [    WQ_DEPTH-1:0] inflight = '0;
   logic                           act_bound = 1'b0;
   int unsigned                    bubbles = 0;
   int unsigned                    issued_row = 0;
@@ -21,7 +20,6 @@ module oxl_timing_fv_tb;
       .phy_init_done(phy_init_done),
       .fin_in       (fin),
       .bubble_req_in(bubble_req),
-      .inflight_in  (inflight),
       .act_bound_in (act_bound)
   );
 
@@ -68,7 +66,6 @@ module oxl_timing_fv_tb;
       // The host drops its request once it sees the bubble
       if (u_fv.issue.bubble) bubble_req = 1'b0;
       else if (($urandom % 32) == 0) bubble_req = 1'b1;
-      inflight = WQ_DEPTH'($urandom) & WQ_DEPTH'($urandom);
     end
     $display(
         "timing harness: %0d cycles, %0d row and %0d column commands issued, %0d bubbles, ACT phase first %0b",

@@ -22,7 +22,6 @@ module oxl_timing
           oxl_cand_if.timing cand,
           oxl_bank_if.timing bank,
           oxl_issue_if.tx    issue,
-          oxl_wq_if.timing   wq,
           oxl_cfg_if.timing  cfg
 );
 
@@ -481,7 +480,6 @@ module oxl_timing
       .enable           (issue_enable),
       .fin              (cand.fin),
       .bubble_req       (issue.bubble_req),
-      .wr_inflight      (wq.inflight),
       .open_now         (open_now),
       .known_now        (known_now),
       .row_now          (row_now),

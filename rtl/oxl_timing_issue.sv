@@ -4,9 +4,8 @@
 // next cycle, built from bank, bank-group and rank masks that already count
 // the commands on the broadcast now. The column slot takes its best legal
 // finalist, and the row slot then takes its best finalist that can share the
-// cycle with it at least 2 nCK apart. A column bubble granted to the host, or
-// a WR whose write-queue slot has a W beat in flight, leaves the column
-// finalist unissued. Both commands and every finalist's result are
+// cycle with it at least 2 nCK apart. A column bubble granted to the host
+// leaves the column finalist unissued. Both commands and every finalist's result are
 // registered, so they appear together in the next cycle.
 module oxl_timing_issue
   import oxl_pkg::*;
@@ -22,7 +21,6 @@ module oxl_timing_issue
     input logic                                  enable,
     input cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] fin,
     input logic                                  bubble_req,
-    input logic  [       WQ_DEPTH-1:0]           wr_inflight,
 
     // Bank, group and rank state including the current broadcast
     input logic     [      RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            open_now,
@@ -215,18 +213,8 @@ module oxl_timing_issue
   assign bubble_grant = bubble_req && !bubble_q;
 
   // Column-slot legality. The row is compared in every bank at once, which
-  // is shorter than gathering the open row first. A WR tag names its
-  // write-queue slot in its low bits, and that slot's in-flight bit is a
-  // host flop, so the hold is a 32-to-1 select beside the bank gather.
+  // is shorter than gathering the open row first.
   phases_t [RANKS_P-1:0] col_ok;
-  logic    [RANKS_P-1:0] col_held;
-
-  always_comb begin
-    for (int r = 0; r < RANKS_P; r++) begin
-      col_held[r] = bubble_grant ||
-          (col_cand[r].cmd == CMD_WR && wr_inflight[col_cand[r].tag[WQ_IDX_W-1:0]]);
-    end
-  end
 
   always_comb begin
     for (int r = 0; r < RANKS_P; r++) begin
@@ -253,7 +241,7 @@ module oxl_timing_issue
         CMD_WR:  col_ok[r] = wr;
         default: col_ok[r] = '0;
       endcase
-      if (!col_cand[r].valid || !hit || col_held[r]) col_ok[r] = '0;
+      if (!col_cand[r].valid || !hit || bubble_grant) col_ok[r] = '0;
     end
   end
 

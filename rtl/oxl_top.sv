@@ -179,7 +179,6 @@ module oxl_top
       .cand         (cand_if.timing),
       .bank         (bank_if.timing),
       .issue        (issue_if.tx),
-      .wq           (wq_if.timing),
       .cfg          (cfg_if.timing)
   );
 

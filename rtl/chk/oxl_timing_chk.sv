@@ -18,7 +18,6 @@ module oxl_timing_chk
     input issue_t  [  SLOTS-1:0]                                  slot,
     input logic                                                   bubble_req,
     input logic                                                   bubble,
-    input logic    [WQ_DEPTH-1:0]                                 inflight,
     input timing_t                                                tim,
     input logic    [RANKS_P-1:0][BANKS_PER_RANK_P-1:0][SLOTS-1:0] bank_hit,
     input logic    [         BANKS_P-1:0]                         pre_ok
@@ -110,19 +109,6 @@ module oxl_timing_chk
   a_bubble_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
       started_q |-> bubble == (bubble_req_q && !bubble_q));
-
-  // A WR never issues while its slot had a W beat in flight in the issue cycle
-  logic [WQ_DEPTH-1:0] inflight_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) inflight_q <= '0;
-    else inflight_q <= inflight;
-  end
-
-  a_wr_not_inflight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot[1].valid && slot[1].cmd == CMD_WR |-> !inflight_q[slot[1].tag[WQ_IDX_W-1:0]])
-  else $error("WR of write-queue slot %0d issued with a W beat in flight", slot[1].tag[WQ_IDX_W-1:0]);
 
   // Slot contents
   a_row_slot :
@@ -400,7 +386,6 @@ bind oxl_timing oxl_timing_chk #(
     .slot         (slot_q),
     .bubble_req   (issue.bubble_req),
     .bubble       (issue.bubble),
-    .inflight     (wq.inflight),
     .tim          (t),
     .bank_hit     (bank_hit),
     .pre_ok       (bank.pre_ok)
