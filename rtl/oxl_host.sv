@@ -130,7 +130,6 @@ module oxl_host
   logic                                               aw_idle;
   logic        [         WQ_DEPTH_P-1:0]              wq_eligible;
   logic        [         WQ_DEPTH_P-1:0]              wq_cancel;
-  logic        [         WQ_DEPTH_P-1:0]              wq_inflight;
 
   // Events and reports
   logic                                               ev0_room;
@@ -342,9 +341,6 @@ module oxl_host
       .merge_fail     (merge_fail),
       .eligible       (wq_eligible),
       .cancel         (wq_cancel),
-      .locked         (wq.locked[WQ_DEPTH_P-1:0]),
-      .wr_fin         (wq.wr_fin[WQ_DEPTH_P-1:0]),
-      .inflight       (wq_inflight),
       .drop_valid     (wq.drop_valid),
       .drop_slot      (wq.drop_slot[WQ_PTR_W-1:0]),
       .req_valid      (req.wr_valid),
@@ -355,7 +351,6 @@ module oxl_host
   // Slots past a reduced write queue are never offered
   assign wq.eligible = WQ_DEPTH'(wq_eligible);
   assign wq.cancel   = WQ_DEPTH'(wq_cancel);
-  assign wq.inflight = WQ_DEPTH'(wq_inflight);
 
   // Read return
   oxl_host_ret u_ret (
@@ -496,5 +491,10 @@ module oxl_host
   assign unused_host = ^{s_axi_wlast, cfg.pulse, ev1_free, ev0_dropped, ev1_dropped,
                         issue.slot[0], col_cmd.bank, col_cmd.row, col_cmd.col, col_cmd.ap,
                         col_cmd.phase, ecc.mark_valid, ecc.mark_dev};
+
+  // The scheduler still drives its WR lock and finalist bits, which no
+  // longer hold any W beat
+  logic unused_wr_lock;
+  assign unused_wr_lock = ^{wq.locked, wq.wr_fin};
 
 endmodule

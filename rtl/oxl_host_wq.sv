@@ -1,12 +1,12 @@
 // Write queue: line slots with coalescing, merges and write data fetch
 //
 // A W beat or a scrub request is compared against every slot in the cycle it
-// is taken. It coalesces into the unissued slot of its line or takes a free
-// slot, and a partial slot asks for a merge read under its merge tag. A slot
-// becomes eligible for its WR once its data is complete, no read waits to
-// forward from it, no older read of its line is still unissued and no beat is
-// on its way into the RAM. It is freed when its WR is broadcast, or when the
-// scheduler drops it after a cancel.
+// is taken. It coalesces into the unissued slot of its line up to the cycle
+// of that slot's WR broadcast, or takes a free slot, and a partial slot asks
+// for a merge read under its merge tag. A slot becomes eligible for its WR
+// once its data is complete and no older read of its line is unissued, and it
+// stays eligible until the WR issues. The WR data fetch merges the slot's
+// beats that are still in the beat buffer into the line it reads.
 module oxl_host_wq
   import oxl_pkg::*;
 #(
@@ -76,9 +76,6 @@ module oxl_host_wq
 
     output logic [WQ_DEPTH_P-1:0] eligible,
     output logic [WQ_DEPTH_P-1:0] cancel,
-    input  logic [WQ_DEPTH_P-1:0] locked,
-    input  logic [WQ_DEPTH_P-1:0] wr_fin,
-    output logic [WQ_DEPTH_P-1:0] inflight,
     input  logic                drop_valid,
     input  logic [WQ_PTR_W-1:0] drop_slot,
 
@@ -174,6 +171,7 @@ module oxl_host_wq
 
   // Per-slot events
   logic  [   WQ_DEPTH_P-1:0]                issue_now;
+  logic  [   WQ_DEPTH_P-1:0]                issue_last;
   logic  [   WQ_DEPTH_P-1:0]                launch_now;
   logic  [   WQ_DEPTH_P-1:0]                drop_now;
   logic  [   WQ_DEPTH_P-1:0]                free_now;
@@ -189,11 +187,21 @@ module oxl_host_wq
   logic                                   wbuf_pop;
   logic  [   WQ_DEPTH_P-1:0]                w_pending;
   logic  [   WQ_DEPTH_P-1:0]                pending_next;
+  logic  [      BUF_DEPTH-1:0]              wbuf_valid;
+  logic                                   fetch_stall;
 
   // Data fetch for WR
   logic                                   fetch_v1;
   logic  [   WQ_PTR_W-1:0]                fetch_slot;
+  logic  [      BUF_DEPTH-1:0]              take_next;
+  logic  [      BUF_DEPTH-1:0]              take;
+  logic                                   older_entry;
+  logic  [     AXI_STRB_W-1:0]              pick_second;
+  logic  [     AXI_STRB_W-1:0]              patch_strb;
+  logic  [     AXI_DATA_W-1:0]              patch_data;
   logic                                   fetch_v2;
+  logic  [     AXI_STRB_W-1:0]              patch_strb_q;
+  logic  [     AXI_DATA_W-1:0]              patch_data_q;
   logic                                   enc_v;
   logic  [     LINE_W-1:0]                enc_q;
 
@@ -251,16 +259,16 @@ module oxl_host_wq
   always_comb begin
     for (int s = 0; s < WQ_DEPTH_P; s++) begin
       live[s]    = valid[s] && !issued[s] && !doomed[s];
-      counted[s] = valid[s] && (fwd_count[s] != '0);
+      counted[s] = valid[s] && !issued[s] && (fwd_count[s] != '0);
     end
   end
 
   // The W line is compared on its own, so the tag block below holds in
-  // scrub turns as well. A beat waits while the line has readers to serve, a
-  // chosen WR, a merge result landing this cycle, or a read between split
-  // and forward decision. The tag block covers that last read too, because
-  // otherwise reads tagged in the gaps of the registered block could hold
-  // the beat one after another.
+  // scrub turns as well. A beat waits while the unissued slot of its line has
+  // readers to serve, a merge result is landing this cycle, or a read is
+  // between split and forward decision. The tag block covers that last read
+  // too, because otherwise reads tagged in the gaps of the registered block
+  // could hold the beat one after another.
   assign dec_merge = dec_valid && (dec.tag[TAG_W-1:WQ_IDX_W] == MERGE_TAG_BASE[TAG_W-1:WQ_IDX_W]);
   assign dec_slot = dec.tag[WQ_PTR_W-1:0];
 
@@ -288,10 +296,9 @@ module oxl_host_wq
     hit_any   = |hit_w;
     hit_s_any = |hit_s;
     w_fwd_wait = w_request && ((|(counted & eq_w)) || s1_eq_w);
-    hold_w = (|(counted & eq_w)) || (|(hit_w & (locked | wr_fin))) || (|(dec_sel & hit_w)) ||
-             s1_eq_w || (!hit_any && !free_any);
-    hold_s = (|(counted & eq_s)) || (|(hit_s & locked)) || (|(dec_sel & hit_s)) ||
-             (s1_mem && (s1_line == scrub_line)) || (!hit_s_any && !free_any);
+    hold_w = (|(counted & eq_w)) || (|(dec_sel & hit_w)) || s1_eq_w || (!hit_any && !free_any);
+    hold_s = (|(counted & eq_s)) || (|(dec_sel & hit_s)) || (s1_mem && (s1_line == scrub_line)) ||
+             (!hit_s_any && !free_any);
   end
 
   assign wbuf_full = (wbuf_count == 2'(BUF_DEPTH));
@@ -341,10 +348,13 @@ module oxl_host_wq
   assign pend_set  = (w_alloc && !alloc_full) || (w_coal && !hit_full && !coal_full);
   assign pend_mask = w_slot_mask;
 
-  // Forward compare of the line in the split stage
-  // at most one live slot matches
+  // Forward compare of the line in the split stage. The read was tagged a
+  // cycle ago, so a slot whose WR was on the broadcast then is still before
+  // its cutoff for it. At most one slot matches.
   always_comb begin
-    for (int s = 0; s < WQ_DEPTH_P; s++) s1_match[s] = s1_mem && live[s] && (line[s] == s1_line);
+    for (int s = 0; s < WQ_DEPTH_P; s++) begin
+      s1_match[s] = s1_mem && (live[s] || issue_last[s]) && (line[s] == s1_line);
+    end
   end
   assign fwd_slot = slot_index(s1_match);
   assign fwd_hit = |s1_match;
@@ -411,15 +421,15 @@ module oxl_host_wq
       // zero test of the next count without waiting for the adder
       fwd_zero[s] = src_poison[s] || (!s1_match[s] &&
                     ((fwd_count[s] == '0) || ((fwd_count[s] == FWD_W'(1)) && launch_now[s])));
-      free_now[s] = drop_now[s] || ((issue_now[s] || issued[s]) && fwd_zero[s]);
+      // the fetch reads the slot in the first cycle that issued is set
+      free_now[s] = drop_now[s] || (issued[s] && fwd_zero[s] && !w_pending[s]);
     end
   end
 
   // Scheduler view
   always_comb begin
     for (int s = 0; s < WQ_DEPTH_P; s++) begin
-      eligible[s] = valid[s] && !issued[s] && !doomed[s] && full[s] && !merge_out[s] &&
-                    (fwd_count[s] == '0) && (war[s] == '0) && !w_pending[s];
+      eligible[s] = live[s] && full[s] && !merge_out[s] && (war[s] == '0);
       // a dropped slot may still have a beat waiting for the RAM port
       cancel[s] = valid[s] && doomed[s] && (fwd_count[s] == '0) && !w_pending[s];
       src_ready[s] = valid[s] && full[s] && !merge_out[s] && !w_pending[s];
@@ -430,6 +440,7 @@ module oxl_host_wq
     if (!rst_n) begin
       valid      <= '0;
       issued     <= '0;
+      issue_last <= '0;
       doomed     <= '0;
       full       <= '0;
       merge_req  <= '0;
@@ -440,6 +451,7 @@ module oxl_host_wq
         fwd_count[s] <= '0;
       end
     end else begin
+      issue_last <= issue_now;
       for (int s = 0; s < WQ_DEPTH_P; s++) begin
         war[s]       <= war[s] & ~rd_clear;
         fwd_count[s] <= fwd_next[s];
@@ -492,12 +504,17 @@ module oxl_host_wq
     end
   end
 
-  // W data buffer and RAM write port; merge fills win the port
-  assign wbuf_pop = !m_fill && (wbuf_count != 2'd0);
+  // W data buffer and RAM write port. Merge fills win the port, and a head
+  // beat of the slot that the fetch reads this cycle waits a cycle, because
+  // the macro returns unknown data for a read of the word being written. The
+  // fetch takes that beat from the buffer.
+  assign wbuf_valid[0] = (wbuf_count == 2'(BUF_DEPTH)) || ((wbuf_count != 2'd0) && !wbuf_rd_ptr);
+  assign wbuf_valid[1] = (wbuf_count == 2'(BUF_DEPTH)) || ((wbuf_count != 2'd0) && wbuf_rd_ptr);
+  assign fetch_stall = fetch_v1 && (wbuf_count != 2'd0) && (wbuf[wbuf_rd_ptr].slot == fetch_slot);
+  assign wbuf_pop = !m_fill && !fetch_stall && (wbuf_count != 2'd0);
 
   // Slots with a beat between compare and RAM write, registered. A beat
-  // compared in this cycle shows from the next one, and the hold on a WR
-  // finalist covers its own cycle.
+  // compared in this cycle shows from the next one.
   always_comb begin
     pending_next = w_fire ? w_slot_mask : '0;
     if ((wbuf_count != 2'd0) && !wbuf_pop) begin
@@ -512,8 +529,6 @@ module oxl_host_wq
     if (!rst_n) w_pending <= '0;
     else w_pending <= pending_next;
   end
-
-  assign inflight = w_pending;
 
   always_comb begin
     ram_wr_en   = m_fill || wbuf_pop;
@@ -544,8 +559,9 @@ module oxl_host_wq
       wbuf[wbuf_wr_ptr] <= '{slot: w_slot, strb: w_strb, data: w_data};
   end
 
-  // WR data fetch: the RAM is read in the cycle after the broadcast, so a
-  // slot freed by it and taken again at once is written only after the read.
+  // WR data fetch: the RAM is read in the cycle after the broadcast. The
+  // slot is freed at the earliest in that cycle, so its next owner writes it
+  // only after the read.
   assign fwd_port_free = !fetch_v1;
 
   oxl_ram_1r1w #(
@@ -562,18 +578,57 @@ module oxl_host_wq
       .wr_mask(ram_wr_mask)
   );
 
+  // Beats to merge: the buffer entries of the slot that will still wait
+  // for the RAM in the read cycle, with the beat compared now. They are
+  // chosen from this cycle's buffer state, ahead of reset, so a reset after
+  // the broadcast cannot empty the buffer under the fetch.
+  always_comb begin
+    for (int k = 0; k < BUF_DEPTH; k++) begin
+      logic stays;
+      logic enters;
+      stays = wbuf_valid[k] && !(wbuf_pop && (wbuf_rd_ptr == 1'(k)));
+      enters = w_fire && (wbuf_wr_ptr == 1'(k));
+      take_next[k] = wr_issue && ((stays && (wbuf[k].slot == wr_issue_slot)) ||
+                                  (enters && (|(w_slot_mask & issue_now))));
+    end
+  end
+
+  // The buffer keeps its entries through the read cycle, because a new beat
+  // is written only into a free entry. The later beat wins where both strobe.
+  always_comb begin
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      logic in_first;
+      logic in_second;
+      in_first = take[0] && wbuf[0].strb[b];
+      in_second = take[1] && wbuf[1].strb[b];
+      pick_second[b] = in_second && (!older_entry || !in_first);
+      patch_strb[b] = in_first || in_second;
+      patch_data[8*b+:8] = pick_second[b] ? wbuf[1].data[8*b+:8] : wbuf[0].data[8*b+:8];
+    end
+  end
+
   // The fetch stages have no reset, so a WR broadcast just before reset
   // still gets its data. Reset stops new WRs at the broadcast, and the
   // minimum reset length flushes these stages after power-up.
   always_ff @(posedge clk) begin
     fetch_v1   <= wr_issue;
     fetch_slot <= wr_issue_slot;
+    take       <= take_next;
+    older_entry <= wbuf_rd_ptr ^ wbuf_pop;
     fetch_v2   <= fetch_v1;
     enc_v      <= fetch_v2;
   end
 
   always_ff @(posedge clk) begin
-    if (fetch_v2) enc_q <= ram_rd_data;
+    if (fetch_v1) begin
+      patch_strb_q <= patch_strb;
+      patch_data_q <= patch_data;
+    end
+    if (fetch_v2) begin
+      for (int b = 0; b < AXI_STRB_W; b++) begin
+        enc_q[8*b+:8] <= patch_strb_q[b] ? patch_data_q[8*b+:8] : ram_rd_data[8*b+:8];
+      end
+    end
   end
 
   assign enc_valid = enc_v;

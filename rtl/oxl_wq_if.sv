@@ -5,8 +5,6 @@ interface oxl_wq_if;
   // host to scheduler
   logic [WQ_DEPTH-1:0] eligible;
   logic [WQ_DEPTH-1:0] cancel;
-  // registered: a coalescing W beat is between its compare and its RAM write
-  logic [WQ_DEPTH-1:0] inflight;
 
   // scheduler to host
   logic [WQ_DEPTH-1:0] locked;
@@ -15,9 +13,8 @@ interface oxl_wq_if;
   // slots whose WR is among the column finalists
   logic [WQ_DEPTH-1:0] wr_fin;
 
-  modport host(output eligible, output cancel, output inflight, input locked, input drop_valid,
-               input drop_slot, input wr_fin);
+  modport host(output eligible, output cancel, input locked, input drop_valid, input drop_slot,
+               input wr_fin);
   modport sched(input eligible, input cancel, output locked, output drop_valid, output drop_slot,
                 output wr_fin);
-  modport timing(input inflight);
 endinterface

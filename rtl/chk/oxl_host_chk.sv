@@ -32,7 +32,6 @@ module oxl_host_chk
 
     input logic [WQ_DEPTH_P-1:0] eligible,
     input logic [WQ_DEPTH_P-1:0] cancel,
-    input logic [WQ_DEPTH_P-1:0] locked,
     input logic                drop_valid,
     input logic [WQ_PTR_W-1:0] drop_slot,
 
@@ -80,12 +79,15 @@ module oxl_host_chk
     input logic [WQ_PTR_W-1:0] fwd_launch_slot,
     input logic [WQ_DEPTH_P-1:0] src_ready,
     input logic [WQ_DEPTH_P-1:0] w_pending,
-    input logic [WQ_DEPTH_P-1:0] wr_fin,
     input logic [         1:0] wbuf_count,
     input logic [WQ_PTR_W-1:0] wbuf_head_slot,
     input logic [WQ_PTR_W-1:0] wbuf_next_slot,
+    input logic [         1:0] wbuf_valid,
+    input logic [WQ_PTR_W-1:0] wbuf_slot_0,
+    input logic [WQ_PTR_W-1:0] wbuf_slot_1,
     input logic                fetch_read,
     input logic [WQ_PTR_W-1:0] fetch_slot,
+    input logic [         1:0] fetch_take,
     input logic                ev0_dropped,
     input logic                ev1_dropped,
     input logic                evq_drop,
@@ -147,13 +149,15 @@ module oxl_host_chk
   a_wr_issue_live :
   assert property (wr_issue |->
       slot_valid[wr_issue_slot] && !slot_issued[wr_issue_slot] && !slot_doomed[wr_issue_slot]);
-  a_wr_issue_locked :
-  assert property (wr_issue |-> locked[wr_issue_slot]);
-  // every beat of a slot is in the RAM before its WR data is read
-  a_wr_no_beat_pending :
-  assert property (wr_issue |-> !w_pending[wr_issue_slot]);
-  a_fetch_no_beat_pending :
-  assert property (fetch_read |-> !w_pending[fetch_slot]);
+
+  // The fetch merges exactly the buffered beats of its slot, and no beat
+  // outlives its slot
+  a_fetch_takes_buffered :
+  assert property (fetch_read |->
+      (fetch_take[0] == (wbuf_valid[0] && (wbuf_slot_0 == fetch_slot))) &&
+      (fetch_take[1] == (wbuf_valid[1] && (wbuf_slot_1 == fetch_slot))));
+  a_buffered_slot_valid :
+  assert property ((w_pending & ~slot_valid) == '0);
 
   // Write data pipeline, checked through reset as well. The history only
   // counts once it holds three broadcasts from after the start of
@@ -177,6 +181,12 @@ module oxl_host_chk
   for (genvar s = 0; s < WQ_DEPTH_P; s++) begin : g_slot
     a_cancel_held :
     assert property (cancel[s] && !(drop_valid && (drop_slot == WQ_PTR_W'(s))) |=> cancel[s]);
+    // eligibility is never taken back before the WR
+    a_eligible_kept :
+    assert property (eligible[s] && !(wr_issue && (wr_issue_slot == WQ_PTR_W'(s))) |=> eligible[s]);
+    // a slot marked for cancel or drop takes no new forwards
+    a_doomed_no_forward :
+    assert property (slot_doomed[s] |-> !s1_match[s]);
   end
 
   // One live slot per line
@@ -219,11 +229,6 @@ module oxl_host_chk
   end
   a_inflight_exact :
   assert property (w_pending == buffered);
-  a_inflight_not_eligible :
-  assert property ((w_pending & eligible) == '0);
-  // a beat never coalesces into a slot whose WR is a finalist
-  a_no_coalesce_into_finalist :
-  assert property (w_fire && live_hit[w_slot] |-> !wr_fin[w_slot] && !locked[w_slot]);
 
   // The W line compares are registered one cycle ahead and must equal the
   // compares of this cycle wherever a slot is in use
@@ -241,7 +246,8 @@ module oxl_host_chk
   always_comb begin
     w_line_counted = 1'b0;
     for (int s = 0; s < WQ_DEPTH_P; s++) begin
-      if (slot_valid[s] && (slot_line[s] == w_line) && (fwd_count[s] != '0)) w_line_counted = 1'b1;
+      if (slot_valid[s] && !slot_issued[s] && (slot_line[s] == w_line) && (fwd_count[s] != '0))
+        w_line_counted = 1'b1;
     end
   end
 
@@ -373,7 +379,6 @@ bind oxl_host oxl_host_chk #(
     .wr_kind        (req.wr.kind),
     .eligible       (wq_eligible),
     .cancel         (wq_cancel),
-    .locked         (wq.locked[WQ_DEPTH_P-1:0]),
     .drop_valid     (wq.drop_valid),
     .drop_slot      (wq.drop_slot[WQ_PTR_W-1:0]),
     .wr_issue       (wr_issue),
@@ -417,12 +422,15 @@ bind oxl_host oxl_host_chk #(
     .fwd_launch_slot(fwd_launch_slot),
     .src_ready      (src_ready),
     .w_pending      (u_wq.w_pending),
-    .wr_fin         (wq.wr_fin[WQ_DEPTH_P-1:0]),
     .wbuf_count     (u_wq.wbuf_count),
     .wbuf_head_slot (u_wq.wbuf[u_wq.wbuf_rd_ptr].slot),
     .wbuf_next_slot (u_wq.wbuf[!u_wq.wbuf_rd_ptr].slot),
+    .wbuf_valid     (u_wq.wbuf_valid),
+    .wbuf_slot_0    (u_wq.wbuf[0].slot),
+    .wbuf_slot_1    (u_wq.wbuf[1].slot),
     .fetch_read     (u_wq.fetch_v1),
     .fetch_slot     (u_wq.fetch_slot),
+    .fetch_take     (u_wq.take),
     .ev0_dropped    (ev0_dropped),
     .ev1_dropped    (ev1_dropped),
     .evq_drop       (evq_drop),
