@@ -1057,6 +1057,7 @@ module oxl_tb;
   `include "forward_two_copies.svh"
   `include "wr_withdraw.svh"
   `include "reset_r_channel.svh"
+  `include "wq_fetch_merge.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
@@ -1233,6 +1234,7 @@ module oxl_tb;
       "wr_bank_group_stream": test_wr_bank_group_stream();
       "wr_withdraw_read": test_wr_withdraw_read();
       "commit_refused_writes": test_commit_refused_writes();
+      "wq_fetch_merge": test_wq_fetch_merge();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
