@@ -82,10 +82,13 @@ Findings
        waits on the forwarded read, which never issues, or the slot's WR
        issues before the forward copy and the read copies a reused slot.
      - high
-     - Each slot counts its waiting forwards. While the count is not zero, W
-       beats to the line are held, the WR is not eligible, and the slot is
-       neither freed nor cancelled. Waiting reads take the merge's status,
-       and forwarded reads are left out of the write-after-read compare.
+     - Each slot counts its waiting forwards. While the count is not zero,
+       W beats to the line are held as long as the slot is unissued, and
+       the slot is neither freed nor cancelled. The count does not hold the
+       WR back, because after the WR's cutoff cycle no beat coalesces into
+       the slot, so the copies and the WR data fetch read the same bytes.
+       Waiting reads take the merge's status, and forwarded reads are left
+       out of the write-after-read compare.
      - ``forward_merge_pending``, ``make model`` (both models)
    * - R7
      - A partial write waits for its merge, and a full-line write to the line
@@ -104,12 +107,13 @@ Findings
        fetch reads the RAM before the beat lands, and the write is lost
        after OKAY.
      - high
-     - A slot is locked once its WR is chosen, and a W beat to its line is
-       held until the WR issues or is rejected. A slot with a coalescing
-       beat between compare and RAM write is not eligible for WR.
-     - ``wr_lock_coalesce``, ``make model`` (pipeline model, which
-       catches a missing lock but not a missing in-flight term, a listed
-       known issue)
+     - A slot takes beats up to and including the cycle in which the host
+       sees its WR on the broadcast, and later beats take a new slot. The
+       WR data fetch merges every beat of the slot that is still in the
+       beat buffer into the line it reads, under the beat's strobes, so a
+       beat compared up to that cycle is written wherever it waits.
+     - ``wr_lock_coalesce``, ``wr_lock_sweep``, ``wq_fetch_merge``,
+       ``make model``
    * - R9
      - Under continuous load the PHY raises one stray read-data valid. The
        word pairs with the head tag and every later read is one line off,
@@ -231,8 +235,10 @@ revision (R18 to R22).
        that gap and copies the older bytes with OKAY.
      - major
      - A forward copy waits while its slot has a coalescing beat between
-       compare and RAM write. The write-after-read compare also sees tagged
-       reads that have not reached the pool.
+       compare and RAM write, also after the slot's WR has issued. The WR
+       itself does not wait, because its fetch takes such a beat from the
+       beat buffer. The write-after-read compare also sees tagged reads
+       that have not reached the pool.
      - ``forward_fill_gap``
    * - R20
      - A blacklisted requester's read passes the read age limit and stays
@@ -692,11 +698,13 @@ faults (R57 to R61).
        the same cycle. The WR issues next cycle and fetches the RAM before
        the beat's write lands, so an acknowledged write is lost.
      - high
-     - The issue stage takes a WR finalist only if the host's registered
-       in-flight bit of its slot is clear, and the host holds a beat whose
-       slot is among the WR finalists. The pipeline model has every boundary
-       register.
-     - ``wr_choice_sweep``, ``make model``
+     - A WR's eligibility, once sampled, is never taken back. A beat
+       compared up to the cycle in which the host sees the WR on the
+       broadcast coalesces, and the fetch merges such a beat from the beat
+       buffer if it has not reached the RAM, so the issue stage takes every
+       WR finalist that the timing allows. The pipeline model has every
+       boundary register.
+     - ``wr_choice_sweep``, ``wq_fetch_merge``, ``make model``
    * - R58
      - A marked device sends every line of its rank through the correction
        stages, so the bubble's gap at the reorder-buffer port comes later
