@@ -764,22 +764,13 @@ win a tie against one of them again until that bank has issued a command
 too. Each rank offers its own finalists, and the choice between ranks is
 left to the issue stage.
 
-A bank forms its candidate from write-slot eligibility that is two cycles
-old, and the rank step of the tree samples eligibility again in its own
-cycle, because a W beat or a forwarding read can take it away in between. A
-WR whose slot is not eligible in that cycle is withdrawn. It takes no part
-in the rank's column compare, and its bank group competes there with its
-best RD instead, so a withdrawn WR never takes the column slot from a read
-of any bank. For example, if bank group 2 offers a WR that has beaten a RD
-of its own group, and a W beat to the WR's line lands in the cycle before
-the rank step, the slot goes to that RD or to the column candidate of
-another group, whichever is ahead by the rules above. Each group passes
-only its best column candidate and its best RD to the rank step, so a WR can
-still lose the slot to a withdrawn WR of its own group. A withdrawal
-therefore also ends the write turn (see the blacklist bound below) of every
-bank of that group, and in the next cycle no WR of the group takes part in
-either step of the tree, so a copy of a WR still in the tree cannot issue
-for a turn that has ended.
+A bank forms a WR candidate from the write-slot eligibility of the cycle
+before. The host keeps a slot eligible from the cycle it rises until the
+slot's WR issues (see `Ordering contract`_), so a WR that has been sampled
+stays a legal choice while it passes through the tree, and the issue stage
+takes it in the first cycle that the DRAM timing rules allow. A WR finalist,
+like every other column finalist, is rejected only by a timing rule or in a
+cycle granted to a column bubble.
 
 The blacklist demotes a bank queue head only while every request in that
 queue (the bank's read queue or its write queue) belongs to the head's
@@ -794,38 +785,35 @@ bank they share, but only those queued ahead of their own.
 A read of a blacklisted requester that has Q reads ahead of it in its
 bank's read queue when it arrives takes its RD within
 
-  ``B = BL_AGE_LIMIT + max(0, max(RD_AGE_LIMIT, 120) + 2 - BL_AGE_LIMIT) + (5 + N - 1) x (6Q + 7)``
+  ``B = max(BL_AGE_LIMIT, max(RD_AGE_LIMIT, 120) + 2) + (N + 4) x (6Q + 7)``
 
-counted cycles, plus the maintenance time M below, where N is the number of
-banks in a rank (32). The terms come from the rules above:
+cycles, plus the maintenance time M below, where N is the number of banks in
+a rank (32). The first BL_AGE_LIMIT cycles after its arrival count in full,
+and from then on only the counted cycles described below. The terms come
+from the rules above:
 
 - The read is demoted for its first BL_AGE_LIMIT cycles, whatever else is
   queued.
 - Then it is not demoted, but until it is overdue its bank can still be in a
   drain, and until it is in the top age bucket older requests of other
   banks win over it. The head register and the candidate add a cycle each,
-  so both have happened at most max(RD_AGE_LIMIT, 120) + 2 - BL_AGE_LIMIT
-  cycles later. Every read ahead of it is older, so it is neither demoted
-  nor under the limit, and the bank offers only reads from then on, in the
-  top bucket and with the preferred kind's priority, which only urgent
+  so both have happened by max(RD_AGE_LIMIT, 120) + 2 cycles after its
+  arrival. Every read ahead of it is older, so it is neither demoted nor
+  under the limit, and the bank offers only reads from then on, in the top
+  bucket and with the preferred kind's priority, which only urgent
   maintenance can pass.
 - The overdue bank then needs at most 6Q + 7 commands: one that was already
   chosen (a WR, say), a PRE for the open row, and for each of the Q + 1
   reads an ACT, the RD and a PRE where the last hit allowed by ROW_HIT was
   chosen without auto-precharge. A read that hits the open row needs only
   its RD, so the row-hit limits add no more than those PREs. After each RD
-  of an overdue read the bank owes its writes one turn, so that a reader
-  who keeps overdue reads queued cannot starve them. A turn left by an
-  overdue read that issued before this one and each of the Q reads ahead
-  can each be followed by one write (its ACT, WR and a PRE). The
-  turn lasts until a WR of the bank issues or a WR of its bank group is
-  withdrawn, and a turn whose write head is not eligible does not hold the
-  read back. A withdrawal comes at the rank step, and the bank offers the
-  read's next command from the following cycle, so a turn that ends this
-  way takes no longer than one whose WR issues, and withdrawals need no
-  term of their own. A read of any bank never loses a slot to a withdrawn
-  WR (see above). The drain bound D does not appear, because an overdue
-  bank takes no other write.
+  of an overdue read the bank owes its writes one turn, so that a reader who
+  keeps overdue reads queued cannot starve them. A turn left by an overdue
+  read that issued before this one and each of the Q reads ahead can each
+  be followed by one write (its ACT, WR and a PRE). The turn ends when a WR
+  of the bank issues or when the bank has no write queued, and a turn whose
+  write head is not eligible does not hold the read back. The drain bound D
+  does not appear, because an overdue bank takes no other write.
 - Each command takes 5 cycles from the bank state that it needs to the
   issue broadcast that updates it: the candidate, the two tree steps, the
   finalist and the issue cycle.
@@ -838,25 +826,21 @@ banks in a rank (32). The terms come from the rules above:
 A cycle is not counted while ``CTRL.SCHED_ENABLE`` is clear, in recovery or
 in a timing commit, nor while the bank's candidate waits for a DRAM timing
 rule (it is not ready, or its finalist is rejected), nor while the command
-slot that the candidate needs carries a rejected finalist. A cycle in which
-that slot carries a command of another bank is counted when the candidate
-was ready in the tree for that slot three cycles earlier, when the tree
-chose the command, and it is one of the lost slots of the last term.
-Otherwise the cycle is not counted, because the candidate was not there to
-be chosen. Commands of the other rank never count, because the rank's own
-finalist for the slot is then rejected.
+slot that the candidate needs carries a rejected finalist. A finalist is
+rejected only by a DRAM timing rule or, in the column slot, in a cycle
+granted to a column bubble, so these are cycles in which the slot could not
+carry the command that the tree chose. A cycle in which that slot carries a
+command of another bank is counted when the candidate was ready in the tree
+for that slot three cycles earlier, when the tree chose the command, and it
+is one of the lost slots of the last term. Otherwise the cycle is not
+counted, because the candidate was not there to be chosen. Commands of the
+other rank never count, because the rank's own finalist for the slot is
+then rejected.
 
 Lost slots depend on the tie rule only. A bank whose finalist wins a tie
 and is then rejected keeps its place, so it can take the slot more than
 once before it issues, but each of those cycles carries a rejected
 finalist and is not counted.
-
-A rejected finalist need not have waited for a DRAM timing rule. The issue
-stage also rejects a WR finalist whose slot has a W beat in flight, and
-every column finalist in a cycle granted to a column bubble. A writer whose
-beats keep reaching the line of a WR while it is in the tree can therefore
-delay other banks' commands by cycles that are not counted, and B does not
-bound that delay.
 
 M covers maintenance. A refresh, RFM or DRFM request blocks ACTs in its
 banks from the cycle it is shown until it issues. In that time each open
@@ -877,16 +861,38 @@ bounded model checking to depth 58 at one rank of two banks (N = 2), with
 BL_AGE_LIMIT 2, RD_AGE_LIMIT 3, the top age bucket from 3 cycles instead of
 120, at most one read per bank and two writes queued, so free requests
 include a writer that keeps the read's bank at the high watermark. The
-eligibility of the write slots is a free input there as well, held high
-once the input stops, so a WR can be withdrawn at the rank step. Both
-banks are in one bank group, so a withdrawal there competes with a read of
-its own group only. The bound there is 3 + 6 x 7 = 45 counted cycles, which a read can pass no
-earlier than 49 cycles after its arrival, so depth 58 covers the whole
-bound for a read arriving in the first eight cycles after reset. Both leave
-out every cycle in which maintenance is requested in the read's rank, or
-blocks its bank, instead of adding M. A request in a bank
-queue shared with another requester is not demoted (see above), so it waits
-as any other request does.
+eligibility of each write slot is free there as well, within the host's
+rule: it can rise in any cycle and falls only when the slot's WR issues.
+Both banks are in one bank group. The bound there is 3 + 6 x 7 = 45 counted
+cycles after the first two, which a read can pass no earlier than 49 cycles
+after its arrival, so depth 58 covers the whole bound for a read arriving in
+the first eight cycles after reset. Both leave out every cycle in which
+maintenance is requested in the read's rank, or blocks its bank, instead of
+adding M. A request in a bank queue shared with another requester is not
+demoted (see above), so it waits as any other request does.
+
+A partial write waits for its merge read, which is queued in its bank's
+read queue and served like any read. B holds for a read whether its
+requester is listed or not, so it also bounds the merge read's wait in the
+scheduler. For a burst of one beat whose strobes are not all
+set, ``s_axi_bvalid`` rises within
+
+  ``T_B = B + RD_LATENCY + 13``
+
+cycles of its W handshake, plus M, with Q the number of reads queued in the
+merge read's bank when the merge read arrives. The 13 cycles are the fixed
+stages around the scheduler: 3 from the W handshake to the merge read's
+arrival in the scheduler (write-queue slot, request register, map), the
+correction path of the decoder (8 cycles, its longest) and 2 from the
+decoded line to ``s_axi_bvalid`` (merge fill, B response register). At the
+reset values (``RD_LATENCY`` 16) that is 539 cycles with no read ahead and
+3,347 with 13 reads ahead. The bank's read queue can hold every reorder-buffer
+read and the other 31 merge reads, so Q is at most 95 and T_B at most
+21,059 cycles. T_B leaves out the cycles that B leaves out, cycles in which
+the merge request waits for the host's request port (AXI reads and other
+merge reads share it), cycles in which ``s_axi_bready`` is low or the B
+response of an earlier AW has not been taken, because B responses return in
+AW order, and cycles in which its AW has not yet been accepted.
 
 A request of a blacklisted requester that is the only request queued in the
 scheduler takes its column command within 24 cycles, not counting the same
