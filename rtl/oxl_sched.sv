@@ -137,9 +137,9 @@ module oxl_sched
   );
 
   // Write slot state
-  // Candidates are formed from last cycle's eligible and cancel. The rank
-  // step samples them again as they arrive, because the host may drop
-  // eligible combinationally in the cycle a W beat hits the slot.
+  // Candidates are formed from last cycle's eligible and cancel. The host
+  // keeps a slot eligible until its WR issues, so the sample is not checked
+  // again further down the tree.
   logic [WQ_DEPTH-1:0] wr_allowed_q;
   logic [WQ_DEPTH-1:0] wr_allowed_now;
 
@@ -215,7 +215,6 @@ module oxl_sched
   // A read that arrives at an empty read queue is offered in its arrival
   // cycle, one cycle before it reaches the head register.
   bank_cand_t [NUM_BANKS-1:0] bank_cand;
-  logic [NUM_BANKS-1:0] turn_end;
   head_t [NUM_BANKS-1:0] rd_offer;
   head_t rd_fresh;
 
@@ -294,7 +293,6 @@ module oxl_sched
         .act_issued     (act_issue_hit[b]),
         .cas_issued     (col_issue_hit[b]),
         .wr_cas_issued  (col_issue_hit[b] && wr_issued),
-        .turn_end       (turn_end[b]),
         .kill           (kill[b]),
         .cand_q         (bank_cand[b])
     );
@@ -353,13 +351,11 @@ module oxl_sched
         .issued     (bank_issued[r*RANK_BANKS+:RANK_BANKS]),
         .act_allowed(act_allowed),
         .cas_allowed(!cfg.commit_req && cfg.cfg.sched_enable),
-        .wr_allowed (wr_allowed_now),
         .maint_valid(maint_valid[r]),
         .maint      (maint_cand[r]),
         .hold       (hold),
         .fin        (fin[r]),
-        .pres       (pres[r*RANK_BANKS+:RANK_BANKS]),
-        .turn_end   (turn_end[r*RANK_BANKS+:RANK_BANKS])
+        .pres       (pres[r*RANK_BANKS+:RANK_BANKS])
     );
   end
 
@@ -398,6 +394,8 @@ module oxl_sched
   assign wq.wr_fin = wr_fin;
 
   // Cancelled heads
+  // A slot is marked for cancel only before it has ever been eligible, so
+  // its WR is never in the tree and the drop needs no lock.
   logic [NUM_BANKS-1:0] drop_want;
   logic [NUM_BANKS-1:0] drop_pick;
   logic [ WQ_IDX_W-1:0] drop_slot;
@@ -407,7 +405,7 @@ module oxl_sched
     drop_slot = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       drop_want[b] = wr_head[b].valid && wq.cancel[wr_head[b].tag[WQ_IDX_W-1:0]] &&
-          !locked[wr_head[b].tag[WQ_IDX_W-1:0]] && !(drop_valid_q && drop_bank_q[b]);
+          !(drop_valid_q && drop_bank_q[b]);
     end
     for (int b = NUM_BANKS - 1; b >= 0; b--) begin
       if (drop_want[b]) begin

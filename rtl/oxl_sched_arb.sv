@@ -11,9 +11,7 @@
 // best into the runner-up place. A bank is masked while a column finalist
 // without auto-precharge is out. Other finalists are not masked, so a
 // rejected command is offered again in the next cycle and issues in its
-// first legal cycle. Each group also passes its best RD, which stands in
-// for the group at the rank step when its column best is a WR whose slot
-// has just turned ineligible.
+// first legal cycle.
 module oxl_sched_arb
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
@@ -31,14 +29,12 @@ module oxl_sched_arb
     input logic       [RANK_BANKS-1:0] issued,
     input logic       [RANK_BANKS-1:0] act_allowed,
     input logic                        cas_allowed,
-    input logic       [  WQ_DEPTH-1:0] wr_allowed,
     input logic                        maint_valid,
     input cand_t                       maint,
     input logic                        hold,
 
     output cand_t [FIN_PER_RANK-1:0] fin,
-    output logic  [  RANK_BANKS-1:0] pres,
-    output logic  [  RANK_BANKS-1:0] turn_end
+    output logic  [  RANK_BANKS-1:0] pres
 );
 
   typedef struct packed {
@@ -94,25 +90,17 @@ module oxl_sched_arb
   endfunction
 
   // Group step
-  // A group whose WR was withdrawn in the last cycle offers no WR, so a copy
-  // of that WR left in the tree cannot take a write turn that has ended.
   group_best_t [BANK_GROUPS_P-1:0] row_group;
   group_best_t [BANK_GROUPS_P-1:0] col_group;
-  group_best_t [BANK_GROUPS_P-1:0] rd_group;
   group_best_t [BANK_GROUPS_P-1:0] row_group_q;
   group_best_t [BANK_GROUPS_P-1:0] col_group_q;
-  group_best_t [BANK_GROUPS_P-1:0] rd_group_q;
-  logic        [BANK_GROUPS_P-1:0] withdrawn;
-  logic        [BANK_GROUPS_P-1:0] withdrawn_q;
 
   always_comb begin
     for (int g = 0; g < BANK_GROUPS_P; g++) begin
       logic [BANKS_PER_GROUP_P-1:0] row_valid;
       logic [BANKS_PER_GROUP_P-1:0] col_valid;
-      logic [BANKS_PER_GROUP_P-1:0] rd_valid;
       logic [BANKS_PER_GROUP_P-1:0] row_best;
       logic [BANKS_PER_GROUP_P-1:0] col_best;
-      logic [BANKS_PER_GROUP_P-1:0] rd_best;
       logic [BANKS_PER_GROUP_P-1:0][PRIO_W-1:0] prio;
 
       for (int i = 0; i < BANKS_PER_GROUP_P; i++) begin
@@ -120,15 +108,12 @@ module oxl_sched_arb
         b = g * BANKS_PER_GROUP_P + i;
         prio[i] = cand[b].prio;
         row_valid[i] = cand[b].valid && is_row_cmd(cand[b].cmd) && !kill[b] && !pres[b];
-        col_valid[i] = cand[b].valid && is_cas_cmd(cand[b].cmd) && !kill[b] && !pres[b] &&
-            !(withdrawn_q[g] && cand[b].cmd == CMD_WR);
-        rd_valid[i] = col_valid[i] && cand[b].cmd == CMD_RD;
+        col_valid[i] = cand[b].valid && is_cas_cmd(cand[b].cmd) && !kill[b] && !pres[b];
       end
 
       for (int i = 0; i < BANKS_PER_GROUP_P; i++) begin
         row_best[i] = row_valid[i];
         col_best[i] = col_valid[i];
-        rd_best[i]  = rd_valid[i];
         for (int j = 0; j < BANKS_PER_GROUP_P; j++) begin
           if (j != i) begin
             logic j_wins;
@@ -136,14 +121,12 @@ module oxl_sched_arb
                                                      g * BANKS_PER_GROUP_P + i));
             row_best[i] &= !(row_valid[j] && j_wins);
             col_best[i] &= !(col_valid[j] && j_wins);
-            rd_best[i] &= !(rd_valid[j] && j_wins);
           end
         end
       end
 
       row_group[g] = '0;
       col_group[g] = '0;
-      rd_group[g]  = '0;
       for (int i = 0; i < BANKS_PER_GROUP_P; i++) begin
         if (row_best[i]) begin
           row_group[g].cand  = cand[g*BANKS_PER_GROUP_P+i];
@@ -153,14 +136,9 @@ module oxl_sched_arb
           col_group[g].cand  = cand[g*BANKS_PER_GROUP_P+i];
           col_group[g].index = BA_W'(i);
         end
-        if (rd_best[i]) begin
-          rd_group[g].cand  = cand[g*BANKS_PER_GROUP_P+i];
-          rd_group[g].index = BA_W'(i);
-        end
       end
       row_group[g].cand.valid = |row_best;
       col_group[g].cand.valid = |col_best;
-      rd_group[g].cand.valid  = |rd_best;
     end
   end
 
@@ -168,13 +146,9 @@ module oxl_sched_arb
     if (!rst_n) begin
       row_group_q <= '0;
       col_group_q <= '0;
-      rd_group_q  <= '0;
-      withdrawn_q <= '0;
     end else begin
       row_group_q <= row_group;
       col_group_q <= col_group;
-      rd_group_q  <= rd_group;
-      withdrawn_q <= withdrawn;
     end
   end
 
@@ -195,17 +169,11 @@ module oxl_sched_arb
 
   logic [BANK_GROUPS_P-1:0] row_valid;
   logic [BANK_GROUPS_P-1:0] col_valid;
-  logic [BANK_GROUPS_P-1:0] rd_valid;
-  logic [BANK_GROUPS_P-1:0] use_rd;
-  logic [BANK_GROUPS_P-1:0] entry_valid;
   logic [BANK_GROUPS_P-1:0] row_best;
   logic [BANK_GROUPS_P-1:0] row_second;
   logic [BANK_GROUPS_P-1:0] col_best;
   logic [BANK_GROUPS_P-1:0][BANK_GROUPS_P-1:0] row_wins;
   logic [BANK_GROUPS_P-1:0][BANK_GROUPS_P-1:0] col_wins;
-  logic [BANK_GROUPS_P-1:0][BANK_GROUPS_P-1:0] col_rd_wins;
-  logic [BANK_GROUPS_P-1:0][BANK_GROUPS_P-1:0] rd_col_wins;
-  logic [BANK_GROUPS_P-1:0][BANK_GROUPS_P-1:0] rd_wins;
   cand_t row_best_fin;
   cand_t row_second_fin;
   cand_t col_best_fin;
@@ -213,9 +181,7 @@ module oxl_sched_arb
   logic [RANK_BANKS-1:0] pres_next;
 
   // Pairwise compares
-  // Every pairing of the two column entries is compared beside the late
-  // eligibility, which then only picks among the results. One block per
-  // pair keeps each within the elaborator's loop-unroll limit.
+  // One block per pair keeps each within the elaborator's loop-unroll limit
   for (genvar g = 0; g < BANK_GROUPS_P; g++) begin : g_pair_to
     for (genvar h = 0; h < BANK_GROUPS_P; h++) begin : g_pair_from
       always_comb begin
@@ -223,12 +189,6 @@ module oxl_sched_arb
             earlier_in(h, row_group_q[h].index, g, row_group_q[g].index));
         col_wins[h][g] = h != g && beats(col_group_q[h].cand.prio, col_group_q[g].cand.prio,
             earlier_in(h, col_group_q[h].index, g, col_group_q[g].index));
-        col_rd_wins[h][g] = h != g && beats(col_group_q[h].cand.prio, rd_group_q[g].cand.prio,
-            earlier_in(h, col_group_q[h].index, g, rd_group_q[g].index));
-        rd_col_wins[h][g] = h != g && beats(rd_group_q[h].cand.prio, col_group_q[g].cand.prio,
-            earlier_in(h, rd_group_q[h].index, g, col_group_q[g].index));
-        rd_wins[h][g] = h != g && beats(rd_group_q[h].cand.prio, rd_group_q[g].cand.prio,
-            earlier_in(h, rd_group_q[h].index, g, rd_group_q[g].index));
       end
     end
   end
@@ -237,12 +197,9 @@ module oxl_sched_arb
     for (int g = 0; g < BANK_GROUPS_P; g++) begin
       logic row_busy;
       logic col_busy;
-      logic rd_busy;
       logic row_act_allowed;
-      logic col_write;
       row_busy = 1'b0;
       col_busy = 1'b0;
-      rd_busy = 1'b0;
       row_act_allowed = 1'b0;
       for (int i = 0; i < BANKS_PER_GROUP_P; i++) begin
         if (row_group_q[g].index == BA_W'(i)) begin
@@ -252,37 +209,18 @@ module oxl_sched_arb
         if (col_group_q[g].index == BA_W'(i)) begin
           col_busy = kill[g*BANKS_PER_GROUP_P+i] || pres[g*BANKS_PER_GROUP_P+i];
         end
-        if (rd_group_q[g].index == BA_W'(i)) begin
-          rd_busy = kill[g*BANKS_PER_GROUP_P+i] || pres[g*BANKS_PER_GROUP_P+i];
-        end
       end
       row_valid[g] = row_group_q[g].cand.valid && !row_busy &&
           (row_group_q[g].cand.cmd != CMD_ACT || row_act_allowed);
       col_valid[g] = col_group_q[g].cand.valid && !col_busy && cas_allowed;
-      rd_valid[g] = rd_group_q[g].cand.valid && !rd_busy && cas_allowed;
-
-      // Withdrawal
-      // The slot's eligibility is sampled again here, because a W beat or a
-      // forwarding read may have taken it since the candidate was formed.
-      // The group then competes with its best RD, so the WR never beats a
-      // read it could not issue in front of.
-      col_write = col_group_q[g].cand.cmd == CMD_WR;
-      withdrawn[g] = col_valid[g] && col_write &&
-          !wr_allowed[col_group_q[g].cand.tag[WQ_IDX_W-1:0]];
-      use_rd[g] = col_write && (withdrawn_q[g] ||
-                                !wr_allowed[col_group_q[g].cand.tag[WQ_IDX_W-1:0]]);
-      entry_valid[g] = use_rd[g] ? rd_valid[g] : col_valid[g];
     end
 
     for (int g = 0; g < BANK_GROUPS_P; g++) begin
       row_best[g] = row_valid[g];
-      col_best[g] = entry_valid[g];
+      col_best[g] = col_valid[g];
       for (int h = 0; h < BANK_GROUPS_P; h++) begin
-        logic h_wins;
-        if (use_rd[h]) h_wins = use_rd[g] ? rd_wins[h][g] : rd_col_wins[h][g];
-        else h_wins = use_rd[g] ? col_rd_wins[h][g] : col_wins[h][g];
         row_best[g] &= !(row_valid[h] && row_wins[h][g]);
-        col_best[g] &= !(entry_valid[h] && h_wins);
+        col_best[g] &= !(col_valid[h] && col_wins[h][g]);
       end
     end
 
@@ -300,7 +238,7 @@ module oxl_sched_arb
     for (int g = 0; g < BANK_GROUPS_P; g++) begin
       if (row_best[g]) row_best_fin = to_fin(row_group_q[g], BG_W'(g));
       if (row_second[g]) row_second_fin = to_fin(row_group_q[g], BG_W'(g));
-      if (col_best[g]) col_best_fin = to_fin(use_rd[g] ? rd_group_q[g] : col_group_q[g], BG_W'(g));
+      if (col_best[g]) col_best_fin = to_fin(col_group_q[g], BG_W'(g));
     end
     row_best_fin.valid   = |row_best;
     row_second_fin.valid = |row_second;
@@ -334,11 +272,6 @@ module oxl_sched_arb
         end
       end
     end
-  end
-
-  // A withdrawal ends the write turn of every bank of its group
-  always_comb begin
-    for (int b = 0; b < RANK_BANKS; b++) turn_end[b] = withdrawn[b/BANKS_PER_GROUP_P];
   end
 
   always_ff @(posedge clk) begin

@@ -51,7 +51,6 @@ module oxl_sched_cand
     input logic act_issued,
     input logic cas_issued,
     input logic wr_cas_issued,
-    input logic turn_end,
 
     input  logic       kill,
     output bank_cand_t cand_q
@@ -91,10 +90,7 @@ module oxl_sched_cand
   // A hostile reader can keep an overdue read at the head for as long as it
   // likes, so after each RD of an overdue read the bank owes its writes one
   // turn, which lasts until a WR of the bank issues or no write is queued.
-  // A turn whose write head is not eligible does not hold the read back. A
-  // WR withdrawn in the bank's group also ends it, because a writer whose
-  // beats keep taking the slot's eligibility could otherwise hold the turn,
-  // and the read behind it, for ever.
+  // A turn whose write head is not eligible does not hold the read back.
   logic write_turn;
   logic hold_writes;
 
@@ -105,8 +101,6 @@ module oxl_sched_cand
       write_turn <= 1'b0;
     end else if (cas_issued && rd_overdue) begin
       write_turn <= 1'b1;
-    end else if (turn_end) begin
-      write_turn <= 1'b0;
     end
   end
 

@@ -1,26 +1,26 @@
 // Reads of one bank group against WRs of another whose lines keep taking W beats
 
-// A writer rewrites four lines of bank group 0 in rank 0 with full-line writes, so a W beat
-// often coalesces into a slot whose WR is already in the tree and takes its eligibility away at
-// the rank step. Reads of bank group 4 in the same rank wait meanwhile. A low high watermark
-// keeps the rank in drains, and a short read age limit makes the reads overdue, so they compete
-// with the WRs in the column compare. We count the withdrawals and the cycles in which a read
-// of another group took the slot that a withdrawn WR had won. The arbiter checker fails the run
-// if a withdrawal leaves the slot empty while a candidate was offered, or if a withdrawn WR is
-// chosen.
+// A writer rewrites four lines of bank group 0 in rank 0 with full-line writes, so W beats often
+// reach a slot whose WR is already in the tree. Reads of bank group 4 in the same rank wait
+// meanwhile. A low high watermark keeps the rank in drains, and a short read age limit makes the
+// reads overdue, so they compete with the WRs in the column compare. A sampled WR keeps its place
+// whatever beats reach its line, so we count the rank steps at which group 0 offers a WR and the
+// cycles in which a read of another group took the slot from it. The arbiter checker fails the
+// run if the column slot is left empty while an entry is offered.
 int unsigned withdraw_seen;
 int unsigned withdraw_read_took;
 bit          withdraw_watch = 0;
 
 always @(posedge clk) begin
   if (rst_n && withdraw_watch) begin
-    logic [BANK_GROUPS-1:0] gone;
+    logic offered;
     cand_t next;
-    gone = u_dut.u_sched.g_rank[0].u_arb.withdrawn;
+    offered = u_dut.u_sched.g_rank[0].u_arb.col_valid[0] &&
+        u_dut.u_sched.g_rank[0].u_arb.col_group_q[0].cand.cmd == CMD_WR;
     next = u_dut.u_sched.g_rank[0].u_arb.fin_next[FIN_COL];
-    if (gone != '0) begin
+    if (offered) begin
       withdraw_seen++;
-      if (next.valid && next.cmd == CMD_RD && !gone[next.bank[BANK_W-1:BANK_W-BG_W]])
+      if (next.valid && next.cmd == CMD_RD && next.bank[BANK_W-1:BANK_W-BG_W] != '0)
         withdraw_read_took++;
     end
   end
@@ -61,11 +61,11 @@ task automatic test_wr_withdraw_read();
   wait_host_idle();
   check_backdoor();
 
-  $display("RESULT wr_withdraw_read: %0d withdrawals in rank 0, a read of another group took %0d of their slots",
+  $display("RESULT wr_withdraw_read: group 0 of rank 0 offered a WR at %0d rank steps, a read of another group took the slot at %0d",
            withdraw_seen, withdraw_read_took);
   if (withdraw_read_took < MIN_TAKEN)
     fail($sformatf(
-         "a read of another bank group took only %0d slots of withdrawn WRs (%0d withdrawals), below %0d",
+         "a read of another bank group took the slot from an offered WR only %0d times (%0d offers), below %0d",
          withdraw_read_took,
          withdraw_seen,
          MIN_TAKEN

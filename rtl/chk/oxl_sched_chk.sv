@@ -358,15 +358,46 @@ module oxl_sched_chk
     end
   end
 
-  // Write slot locks
+  // Write slot eligibility and locks
+  // A WR finalist comes from the candidate formed two cycles before, from
+  // the eligibility register of the cycle before that.
+  localparam int unsigned WR_SAMPLE_AGE = 4;
+
+  logic [WQ_DEPTH-1:0] seen_eligible;
+  logic [WQ_DEPTH-1:0] locked_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_eligible <= '0;
+      locked_last <= '0;
+    end else begin
+      locked_last <= locked;
+      for (int s = 0; s < WQ_DEPTH; s++) begin
+        if (!queued[int'(WQ_TAG_BASE)+s]) seen_eligible[s] <= 1'b0;
+        else if (eligible[s] && !cancel[s]) seen_eligible[s] <= 1'b1;
+      end
+    end
+  end
+
+  a_drop_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> !locked_last[drop_slot])
+  else $error("slot %0d dropped while its WR was a finalist", drop_slot);
+
   for (genvar s = 0; s < WQ_DEPTH; s++) begin : g_slot
     a_wr_sampled_eligible :
-    assert property (@(posedge clk) disable iff (!rst_n) ##1 fin_has_wr(
+    assert property (@(posedge clk) disable iff (!rst_n) ##WR_SAMPLE_AGE fin_has_wr(
         fin, s
     ) |-> $past(
-        eligible[s] && !cancel[s]
+        eligible[s] && !cancel[s], WR_SAMPLE_AGE
     ))
-    else $error("WR of slot %0d presented after its eligible dropped", s);
+    else $error("WR of slot %0d presented without an eligible sample", s);
+
+    // The drop takes no lock, because a slot is only cancelled before its
+    // write has ever been eligible in the scheduler
+    a_cancel_never_eligible :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cancel[s] && queued[int'(WQ_TAG_BASE)+s] |-> !seen_eligible[s])
+    else $error("slot %0d marked for cancel after it was eligible", s);
 
     a_wr_locked :
     assert property (@(posedge clk) disable iff (!rst_n) fin_has_wr(
@@ -501,8 +532,9 @@ module oxl_sched_chk
 
   // Blacklist age limit
   // A read of a requester listed at its arrival is demoted until it reaches
-  // the blacklist age limit. From then on it takes its RD within the bound
-  // below, in cycles that are counted. A cycle is not counted while
+  // the blacklist age limit, and those cycles count in full. From then on it
+  // takes its RD within the rest of the bound below, in cycles that are
+  // counted. A cycle is not counted while
   // scheduling is disabled, in recovery or a commit, while maintenance is
   // requested in its rank or blocks its bank, or while its bank's candidate
   // waits for timing or for a command slot that a rejected finalist takes.
@@ -514,12 +546,13 @@ module oxl_sched_chk
   localparam int unsigned CMD_CYCLES = 5;
   localparam int unsigned TREE_CYCLES = 3;
 
+  // B = max(BL_AGE_LIMIT, max(RD_AGE_LIMIT, top) + 2) + (N + 4)(6Q + 7)
   function automatic int unsigned bl_bound(input int unsigned ahead,
                                            input logic [AGE_W-1:0] read_age,
                                            input logic [AGE_W-1:0] demote_age);
     int unsigned settled;
     settled = ((32'(read_age) > AGE_TOP_P) ? 32'(read_age) : AGE_TOP_P) + 2;
-    settled = (settled > 32'(demote_age)) ? settled - 32'(demote_age) : 0;
+    settled = (settled > 32'(demote_age)) ? settled : 32'(demote_age);
     return settled + (CMD_CYCLES + RANK_BANKS - 1) * (6 * ahead + 7);
   endfunction
 
@@ -618,8 +651,8 @@ module oxl_sched_chk
     bl_bound_ok = 1'b1;
     bl_late_tag = '0;
     for (int t = 0; t < int'(WQ_TAG_BASE); t++) begin
-      if (bl_watched[t] &&
-          32'(bl_counted[t]) > bl_bound(32'(bl_ahead[t]), rd_age_limit, bl_age_limit)) begin
+      if (bl_watched[t] && 32'(bl_age_limit) + 32'(bl_counted[t]) >
+          bl_bound(32'(bl_ahead[t]), rd_age_limit, bl_age_limit)) begin
         bl_bound_ok = 1'b0;
         bl_late_tag = TAG_W'(t);
       end
@@ -628,7 +661,7 @@ module oxl_sched_chk
 
   a_bl_age_bound :
   assert property (@(posedge clk) disable iff (!rst_n) bl_bound_ok)
-  else $error("read tag %0d of a blacklisted requester past its bound of %0d counted cycles",
+  else $error("read tag %0d of a blacklisted requester past its bound of %0d cycles",
               bl_late_tag, bl_bound(32'(bl_ahead[bl_late_tag]), rd_age_limit, bl_age_limit));
 
   // Maintenance hit limit
