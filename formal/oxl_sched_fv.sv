@@ -8,9 +8,10 @@
 // comes back. We count every tag from enqueue to its CAS on the broadcast,
 // and watch one read of a blacklisted requester among free competing reads
 // and writes, which include a writer that keeps the read's bank's write
-// queue full. Write-slot eligibility is free until the input stops, so a WR
-// can be withdrawn at the rank step. Both banks start open with an unknown
-// row, as after a reset with the DRAM initialized.
+// queue full. Write-slot eligibility follows the host's rule: it rises at
+// will and falls only when the slot's WR issues, and every slot is eligible
+// once the input stops. Both banks start open with an unknown row, as after
+// a reset with the DRAM initialized.
 module oxl_sched_fv
   import oxl_pkg::*;
   import oxl_sched_pkg::*;
@@ -35,13 +36,15 @@ module oxl_sched_fv
     input logic              take_col_in,
     input logic  [      1:0] ready_in,
     input logic              idle_in,
-    input logic              eligible_in
+    input logic  [      3:0] eligible_in
 );
 
   localparam int unsigned RANKS_FV = 1;
   localparam int unsigned GROUPS_FV = 1;
   localparam int unsigned PER_GROUP_FV = 2;
   localparam int unsigned BANKS_FV = GROUPS_FV * PER_GROUP_FV;
+  localparam int unsigned SLOTS_FV = 4;
+  localparam int unsigned SLOTS_USED = NARROW ? 2 : SLOTS_FV;
 
   // Requests share the top age bucket from this age on, so a watched read
   // is there soon after the blacklist age limit, as it is at full size with
@@ -108,9 +111,11 @@ module oxl_sched_fv
 
   // Tags are built from two free bits and a kind bit, so yosys sees the
   // other pool entries as never written and removes them. The narrow
-  // harness also keeps one row bit, one column bit and two requesters.
+  // harness also keeps one row bit, one column bit, two requesters and two
+  // write slots.
   desc_t rd_desc;
   desc_t wr_desc;
+  logic [SLOTS_FV-1:0] eligible_q;
 
   always_comb begin
     rd_desc = rd_in;
@@ -125,6 +130,7 @@ module oxl_sched_fv
       wr_desc.row = ROW_W'(wr_in.row[0]);
       wr_desc.col = COL_W'(wr_in.col[0]);
       wr_desc.requester = REQ_W'(wr_in.requester[0]);
+      wr_desc.tag = {2'b11, 4'b0000, wr_in.tag[0]};
     end
   end
 
@@ -132,7 +138,7 @@ module oxl_sched_fv
   assign desc.rd = rd_desc;
   assign desc.wr_valid = wr_valid_in;
   assign desc.wr = wr_desc;
-  assign wq.eligible = {WQ_DEPTH{eligible_in}};
+  assign wq.eligible = WQ_DEPTH'(eligible_q);
   assign wq.cancel = '0;
   assign maint.req = '0;
   assign maint.act_block = '0;
@@ -335,9 +341,20 @@ module oxl_sched_fv
   u_room :
   assume property (@(posedge clk) !started_q || room);
 
-  // Every write can issue once the input stops
-  u_eligible_after_stop :
-  assume property (@(posedge clk) !stop_q || eligible_in);
+  // Write-slot eligibility
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eligible_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS_USED; s++) begin
+        if (cas_valid && issue.slot[1].cmd == CMD_WR && cas_tag[1:0] == 2'(s)) begin
+          eligible_q[s] <= 1'b0;
+        end else if (eligible_in[s] || stop_q) begin
+          eligible_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -529,18 +546,20 @@ module oxl_sched_fv
 
   c_watch_lost :
   cover property (@(posedge clk) checking && watch_lost);
-  // A withdrawal while the watched read waits, and a RD that takes the slot
-  logic withdrawal;
-  logic read_after_withdrawal;
 
-  assign withdrawal = |u_sched.g_rank[0].u_arb.withdrawn;
-  assign read_after_withdrawal = |u_sched.g_rank[0].u_arb.withdrawn_q &&
-      u_sched.fin[0][FIN_COL].valid && u_sched.fin[0][FIN_COL].cmd == CMD_RD;
+  // A WR issues in the write turn that an overdue read left its bank
+  logic [BANKS_FV-1:0] write_turn;
+  logic turn_write;
 
-  c_watch_withdrawal :
-  cover property (@(posedge clk) checking && watch_q && 32'(watch_age_q) >= BL_AGE && withdrawal);
-  c_read_after_withdrawal :
-  cover property (@(posedge clk) checking && read_after_withdrawal);
+  for (genvar b = 0; b < BANKS_FV; b++) begin : g_turn
+    assign write_turn[b] = u_sched.g_bank[b].u_cand.write_turn;
+  end
+
+  assign turn_write = cas_valid && issue.slot[1].cmd == CMD_WR &&
+      write_turn[issue.slot[1].bank[0]];
+
+  c_turn_write :
+  cover property (@(posedge clk) checking && turn_write);
   c_watch_served :
   cover property (@(posedge clk) checking && watch_q && cas_valid && cas_tag == watch_tag_q);
   c_drained :

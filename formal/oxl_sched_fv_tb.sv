@@ -17,8 +17,8 @@ module oxl_sched_fv_tb;
   logic        [      1:0] take_row = '0;
   logic                    take_col = 1'b0;
   logic        [      1:0] ready = '0;
-  logic                    eligible = 1'b1;
-  int unsigned             withdrawals = 0;
+  logic        [      3:0] eligible = '0;
+  int unsigned             turn_writes = 0;
   int unsigned             cas_count = 0;
   int unsigned             watch_count = 0;
   int unsigned             watch_longest = 0;
@@ -61,7 +61,7 @@ module oxl_sched_fv_tb;
 
   always @(posedge clk) begin
     if (u_fv.cas_valid) cas_count <= cas_count + 1;
-    if (u_fv.withdrawal) withdrawals <= withdrawals + 1;
+    if (u_fv.turn_write) turn_writes <= turn_writes + 1;
     if (u_fv.watch_start) watch_count <= watch_count + 1;
     if (u_fv.watch_q && u_fv.cas_valid && u_fv.cas_tag == u_fv.watch_tag_q &&
         32'(u_fv.watch_counted_q) > watch_longest) begin
@@ -77,7 +77,7 @@ module oxl_sched_fv_tb;
       @(negedge clk);
       stop = cycle >= STOP_AT;
       ready = 2'($urandom);
-      eligible = u_fv.stop_q || ($urandom % 4) != 0;
+      eligible = 4'($urandom) & 4'($urandom);
 
       // Requests within the harness limits
       rd_valid = 1'b0;
@@ -107,9 +107,9 @@ module oxl_sched_fv_tb;
         else take_col = 1'b0;
       end
     end
-    $display("scheduler harness: %0d cycles, %0d CAS, %0d watched, most counted %0d, %0d withdrawn",
-             CYCLES, cas_count, watch_count, watch_longest, withdrawals);
-    if (cas_count < CYCLES / 20 || watch_count == 0 || withdrawals == 0) begin
+    $display("scheduler harness: %0d cycles, %0d CAS, %0d watched, most counted %0d, %0d WRs in write turns",
+             CYCLES, cas_count, watch_count, watch_longest, turn_writes);
+    if (cas_count < CYCLES / 20 || watch_count == 0 || turn_writes == 0) begin
       $error("too little traffic for the run to mean anything");
     end
     $finish;
