@@ -696,8 +696,8 @@ bounds a drain in commands only, and a bank that takes a WR late in a drain
 needs tWR and tRP before its read can activate, so without this rule the
 read could miss every read window between drains.
 
-A write that is not eligible (it waits for its merge read, for reads that
-forward from it or for an older read of its line) does not hold reads back.
+A write that is not yet eligible (it waits for its merge read, for an older
+read of its line or for a W beat's RAM write) does not hold reads back.
 The two rules differ because the turnarounds differ. The write-to-read
 turnaround delays only reads of the rank that took the WR, but the
 read-to-write turnaround holds the whole data bus. Without these rules a
@@ -751,7 +751,9 @@ while its requester is blacklisted and it has been in the scheduler fewer
 than ``BL_AGE.BL_AGE_LIMIT`` cycles. From that age on it competes by age like
 any other request, and the same demoted bit decides the drain's read-age
 exit and the overdue rule above. A demoted request still issues when no
-other request can.
+other request can. A bank head is not demoted while ACTs to its bank are
+blocked (see the row-hit limits above), so the column commands that close
+its row before the maintenance go at their normal priority.
 
 Age is compared in buckets of eight cycles, and every request that has been
 in the scheduler 120 cycles or more is in the top bucket. Candidates whose
@@ -811,9 +813,13 @@ from the rules above:
   keeps overdue reads queued cannot starve them. A turn left by an overdue
   read that issued before this one and each of the Q reads ahead can each
   be followed by one write (its ACT, WR and a PRE). The turn ends when a WR
-  of the bank issues or when the bank has no write queued, and a turn whose
-  write head is not eligible does not hold the read back. The drain bound D
-  does not appear, because an overdue bank takes no other write.
+  of the bank issues or when the bank has no write queued. A turn holds the
+  read back only while the bank would offer its write head, that is in a
+  drain and while the head is eligible. In read mode the read queued behind
+  it keeps the write out (a bank offers a WR only while no read is queued
+  for its rank), so the read goes on, and the open turn passes to the next
+  drain. The drain bound D does not appear, because an overdue bank takes no
+  other write.
 - Each command takes 5 cycles from the bank state that it needs to the
   issue broadcast that updates it: the candidate, the two tree steps, the
   finalist and the issue cycle.
@@ -827,15 +833,23 @@ A cycle is not counted while ``CTRL.SCHED_ENABLE`` is clear, in recovery or
 in a timing commit, nor while the bank's candidate waits for a DRAM timing
 rule (it is not ready, or its finalist is rejected), nor while the command
 slot that the candidate needs carries a rejected finalist. A finalist is
-rejected only by a DRAM timing rule or, in the column slot, in a cycle
-granted to a column bubble, so these are cycles in which the slot could not
-carry the command that the tree chose. A cycle in which that slot carries a
+rejected when a DRAM timing rule forbids it, in a cycle granted to a column
+bubble (column slot only), or when the issue stage gives the slot to a
+finalist of the other rank. Between the two ranks' column finalists the
+issue stage takes the one of the higher class (urgent, then not demoted),
+then the one legal at the earlier phase, then the one of higher priority,
+and rank 0 when they are equal. A cycle in which that slot carries a
 command of another bank is counted when the candidate was ready in the tree
 for that slot three cycles earlier, when the tree chose the command, and it
 is one of the lost slots of the last term. Otherwise the cycle is not
 counted, because the candidate was not there to be chosen. Commands of the
 other rank never count, because the rank's own finalist for the slot is
-then rejected.
+then rejected, so B does not bound the slots that a read loses to the other
+rank. For example, rank 0 can issue a RD at phase 0 every other cycle, which
+tCCD_S allows, and a bank of rank 1 whose RD has no auto-precharge is masked
+in the cycle after each offer. Its RD is then offered only in the cycles in
+which rank 0's RD is also legal at phase 0, and with equal priority (both in
+the top bucket) it loses each time.
 
 Lost slots depend on the tie rule only. A bank whose finalist wins a tie
 and is then rejected keeps its place, so it can take the slot more than
@@ -863,12 +877,19 @@ BL_AGE_LIMIT 2, RD_AGE_LIMIT 3, the top age bucket from 3 cycles instead of
 include a writer that keeps the read's bank at the high watermark. The
 eligibility of each write slot is free there as well, within the host's
 rule: it can rise in any cycle and falls only when the slot's WR issues.
-Both banks are in one bank group. The bound there is 3 + 6 x 7 = 45 counted
-cycles after the first two, which a read can pass no earlier than 49 cycles
-after its arrival, so depth 58 covers the whole bound for a read arriving in
-the first eight cycles after reset. Both leave out every cycle in which
-maintenance is requested in the read's rank, or blocks its bank, instead of
-adding M. A request in a bank queue shared with another requester is not
+Both banks are in one bank group. The harness starts from reset with
+``SCHED_ENABLE`` set, no maintenance request, no ACT block and an abstract
+timing unit that takes or rejects each finalist freely but takes a legal
+finalist at its second try at the latest. Both banks start open with an
+unknown row, so the first command of each is its recovery PRE, and those
+cycles are not counted. The refresh unit's recovery is not part of the
+harness. The bound there is 3 + 6 x 7 = 45 counted cycles after the first
+two, which a read can pass no earlier than 49 cycles after its arrival.
+Depth 58 therefore finds a violation only where the read's arrival cycle
+and the cycles not counted before the violation add up to at most nine. A
+violation later than that lies past the depth and is not covered. Both checks leave out every cycle in
+which maintenance is requested in the read's rank, or blocks its bank,
+instead of adding M. A request in a bank queue shared with another requester is not
 demoted (see above), so it waits as any other request does.
 
 A partial write waits for its merge read, which is queued in its bank's
@@ -896,7 +917,7 @@ AW order, and cycles in which its AW has not yet been accepted.
 
 A request of a blacklisted requester that is the only request queued in the
 scheduler takes its column command within 24 cycles, not counting the same
-cycles as above and cycles in which a write waits for its merge read. The
+cycles as above and cycles in which a write is not yet eligible. The
 top-level tests check this in every run.
 
 Hammer management
