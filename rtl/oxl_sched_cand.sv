@@ -155,8 +155,11 @@ module oxl_sched_cand
         tag: sel.tag
     };
     // A listed head that another requester waits behind keeps its priority,
-    // so the blacklist cannot hold that request up behind it.
-    cand.prio[PRIO_CLEAN] = !(have && (use_wr ? wr_demoted : rd_demoted) && !sel.shared);
+    // so the blacklist cannot hold that request up behind it. Nor is a head
+    // demoted while ACTs to its bank are blocked, because the closing hits
+    // must not hold the maintenance up.
+    cand.prio[PRIO_CLEAN] = !(have && (use_wr ? wr_demoted : rd_demoted) && !sel.shared &&
+                              !blocked);
     cand.prio[PRIO_PREFER] = drain ? use_wr || sel.merge || hold_writes : !use_wr;
     cand.prio[PRIO_AGE_W-1:0] = age_bucket(sel.age, AGE_TOP_P);
     bare_pre = 1'b0;
