@@ -1129,20 +1129,27 @@ Found while the fourth round was built
        cycles are not counted by the blacklist bound, so every other read
        of the rank can wait without limit.
      - high
-     - Not fixed. The proposed fix freezes a WR's slot from the rank step
-       to the issue cycle, so that a beat to its line waits at most those
-       cycles or takes a new slot, and the issue stage never rejects a WR
-       for a beat in flight. Listed as a known issue.
-     - none yet
+     - A WR's eligibility, once sampled, is never taken back. The host
+       keeps a slot eligible from the cycle it rises until its WR issues,
+       and the issue stage takes every WR finalist that the timing allows,
+       so a WR finalist is rejected only by a timing rule or a column
+       bubble. The scheduler no longer samples eligibility again at the
+       rank step.
+     - ``wr_withdraw_blacklisted``, ``a_bl_age_bound``,
+       ``a_wr_sampled_eligible``, ``make formal-ci`` (``sched`` ``bound``
+       with monotone slot eligibility)
    * - R102
      - Forwarding reads timed to the age of a bank's eligibility sample can
        have the bank's WR withdrawn at every rank step. Each withdrawal ends
        the write turns of its bank group, so a write of an overdue bank in
        that group can wait without limit, and so can the WR itself.
      - high
-     - Not fixed. A slot whose WR was withdrawn could hold further forwards
-       and merges until the WR issues. Listed as a known issue.
-     - none yet
+     - No WR is withdrawn (R101), because neither a W beat nor a forwarding
+       read takes a slot's eligibility away. The rank-step withdrawal is
+       taken out with everything that served it, and a write turn ends only
+       when a WR of its bank issues or the bank has no write queued.
+     - ``wr_withdraw_read``, ``a_bl_age_bound``, ``make formal-ci``
+       (``sched`` ``bound``)
    * - R103
      - The postponement limit read "POSTPONE x tREFI", which fails at
        POSTPONE 0 and so made that value illegal, while the refresh rules
@@ -1200,8 +1207,9 @@ Found while the fourth round was built
        withdrawal across groups is never exercised there, and rejected
        finalists can push the last counted cycle past the proof depth.
      - low
-     - Not changed. The top-level test of the withdrawal runs across
-       groups.
+     - No WR is withdrawn now (R101, R102), so bank groups matter to the
+       bound only through the tie order. The depth is not changed. The
+       top-level test of WRs against reads runs across groups.
      - ``wr_withdraw_read``
    * - R110
      - In a drain, bank group 2 of a rank offers a WR that has beaten an
@@ -1211,13 +1219,11 @@ Found while the fourth round was built
        slot. A writer whose beats keep landing so repeats this, and no term
        of the blacklist bound covers those cycles.
      - high
-     - A WR whose slot is not eligible at the rank step takes no part in the
-       column compare. Each bank group also passes its best RD, which
-       competes in the group's place, so the read of group 5, or a read of
-       group 2 that lost the group step to the WR, takes the slot.
-     - ``wr_withdraw_read``, ``a_slot_not_lost``, ``make formal-ci``
-       (``c_read_after_withdrawal``). The bound proof also passes with the
-       previous arbiter, so it does not show this fault.
+     - The beat no longer takes the slot's eligibility (R101), so the WR
+       stays the finalist and issues when the timing allows. The read of
+       group 5 loses one slot to it, which the bound's lost-slot term
+       counts.
+     - ``wr_withdraw_read``, ``a_slot_not_lost``, ``a_col_fin_offered``
    * - R111
      - Found while building the fix above. An overdue read's bank owes its
        writes one turn. The turn's WR, or a WR of the same bank group that
@@ -1225,12 +1231,9 @@ Found while the fourth round was built
        writer, so the turn never ends and the read behind it waits without
        bound.
      - high
-     - A withdrawal ends the write turn of every bank of its group, and in
-       the next cycle no WR of the group takes part in either tree step, so
-       a copy still in the tree cannot issue for the ended turn.
-     - ``a_group_quiet_after_withdrawal``. The bound proof passes with free
-       write eligibility, and also with the turn end tied off, so it does
-       not show this fault.
+     - No WR is withdrawn (R101), so the turn's WR issues when the timing
+       allows and ends the turn.
+     - ``a_bl_age_bound``, ``make formal-sim`` (WRs in write turns)
    * - R112
      - Found while building the fix above. The issue stage rejects a WR
        finalist whose slot has a W beat in flight, and a beat that lands
@@ -1239,23 +1242,12 @@ Found while the fourth round was built
        writer whose beats keep landing so delays the watched read by
        cycles that the bound leaves out.
      - medium
-     - None yet. The Scheduling section states that B does not bound this
-       delay. Holding beats from the rank step on would not close it,
-       because a beat compared earlier can stay in flight behind merge
-       fills.
-
-Found while the register block was revised
-------------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 38 8 34 15
-
-   * - id
-     - failing case
-     - severity
-     - fix, or reason for none
-     - covering test
+     - The issue stage no longer rejects a WR for a beat in flight, because
+       the WR data fetch merges every beat of its slot up to the cutoff
+       (R122). A finalist is then rejected only by a timing rule or a
+       column bubble, and the Scheduling section leaves only those cycles
+       out of B.
+     - ``wr_withdraw_blacklisted``, ``a_bl_age_bound``
    * - R113
      - The register checker took the end of recovery from the 4-bit owed
        status, which reads 15 for 15 or more, so at POSTPONE 14 a rank

@@ -547,7 +547,8 @@ module oxl_sched_fv
   c_watch_lost :
   cover property (@(posedge clk) checking && watch_lost);
 
-  // A WR issues in the write turn that an overdue read left its bank
+  // A WR issues in the write turn that an overdue read left its bank, counted
+  // by the simulation run
   logic [BANKS_FV-1:0] write_turn;
   logic turn_write;
 
@@ -558,8 +559,6 @@ module oxl_sched_fv
   assign turn_write = cas_valid && issue.slot[1].cmd == CMD_WR &&
       write_turn[issue.slot[1].bank[0]];
 
-  c_turn_write :
-  cover property (@(posedge clk) checking && turn_write);
   c_watch_served :
   cover property (@(posedge clk) checking && watch_q && cas_valid && cas_tag == watch_tag_q);
   c_drained :
