@@ -276,8 +276,21 @@ phase 3 leaves only phases 1 to 3 of the next cycle.
 
 Within the rules, the choice of command and phase is free, and tests must
 not depend on it. We place each command at its earliest legal phase. When a
-row and a column command share a cycle, the column command keeps its
-earliest phase and the row command takes the earliest one left.
+row and a column command share a cycle, the column slot normally chooses
+first. It takes its best finalist at the earliest phase that still leaves
+the row command a phase, and the row command takes the earliest one left.
+
+At a set whose activation bound lies below the data-bus ceiling, which is
+when 4 x RANKS x (4 + tRANK) < max(tFAW, 4 x tRRD_S), ACT slots are the
+scarce resource and the order is reversed. The row slot takes its best
+finalist at its earliest legal phase, and the column slot takes its best
+finalist among those that have a legal phase at least 2 nCK away from it,
+at the earliest such phase. A column finalist with no such phase is
+rejected in that cycle. For example, at tFAW 64, tRRD_S 16 and tRANK 2 nCK
+with two ranks, 48 < 64, so an ACT that may go at phase 1 keeps phase 1,
+and a RD that could have gone at phase 0 goes at phase 3 instead. The
+activation-bound flag is taken from the active set one cycle late, which
+changes only the order and never a rule.
 
 Slot 1 stays empty in a cycle given to a column bubble, which a forward copy
 asks for after HOST_CFG.FWD_WAIT cycles (counted in CNT_BUBBLE). A bubble is

@@ -117,7 +117,9 @@ module oxl_timing_fv
 
   // The set is taken with tRANK 0 or 1, fixed at reset. At tRANK 0 the
   // activation bound of one rank lies below the data-bus ceiling, which
-  // changes the readiness report. One rank never uses tRANK for a rule.
+  // changes the readiness report and lets the row slot choose first, so both
+  // orders of the issue stage are proved. One rank never uses tRANK for a
+  // rule.
   logic    act_bound_q;
   timing_t timing_set;
 

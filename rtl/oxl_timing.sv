@@ -98,7 +98,8 @@ module oxl_timing
 
   // Activation-bound set: the ranks' ACT rate under tFAW and tRRD_S lies
   // below one burst per burst and rank turnaround on the data bus. Only the
-  // readiness report depends on it, never legality, so it may lag a commit.
+  // readiness report and the order in which the issue stage fills the two
+  // slots depend on it, never legality, so it may lag a commit.
   logic        act_first_q;
   logic [11:0] act_window;
   logic [11:0] bus_window;
@@ -479,6 +480,7 @@ module oxl_timing
       .clk              (clk),
       .rst_n            (rst_n),
       .enable           (issue_enable),
+      .row_first        (act_first_q),
       .fin              (cand.fin),
       .bubble_req       (issue.bubble_req),
       .wr_inflight      (wq.inflight),

@@ -2,12 +2,12 @@
 //
 // Every finalist gets a mask of the phases at which it would be legal in the
 // next cycle, built from bank, bank-group and rank masks that already count
-// the commands on the broadcast now. The column slot takes its best legal
-// finalist, and the row slot then takes its best finalist that can share the
-// cycle with it at least 2 nCK apart. A column bubble granted to the host, or
-// a WR whose write-queue slot has a W beat in flight, leaves the column
-// finalist unissued. Both commands and every finalist's result are
-// registered, so they appear together in the next cycle.
+// the commands on the broadcast now. Normally the column slot takes its best
+// legal finalist first and the row slot its best finalist that fits beside
+// it at least 2 nCK apart. At an activation-bound set (row_first) the order
+// is reversed, so the row command keeps its earliest phase. Both commands
+// and every finalist's result are registered, so they appear together in
+// the next cycle.
 module oxl_timing_issue
   import oxl_pkg::*;
   import oxl_timing_pkg::*;
@@ -20,6 +20,7 @@ module oxl_timing_issue
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  enable,
+    input logic                                  row_first,
     input cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] fin,
     input logic                                  bubble_req,
     input logic  [       WQ_DEPTH-1:0]           wr_inflight,
@@ -276,44 +277,61 @@ module oxl_timing_issue
     end
   end
 
-  // Column choice
+  // Column choice for every phase the row command may take (option PHASES:
+  // none), computed in parallel so that a row-first cycle only selects one.
   // Within one prio class the earlier legal phase wins and prio only breaks
   // a tie. After a RD at nCK t the other rank may go at t + 6 but the same
   // rank only at t + 8, so taking an older finalist at a later phase would
   // cost the data bus two nCK and break the rank alternation.
-  logic [RANKS_P-1:0]                   col_sel;
-  logic [  RANKS_P:0]                   col_option;
-  logic [RANKS_P-1:0][     PHASE_W-1:0] col_first;
-  logic [RANKS_P-1:0][PRIO_CLASS_W-1:0] col_class;
-  logic [RANKS_P-1:0][     RANKS_P-1:0] col_wins;
+  localparam int unsigned COL_OPTIONS = PHASES + 1;
+
+  function automatic phases_t clear_of(input int unsigned q0);
+    for (int q = 0; q < PHASES; q++) begin
+      clear_of[q] = q - int'(q0) >= int'(CMD_BUS_NCK) || int'(q0) - q >= int'(CMD_BUS_NCK);
+    end
+  endfunction
+
+  phases_t [COL_OPTIONS-1:0][RANKS_P-1:0]                   col_fit;
+  logic    [COL_OPTIONS-1:0][RANKS_P-1:0]                   col_pick;
+  logic    [    RANKS_P-1:0][PRIO_CLASS_W-1:0]              col_class;
 
   always_comb begin
     for (int c = 0; c < RANKS_P; c++) begin
-      col_first[c] = first_phase(col_ok[c]);
       col_class[c] = col_cand[c].prio[PRIO_W-1-:PRIO_CLASS_W];
     end
 
-    for (int c = 0; c < RANKS_P; c++) begin
-      for (int d = 0; d < RANKS_P; d++) begin
-        col_wins[c][d] = col_class[c] > col_class[d] ||
-            (col_class[c] == col_class[d] && (col_first[c] < col_first[d] ||
-                                              (col_first[c] == col_first[d] && col_beats[c][d])));
+    for (int o = 0; o < COL_OPTIONS; o++) begin
+      logic [RANKS_P-1:0][PHASE_W-1:0] first;
+      for (int c = 0; c < RANKS_P; c++) begin
+        col_fit[o][c] = (o < PHASES) ? col_ok[c] & clear_of(o) : col_ok[c];
+        first[c] = first_phase(col_fit[o][c]);
+      end
+      for (int c = 0; c < RANKS_P; c++) begin
+        col_pick[o][c] = |col_fit[o][c];
+        for (int d = 0; d < RANKS_P; d++) begin
+          if (d != c && |col_fit[o][d] && !(col_class[c] > col_class[d] ||
+              (col_class[c] == col_class[d] && (first[c] < first[d] ||
+                                                (first[c] == first[d] && col_beats[c][d])))))
+          begin
+            col_pick[o][c] = 1'b0;
+          end
+        end
       end
     end
-
-    for (int c = 0; c < RANKS_P; c++) begin
-      col_sel[c] = |col_ok[c];
-      for (int d = 0; d < RANKS_P; d++) begin
-        if (d != c && |col_ok[d] && !col_wins[c][d]) col_sel[c] = 1'b0;
-      end
-    end
-    col_option = {~|col_sel, col_sel};
   end
+
+  // Column-first choice
+  logic [RANKS_P-1:0] col_sel;
+  logic [  RANKS_P:0] col_option;
+
+  assign col_sel    = col_pick[PHASES];
+  assign col_option = {~|col_sel, col_sel};
 
   // Row choice for every column outcome (option RANKS_P: no column command),
   // computed in parallel and picked by the column choice to keep the two
   // selections off one serial path.
   logic [ROW_FINALISTS-1:0][      RANKS_P-1:0][2*PHASE_W:0] pair;
+  logic [ROW_FINALISTS-1:0][      RANKS_P-1:0]              pre_cut;
   logic [        RANKS_P:0][ROW_FINALISTS-1:0]              row_fits;
   logic [        RANKS_P:0][ROW_FINALISTS-1:0]              row_pick;
   logic [ROW_FINALISTS-1:0]                                 row_sel;
@@ -321,14 +339,11 @@ module oxl_timing_issue
   always_comb begin
     for (int i = 0; i < ROW_FINALISTS; i++) begin
       for (int c = 0; c < RANKS_P; c++) begin
-        pair[i][c] = pair_phases(row_ok[i], col_ok[c]);
         // A PRE beside a CAS to its own bank would cut the CAS off, so the
-        // column command keeps the cycle.
-        if (row_cand[i].cmd == CMD_PRE && row_rank(
-                i
-            ) == c && row_cand[i].bank == col_cand[c].bank) begin
-          pair[i][c] = '0;
-        end
+        // two never share a cycle.
+        pre_cut[i][c] = row_cand[i].cmd == CMD_PRE && row_rank(i) == c &&
+            row_cand[i].bank == col_cand[c].bank;
+        pair[i][c] = pre_cut[i][c] ? '0 : pair_phases(row_ok[i], col_ok[c]);
         row_fits[c][i] = pair[i][c][2*PHASE_W];
       end
       row_fits[RANKS_P][i] = |row_ok[i];
@@ -346,9 +361,44 @@ module oxl_timing_issue
     end
   end
 
+  // Row-first choice. The row slot takes its best legal finalist at its
+  // earliest phase, and the column slot the choice made for that phase.
+  logic    [ROW_FINALISTS-1:0] lead_sel;
+  phases_t                     lead_phase;
+  logic                        lead_none;
+  logic    [      RANKS_P-1:0] follow_sel;
+
+  function automatic phases_t first_onehot(input phases_t m);
+    first_onehot = '0;
+    for (int q = PHASES - 1; q >= 0; q--) begin
+      if (m[q]) first_onehot = phases_t'(1) << q;
+    end
+  endfunction
+
+  always_comb begin
+    lead_sel   = row_pick[RANKS_P];
+    lead_phase = '0;
+    for (int i = 0; i < ROW_FINALISTS; i++) begin
+      if (lead_sel[i]) lead_phase = lead_phase | first_onehot(row_ok[i]);
+    end
+    lead_none = ~|lead_sel;
+
+    for (int c = 0; c < RANKS_P; c++) begin
+      follow_sel[c] = lead_none && col_pick[PHASES][c];
+      for (int q = 0; q < PHASES; q++) begin
+        if (lead_phase[q] && col_pick[q][c]) follow_sel[c] = 1'b1;
+      end
+      for (int i = 0; i < ROW_FINALISTS; i++) begin
+        if (lead_sel[i] && pre_cut[i][c]) follow_sel[c] = 1'b0;
+      end
+    end
+  end
+
   // Next broadcast, built by AND-OR over the one-hot choices
-  issue_t [SLOTS-1:0] slot_d;
-  logic [RANKS_P-1:0][FIN_PER_RANK-1:0] issued_d;
+  logic   [      RANKS_P-1:0]                   col_take;
+  issue_t [        SLOTS-1:0]                   slot_d;
+  logic   [      RANKS_P-1:0][FIN_PER_RANK-1:0] issued_d;
+  logic   [ROW_FINALISTS-1:0]                   row_issue;
 
   always_comb begin
     logic [PHASE_W-1:0] row_phase;
@@ -356,34 +406,56 @@ module oxl_timing_issue
     row_phase = '0;
     col_phase = '0;
     issued_d  = '0;
-    for (int c = 0; c < RANKS_P; c++) begin
-      if (col_sel[c]) col_phase = col_phase | first_phase(col_ok[c]);
-    end
-    for (int i = 0; i < ROW_FINALISTS; i++) begin
-      if (row_sel[i]) begin
-        if (!col_option[RANKS_P]) begin
-          for (int c = 0; c < RANKS_P; c++) begin
-            if (col_sel[c]) begin
-              row_phase = row_phase | pair[i][c][2*PHASE_W-1:PHASE_W];
+
+    row_issue = row_first ? lead_sel : row_sel;
+    col_take  = row_first ? follow_sel : col_sel;
+
+    // Column-first phases
+    if (!row_first) begin
+      for (int c = 0; c < RANKS_P; c++) begin
+        if (col_sel[c]) col_phase = col_phase | first_phase(col_ok[c]);
+      end
+      for (int i = 0; i < ROW_FINALISTS; i++) begin
+        if (row_sel[i]) begin
+          if (!col_option[RANKS_P]) begin
+            for (int c = 0; c < RANKS_P; c++) begin
+              if (col_sel[c]) begin
+                row_phase = row_phase | pair[i][c][2*PHASE_W-1:PHASE_W];
+              end
             end
+          end else begin
+            row_phase = row_phase | first_phase(row_ok[i]);
           end
-        end else begin
-          row_phase = row_phase | first_phase(row_ok[i]);
+        end
+      end
+      if (|row_sel && !col_option[RANKS_P]) begin
+        col_phase = '0;
+        for (int i = 0; i < ROW_FINALISTS; i++) begin
+          for (int c = 0; c < RANKS_P; c++) begin
+            if (row_sel[i] && col_sel[c]) col_phase = col_phase | pair[i][c][PHASE_W-1:0];
+          end
         end
       end
     end
-    if (|row_sel && !col_option[RANKS_P]) begin
-      col_phase = '0;
+
+    // Row-first phases
+    if (row_first) begin
       for (int i = 0; i < ROW_FINALISTS; i++) begin
-        for (int c = 0; c < RANKS_P; c++) begin
-          if (row_sel[i] && col_sel[c]) col_phase = col_phase | pair[i][c][PHASE_W-1:0];
+        if (lead_sel[i]) row_phase = row_phase | first_phase(row_ok[i]);
+      end
+      for (int c = 0; c < RANKS_P; c++) begin
+        if (follow_sel[c]) begin
+          if (lead_none) col_phase = col_phase | first_phase(col_fit[PHASES][c]);
+          for (int q = 0; q < PHASES; q++) begin
+            if (lead_phase[q]) col_phase = col_phase | first_phase(col_fit[q][c]);
+          end
         end
       end
     end
 
     slot_d = '0;
     for (int i = 0; i < ROW_FINALISTS; i++) begin
-      if (row_sel[i]) begin
+      if (row_issue[i]) begin
         slot_d[0].valid = 1'b1;
         slot_d[0].cmd = cmd_e'(slot_d[0].cmd | row_cand[i].cmd);
         slot_d[0].rank = slot_d[0].rank | RANK_W'(row_rank(i));
@@ -396,7 +468,7 @@ module oxl_timing_issue
     slot_d[0].phase = row_phase;
 
     for (int c = 0; c < RANKS_P; c++) begin
-      if (col_sel[c]) begin
+      if (col_take[c]) begin
         slot_d[1].valid = 1'b1;
         slot_d[1].cmd   = cmd_e'(slot_d[1].cmd | col_cand[c].cmd);
         slot_d[1].rank  = slot_d[1].rank | RANK_W'(c);
