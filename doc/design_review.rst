@@ -1102,10 +1102,12 @@ Found while the fourth round was built
        takes the later phase and delays the rank's next tRRD_S and tFAW
        window.
      - medium
-     - An ACT-first pairing was built and missed setup by 81 ps in the issue
-       stage, so it was taken out. The scheduler's act_ok now leaves out the
-       rank's tFAW and tRRD at such a set, so the tree prefers banks ready
-       by their own timing.
+     - At such a set the row slot chooses first and keeps its earliest
+       phase. The column choice is made in parallel for each phase the row
+       command may take and only selected by it, so the issue stage gains
+       no serial step. The scheduler's act_ok also leaves out the rank's
+       tFAW and tRRD there, so the tree prefers banks ready by their own
+       timing.
      - ``perf_target1_actbound``, ``make synth-unit-oxl_timing``
    * - R99
      - A reset drops the reads in flight, but the testbench's feed kept

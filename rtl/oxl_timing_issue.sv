@@ -17,13 +17,13 @@ module oxl_timing_issue
     parameter  int unsigned BANKS_PER_GROUP_P = BANKS_PER_GROUP,
     localparam int unsigned BANKS_PER_RANK_P  = BANK_GROUPS_P * BANKS_PER_GROUP_P
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  enable,
-    input logic                                  row_first,
-    input cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] fin,
-    input logic                                  bubble_req,
-    input logic  [       WQ_DEPTH-1:0]           wr_inflight,
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   enable,
+    input logic                                   row_first,
+    input cand_t [ RANKS_P-1:0][FIN_PER_RANK-1:0] fin,
+    input logic                                   bubble_req,
+    input logic  [WQ_DEPTH-1:0]                   wr_inflight,
 
     // Bank, group and rank state including the current broadcast
     input logic     [      RANKS_P-1:0][BANKS_PER_RANK_P-1:0]            open_now,
@@ -291,9 +291,9 @@ module oxl_timing_issue
     end
   endfunction
 
-  phases_t [COL_OPTIONS-1:0][RANKS_P-1:0]                   col_fit;
-  logic    [COL_OPTIONS-1:0][RANKS_P-1:0]                   col_pick;
-  logic    [    RANKS_P-1:0][PRIO_CLASS_W-1:0]              col_class;
+  phases_t [COL_OPTIONS-1:0][     RANKS_P-1:0] col_fit;
+  logic    [COL_OPTIONS-1:0][     RANKS_P-1:0] col_pick;
+  logic    [    RANKS_P-1:0][PRIO_CLASS_W-1:0] col_class;
 
   always_comb begin
     for (int c = 0; c < RANKS_P; c++) begin
