@@ -363,10 +363,14 @@ module oxl_timing_issue
 
   // Row-first choice. The row slot takes its best legal finalist at its
   // earliest phase, and the column slot the choice made for that phase.
-  logic    [ROW_FINALISTS-1:0] lead_sel;
-  phases_t                     lead_phase;
-  logic                        lead_none;
-  logic    [      RANKS_P-1:0] follow_sel;
+  // The row phase is one-hot, so the column command and its phase are one
+  // AND-OR over the options.
+  logic [ROW_FINALISTS-1:0]                           lead_sel;
+  logic [  COL_OPTIONS-1:0]                           lead_option;
+  logic [      RANKS_P-1:0]                           lead_cut;
+  logic [      RANKS_P-1:0]                           follow_sel;
+  logic [  COL_OPTIONS-1:0][RANKS_P-1:0][PHASE_W-1:0] option_phase;
+  logic [      PHASE_W-1:0]                           follow_phase;
 
   function automatic phases_t first_onehot(input phases_t m);
     first_onehot = '0;
@@ -376,20 +380,29 @@ module oxl_timing_issue
   endfunction
 
   always_comb begin
-    lead_sel   = row_pick[RANKS_P];
-    lead_phase = '0;
+    lead_sel = row_pick[RANKS_P];
+    lead_option = '0;
     for (int i = 0; i < ROW_FINALISTS; i++) begin
-      if (lead_sel[i]) lead_phase = lead_phase | first_onehot(row_ok[i]);
+      if (lead_sel[i]) lead_option[PHASES-1:0] = lead_option[PHASES-1:0] | first_onehot(row_ok[i]);
     end
-    lead_none = ~|lead_sel;
+    lead_option[PHASES] = ~|lead_sel;
 
     for (int c = 0; c < RANKS_P; c++) begin
-      follow_sel[c] = lead_none && col_pick[PHASES][c];
-      for (int q = 0; q < PHASES; q++) begin
-        if (lead_phase[q] && col_pick[q][c]) follow_sel[c] = 1'b1;
-      end
+      lead_cut[c] = 1'b0;
       for (int i = 0; i < ROW_FINALISTS; i++) begin
-        if (lead_sel[i] && pre_cut[i][c]) follow_sel[c] = 1'b0;
+        if (lead_sel[i] && pre_cut[i][c]) lead_cut[c] = 1'b1;
+      end
+    end
+
+    follow_sel   = '0;
+    follow_phase = '0;
+    for (int o = 0; o < COL_OPTIONS; o++) begin
+      for (int c = 0; c < RANKS_P; c++) begin
+        option_phase[o][c] = col_pick[o][c] ? first_phase(col_fit[o][c]) : '0;
+        if (lead_option[o] && !lead_cut[c]) begin
+          follow_sel[c] = follow_sel[c] | col_pick[o][c];
+          follow_phase  = follow_phase | option_phase[o][c];
+        end
       end
     end
   end
@@ -443,14 +456,7 @@ module oxl_timing_issue
       for (int i = 0; i < ROW_FINALISTS; i++) begin
         if (lead_sel[i]) row_phase = row_phase | first_phase(row_ok[i]);
       end
-      for (int c = 0; c < RANKS_P; c++) begin
-        if (follow_sel[c]) begin
-          if (lead_none) col_phase = col_phase | first_phase(col_fit[PHASES][c]);
-          for (int q = 0; q < PHASES; q++) begin
-            if (lead_phase[q]) col_phase = col_phase | first_phase(col_fit[q][c]);
-          end
-        end
-      end
+      col_phase = follow_phase;
     end
 
     slot_d = '0;
