@@ -602,13 +602,11 @@ but a rank in same-bank mode never shows one.
 Once the recovery refreshes after a reset are paid, a rank owes at most
 ``REF_CFG.POSTPONE`` + 1 refreshes at any time, so no refresh is postponed
 more than ``POSTPONE`` intervals. This holds during write drains, timing
-commits and any traffic, provided that ``POSTPONE`` intervals of T_REFI
-(one interval at ``POSTPONE`` 0) are longer than the time a blocked bank
-can stay open (tRAS, up to
-``HIT_LIMIT.MAINT_HIT`` column commands with their turnarounds, write
-recovery and tRP) plus one refresh (tRFC, or four REFsb in same-bank mode).
-A shorter T_REFI can pass the bound under traffic, because a bank opened
-just before its block then closes too late. After a write that lowers
+commits and any traffic, inside the postponement limit of
+`Programming limits`_, which the register block enforces. The limit asks
+that ``POSTPONE`` intervals of T_REFI (one interval at ``POSTPONE`` 0) be
+longer than the time in which every blocked bank of the rank closes plus
+one refresh. After a write that lowers
 POSTPONE, the refreshes owed at or above the new limit are urgent, as after
 a reset, and the bound holds again once they are paid. A rank takes a new value of REF_SAME_BANK in the
 first cycle in which it shows no refresh request and has issued the same
@@ -1006,7 +1004,12 @@ counted in refresh commands, so postponement cannot stretch them. ACTs and
 refreshes take effect in command order, so an ACT before the emptying
 refresh is emptied with its window. When a rank takes a new refresh mode
 (see `Refresh`_) or the effective WINDOW_LOG2 changes, every table of the
-rank is emptied and its counts restart at 0.
+rank is emptied and its counts restart at 0. A rank takes a new window in
+the cycle after the access phase of the DRFM_CFG write. A refresh on the
+broadcast in the cycle in which the rank takes a new mode or window counts
+before the change, as a refresh in the cycle of a tick counts before the
+tick. It ends the old window, and it is not one of the ``R`` refreshes of
+the guard that the change starts (see below).
 
 A post sets the bank's DRFM pending register to the row. While it is set,
 the bank takes no ACT, and its DRFM request is urgent within the MAINT_HIT
@@ -2059,15 +2062,18 @@ is dropped.
 Registers
 ---------
 
-Registers are 32 bits wide at word offsets in a 4 KB APB window. Accesses
-take no wait state. The address is decoded in the setup phase, so ``paddr``
-must hold its value through the access phase, as APB4 requires. A transfer
-may start in the cycle after the access phase of the one before, and a read
-of a RW register then returns the value that the write before it stored.
-An access to an offset not listed below, or not word aligned, gets
-PSLVERR. So does a write that the timing commit refuses (a write to the
-shadow set or REF_CFG, or a CTRL write that changes REF_SAME_BANK, while
-COMMIT reads 1), and such a write changes nothing. No refused access is
+Registers are 32 bits wide at word offsets in a 4 KB APB window. Reads take
+no wait state, and neither do writes except those whose wait states the
+table below gives. Those writes hold PREADY low for exactly that many
+cycles of their access phase while the programming limits are checked. The
+address is decoded in the setup phase, so ``paddr``, ``pwdata`` and
+``pstrb`` must hold their values through the access phase, as APB4 requires.
+A transfer may start in the cycle after the access phase of the one before,
+and a read of a RW register then returns the value that the write before it
+stored. An access to an offset not listed below, or not word aligned, gets
+PSLVERR. So does a write that the timing commit refuses (see
+`Timing commit`_) or that would break a programming limit (see
+`Programming limits`_), and such a write changes nothing. No refused access is
 counted or recorded, and none raises an interrupt. Fields not listed read as 0 and ignore writes. ``pstrb`` is
 honoured on RW and W1C registers, so a byte whose strobe is low keeps its
 value. WO registers act on any write whatever its strobes. Access types are RW (read and write), RO (read only, writes ignored), W1C
@@ -2087,7 +2093,7 @@ value. WO registers act on any write whatever its strobes. Access types are RW (
    * - 0x004
      - CTRL
      - RW
-     - 0 REF_ENABLE 1, 1 REF_SAME_BANK 0 (a write that changes it while COMMIT reads 1 gets PSLVERR), 2 RFM_ENABLE 1, 3 DRFM_ENABLE 1, 4 SAMPLER_ENABLE 1, 5 BL_ENABLE 1, 6 PATROL_ENABLE 0, 7 DEMAND_ENABLE 1, 8 AUTO_MARK_ENABLE 1, 9 SCHED_ENABLE 0
+     - writes take 16 wait states; 0 REF_ENABLE 1, 1 REF_SAME_BANK 0, 2 RFM_ENABLE 1, 3 DRFM_ENABLE 1, 4 SAMPLER_ENABLE 1, 5 BL_ENABLE 1, 6 PATROL_ENABLE 0, 7 DEMAND_ENABLE 1, 8 AUTO_MARK_ENABLE 1, 9 SCHED_ENABLE 0
    * - 0x008
      - STATUS
      - RO
@@ -2095,7 +2101,7 @@ value. WO registers act on any write whatever its strobes. Access types are RW (
    * - 0x00C
      - COMMIT
      - RW
-     - 0 COMMIT: write 1 to apply the shadow timing set; reads 1 until applied
+     - writes take 16 wait states; 0 COMMIT: write 1 to apply the shadow timing set; reads 1 until applied
    * - 0x010
      - INT_STATUS
      - W1C
@@ -2123,7 +2129,7 @@ value. WO registers act on any write whatever its strobes. Access types are RW (
    * - 0x030
      - REF_CFG
      - RW
-     - 3:0 POSTPONE 4 (writes while COMMIT reads 1 get PSLVERR; programming limit under `Timing commit`_)
+     - writes take 16 wait states; 3:0 POSTPONE 4
    * - 0x034
      - RAA_CFG
      - RW
@@ -2151,7 +2157,7 @@ value. WO registers act on any write whatever its strobes. Access types are RW (
    * - 0x04C
      - HIT_LIMIT
      - RW
-     - 7:0 ROW_HIT 16, 15:8 MAINT_HIT 4 (column commands)
+     - writes take 16 wait states; 7:0 ROW_HIT 16, 15:8 MAINT_HIT 4 (column commands)
    * - 0x050
      - PATROL_INTERVAL
      - RW
@@ -2326,9 +2332,6 @@ Counters saturate at their maximum. Timing registers, in nCK:
      - T_REFI
      - 15:0 tREFI
 
-Every set that is committed must keep to the two programming limits given
-under `Timing commit`_, which the hardware does not check.
-
 Reset values are the default set given under `DRAM timing rules`_.
 
 Interrupt sources (bit of INT_STATUS and INT_ENABLE):
@@ -2479,28 +2482,30 @@ While COMMIT reads 1, which includes the wait for the end of recovery, the
 register block refuses these writes:
 
 - any write to the shadow set (0x100 to 0x12C), whatever its strobes;
-- any write to REF_CFG, whatever its strobes;
-- a write to CTRL whose REF_SAME_BANK bit, with the byte strobes applied,
-  differs from the bit's present value.
+- any write to REF_CFG or HIT_LIMIT, whatever its strobes;
+- a write to CTRL whose REF_ENABLE, REF_SAME_BANK or RFM_ENABLE bit, with the
+  byte strobes applied, differs from the bit's present value.
 
-A refused write gets PSLVERR in its access phase and changes no register.
-A CTRL write that changes REF_SAME_BANK together with other fields is
-therefore refused whole, and none of its fields change. A CTRL write that
-leaves REF_SAME_BANK as it is takes effect as usual, so software can still
-set SCHED_ENABLE during a commit. The shadow set is refused because the copy
-can happen in any cycle of the commit. REF_CFG and REF_SAME_BANK are live
-registers, not part of the shadow set, and they are refused because a
-lowered POSTPONE or a mode change would add urgent refreshes that T_commit
-does not count. Software that changes them together with a new set writes
-them before COMMIT. A rank then takes the new mode at its own time (see
+A refused write gets PSLVERR in the last cycle of its access phase and
+changes no register. A CTRL write that changes REF_SAME_BANK together with
+other fields is therefore refused whole, and none of its fields change. A
+CTRL write that leaves those three bits as they are takes effect as usual,
+so software can still set SCHED_ENABLE during a commit. The shadow set is
+refused because the copy can happen in any cycle of the commit. The other
+fields are live registers that the programming limits or T_commit read. A
+lowered POSTPONE, a mode change or a change of REF_ENABLE would add urgent
+refreshes that T_commit does not count, a higher MAINT_HIT lengthens the
+close of every bank, and RFM_ENABLE decides whether a bank at RAAMMT is
+blocked while the commit holds its RFM back. Software that changes them
+together with a new set writes them before COMMIT. A rank then takes the new mode at its own time (see
 `Refresh`_), which may fall into the commit, and tP in T_commit allows for
 either mode. A rank in the new mode runs at the old tREFI until the swap, so
 software that changes the mode and tREFI together passes through the shorter
 tREFI. For example, it commits tREFI2 (4,680 nCK) before it sets
 REF_SAME_BANK, and it clears REF_SAME_BANK before it commits tREFI (9,360
-nCK). The refusal is decided from COMMIT in the access phase, so a
-write whose access phase is the swap cycle is refused and one in the cycle
-after it is taken. Writing COMMIT while it reads 1 has no further effect and
+nCK). A write is refused when COMMIT reads 1 in any cycle of its
+access phase, so a write whose access phase ends in the swap cycle is
+refused and one whose access phase starts in the cycle after it is taken. Writing COMMIT while it reads 1 has no further effect and
 gets no PSLVERR.
 
 The tREFI count runs on across a swap. The refresh timer is not restarted,
@@ -2518,11 +2523,13 @@ at most POSTPONE + 1 refreshes across the swap as at any other time.
 Programming limits
 ^^^^^^^^^^^^^^^^^^
 
-The bounds of this specification need two limits on the registers. Every set
-that is committed must keep to both, with the POSTPONE, MAINT_HIT and
-REF_SAME_BANK values in force at its swap, and software must keep to them
-when it writes those registers later. The hardware checks neither limit,
-and a set outside them is applied like any other.
+The refresh and commit bounds of this specification hold only for register
+values inside two limits. The register block checks both limits in the wait
+states of every write that could move the controller outside them, and it
+refuses a write that would break one with PSLVERR, leaving every register as
+it was. Both limits protect refresh, so they apply only while
+CTRL.REF_ENABLE is 1. With refresh off every set is accepted, and the write
+that sets REF_ENABLE is checked instead.
 
 .. list-table::
    :header-rows: 1
@@ -2531,33 +2538,115 @@ and a set outside them is applied like any other.
      - condition (nCK)
      - bound that needs it
    * - commit
-     - 4 x T_commit < tREFI, with T_commit computed from the committed set
+     - 4 x T_commit < tREFI, with T_commit computed from the set checked
      - T_commit of every later commit, because a third refresh payment could
        otherwise fall into it
    * - postponement
      - max(POSTPONE, 1) x tREFI > t_close + t_ref
      - the postponement bound of `Refresh`_
 
+The writes that are checked, and the values that each check uses, are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - write
+     - timing set checked
+     - POSTPONE, MAINT_HIT, REF_SAME_BANK and REF_ENABLE
+   * - COMMIT with bit 0 set while COMMIT reads 0
+     - shadow
+     - the values in force
+   * - REF_CFG
+     - active
+     - the written POSTPONE, the others in force
+   * - HIT_LIMIT
+     - active
+     - the written MAINT_HIT, the others in force
+   * - CTRL
+     - active
+     - the written REF_SAME_BANK and REF_ENABLE, the others in force
+
+Written values are taken with the byte strobes applied. A checked write that
+comes while COMMIT reads 1 is refused as described above whatever the
+limits give, and a COMMIT write that finds COMMIT at 1 is not checked. Since
+the registers that the limits read cannot change during a commit, the set
+and values that were checked at the COMMIT write are the ones in force at
+the swap. The reset values meet both limits.
+
 Here 4 x T_commit is T_commit in nCK, and for the postponement limit::
 
-  t_col   = max(tCCD_L, tRTW, CWL + 4 + tWTR_L)
-  t_close = max(tRAS, tRCD + MAINT_HIT x t_col + max(tRTP, CWL + 4 + tWR)) + tRP
+  t_pair  = max(tCCD_L, tRTW) + max(tCCD_L, CWL + 4 + tWTR_L)
+  t_other = max(tRTW, 4 + tRANK + |CL - CWL|)
+  t_step  = t_pair + 2 x (t_other + 4)
+  t_close = max(tRAS, tRCD + 16 x (MAINT_HIT + 1) x t_step
+                + max(tRTP, CWL + 4 + tWR)) + tRP + 256
   t_ref   = tRFC (all-bank mode) or 4 x tRFCsb (same-bank mode)
 
-t_close is the time a bank opened just before its block can stay open. It
-takes at most MAINT_HIT + 1 column commands, counting one already chosen,
-spaced by at most one turnaround t_col, then its write recovery and tRP.
-It is the close of one bank alone, and waits for the data bus behind the
-column commands of other banks are not in it.
-At the default set T_commit is 1,097 cycles (4,388 nCK) against tREFI 9,360
-nCK, and t_close + t_ref is 456 + 708 = 1,164 nCK against 37,440 at POSTPONE
-4. At POSTPONE 0 the limit takes one interval, because every bank set is
-then closed from the first owed refresh (see `Refresh`_). As tREFI is lowered, the commit limit is
-usually the first to fail. For example, the default set with tRFC and
-tRFM 40, tRFCsb 16 and tDRFM 40 nCK has T_commit 171 cycles (684 nCK), so it
-is outside the commit limit at tREFI 160 nCK, while its postponement limit
-holds there at POSTPONE 4 (640 > 496 nCK in all-bank mode and 520 in
-same-bank mode) and fails at tREFI 96 nCK (384).
+t_close is the time from the block of a rank's ACTs to the close of its last
+bank. It counts every use of the column slot, which both ranks share, in
+that time. In all-bank mode, and in same-bank mode from two owed refreshes
+on or at POSTPONE 0, all 32 banks of the rank close together, and each may
+still take MAINT_HIT + 1 column commands, its MAINT_HIT hits and one that
+was already chosen. We take the whole rank in both modes. Its
+32 x (MAINT_HIT + 1) column commands are counted in pairs, and each pair
+takes at most t_step:
+
+- t_pair is the spacing of two successive column commands of the rank.
+  Reads and writes can alternate, because Scheduling offers the other kind
+  whenever the preferred kind is absent and a drain can start or end while
+  the banks close. Of two successive spacings at most one is a write-to-read
+  turnaround, so a pair costs at most one read-to-write and one
+  write-to-read turnaround.
+- Each command of the pair can find one column command of the other rank
+  ahead of it (t_other, the other rank's burst and a rank turnaround, or the
+  read-to-write turnaround of the data bus) and one column bubble (4 nCK,
+  the column slot of one cycle).
+
+The tail is the write recovery or tRTP of the last command and its tRP, and
+the 256 nCK cover the 32 PREs of the rank in the row slot, each of which can
+find one row command of the other rank ahead of it (8 nCK for the two).
+
+Two of these counts rest on rates that other sections give. A bubble takes
+the slot at most once in the wait of each closing command, because only one
+bubble is outstanding at a time and the next is asked for after the empty
+entry of the last one has left the decoder, more than RD_LATENCY cycles
+later (see `Ordering contract`_). Scheduling gives the closing banks no
+priority over the other rank. It orders requests by urgent maintenance,
+demotion and age, and it leaves the choice between ranks to the issue
+stage, so a closing command can lose the slot to the other rank more than
+once, for example when its request is demoted or younger than the other
+rank's. The limit counts one such loss per closing command, and longer runs
+of the other rank are outside it.
+
+At the default set t_pair is 12 + 66 = 78 nCK, t_other is 8 nCK and t_step is
+102 nCK, so at the reset MAINT_HIT of 4::
+
+  t_close = max(77, 39 + 80 x 102 + 114) + 39 + 256 = 8,608 nCK
+
+With tRFC 708 nCK that gives 9,316 nCK in all-bank mode, inside the limit at
+the reset POSTPONE of 4 (37,440 nCK) and at POSTPONE 1 (9,360 nCK). In
+same-bank mode t_ref is 1,248 nCK, so at tREFI2 (4,680 nCK) the set needs
+POSTPONE 3 or more. At MAINT_HIT 0, t_close falls to
+max(77, 39 + 16 x 102 + 114) + 39 + 256 = 2,080 nCK, and tREFI2 is then
+inside the limit at every POSTPONE. T_commit at the default set is 1,097
+cycles (4,388 nCK) against tREFI 9,360 nCK.
+
+For example, take the default set with tRFC and tRFM 40, tRFCsb 16 and
+tDRFM 40 nCK, all-bank mode, POSTPONE 1 and the reset MAINT_HIT of 4, at
+tREFI 700 nCK. Every bank of the rank is open with MAINT_HIT hits queued
+when its refresh falls due. T_commit is 171 cycles (684 nCK), inside the
+commit limit, but t_close + t_ref is 8,608 + 40 = 8,648 nCK against 700, so a
+COMMIT of this set is refused. The nearest sets that are accepted are:
+
+- the same values at tREFI 8,649 nCK;
+- MAINT_HIT 0 and tREFI 2,121 nCK (t_close + t_ref = 2,120 nCK);
+- tREFI 700 nCK at POSTPONE 13 (9,100 nCK), or at POSTPONE 4 (2,800 nCK)
+  with MAINT_HIT 0.
+
+Because POSTPONE and MAINT_HIT are checked against the active set, their
+order of writing matters at a short tREFI. Software that moves to such a
+set writes MAINT_HIT 0 first, then commits the set, and lowers POSTPONE
+last.
 
 The controller issues no mode-register write, so the devices' refresh mode
 (normal or fine-granularity, which REFsb needs) and their limit on postponed
