@@ -34,6 +34,7 @@ rtl/oxl_refresh_drfm.sv
 rtl/oxl_refresh_frt.sv
 rtl/oxl_refresh_raa.sv
 rtl/oxl_refresh_sampler.sv
+rtl/oxl_regs_limit.sv
 rtl/oxl_regs.sv
 rtl/oxl_sched.sv
 rtl/oxl_sched_arb.sv

@@ -575,6 +575,8 @@ module oxl_refresh
     cfg.refresh_st.frt_sat_count    = sat_count_q;
   end
 
+  assign cfg.ref_mode = RANKS'(same_bank);
+
   // The column slot, the command fields past the row and the other settings
   // are not needed here. The refresh set, RFM request, requested refresh and
   // guard start are read only by the bound checker.

@@ -1,13 +1,13 @@
 // APB register file
 //
-// A zero-wait-state APB4 slave holds the static configuration, the shadow and
-// active timing sets, the interrupt status and enable, and reads the units'
-// status and counters. Writing COMMIT raises commit_req until the scheduler
-// reports quiet, and the shadow set is copied to the active set in that cycle.
-// Meanwhile writes to the shadow set and REF_CFG, and changes of REF_SAME_BANK,
-// get PSLVERR. The address is decoded in the setup phase into a one-hot select,
-// so the access phase reads and writes from flops. Strobes toward the units are
-// registered and arrive one cycle after the access phase with any value written.
+// An APB4 slave holds the static configuration, the shadow and active timing
+// sets and the interrupt registers, and reads the units' status and counters.
+// Writing COMMIT raises commit_req until the scheduler reports quiet, and the
+// shadow set is copied to the active set in that cycle. Writes to CTRL, COMMIT,
+// REF_CFG and HIT_LIMIT wait while oxl_regs_limit judges the programming limits,
+// and a write that breaks one, or that a pending commit locks out, gets PSLVERR.
+// The address is decoded in the setup phase into a one-hot select, so the access
+// phase reads and writes from flops.
 module oxl_regs
   import oxl_pkg::*;
 (
@@ -366,9 +366,15 @@ module oxl_regs
   logic                 error_q;
   logic                 setup;
   logic                 access;
+  logic                 access_end;
+  logic                 slow_d;
+  logic                 slow_q;
+  logic                 limit_done;
+  logic                 limit_pass;
 
-  assign setup  = psel && !penable;
-  assign access = psel && penable;
+  assign setup      = psel && !penable;
+  assign access     = psel && penable;
+  assign access_end = access && (!slow_q || limit_done);
 
   always_comb begin
     select_d = '0;
@@ -379,34 +385,67 @@ module oxl_regs
     end
   end
 
+  // The select is held through the wait states of a checked write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       select_q <= '0;
       error_q  <= 1'b0;
-    end else begin
+      slow_q   <= 1'b0;
+    end else if (!(access && !access_end)) begin
       select_q <= select_d;
       error_q  <= setup && (select_d == '0);
+      slow_q   <= slow_d;
     end
   end
 
   // Writes refused while COMMIT reads 1
   //
-  // The shadow set, REF_CFG and a change of CTRL.REF_SAME_BANK are decoded in
-  // the setup phase from the held pwdata and pstrb, and COMMIT is judged in
-  // the access phase, so a write in the swap cycle is still refused.
+  // The shadow set, REF_CFG, HIT_LIMIT and a change of the three refresh bits
+  // of CTRL are decoded in the setup phase from the held pwdata and pstrb.
+  // COMMIT is watched in every access cycle, so a write whose access phase
+  // ends in the swap cycle is still refused.
   logic locked_d;
   logic locked_q;
+  logic commit_seen_q;
+  logic commit_bit_d;
+  logic commit_bit_q;
+  logic ctrl_change;
+  logic lock_refused;
+  logic limit_refused;
   logic refused;
 
-  assign locked_d = pwrite && (select_d[R_REF_CFG] || (|select_d[R_SHADOW+:TIMING_WORDS]) ||
-      (select_d[R_CTRL] && pstrb[0] && (pwdata[CTRL_REF_SAME_BANK] != cfg_q.ref_same_bank)));
+  assign ctrl_change = pstrb[0] &&
+      (pwdata[CTRL_REF_ENABLE] != cfg_q.ref_enable ||
+       pwdata[CTRL_REF_SAME_BANK] != cfg_q.ref_same_bank ||
+       pwdata[CTRL_RFM_ENABLE] != cfg_q.rfm_enable);
+
+  assign locked_d = pwrite && (select_d[R_REF_CFG] || select_d[R_HIT_LIMIT] ||
+      (|select_d[R_SHADOW+:TIMING_WORDS]) || (select_d[R_CTRL] && ctrl_change));
+
+  assign slow_d = pwrite && (select_d[R_CTRL] || select_d[R_COMMIT] || select_d[R_REF_CFG] ||
+      select_d[R_HIT_LIMIT]);
+
+  assign commit_bit_d = pstrb[0] && pwdata[0];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) locked_q <= 1'b0;
-    else locked_q <= locked_d;
+    if (!rst_n) begin
+      locked_q      <= 1'b0;
+      commit_bit_q  <= 1'b0;
+      commit_seen_q <= 1'b0;
+    end else if (setup) begin
+      locked_q      <= locked_d;
+      commit_bit_q  <= commit_bit_d;
+      commit_seen_q <= 1'b0;
+    end else if (access) begin
+      commit_seen_q <= commit_seen_q || commit_req_q;
+    end
   end
 
-  assign refused = access && locked_q && commit_req_q;
+  // A COMMIT write that finds COMMIT at 1 has no effect and is not judged
+  assign lock_refused = locked_q && (commit_req_q || commit_seen_q);
+  assign limit_refused = slow_q && !limit_pass &&
+      !(select_q[R_COMMIT] && (!commit_bit_q || commit_req_q));
+  assign refused = access_end && (lock_refused || limit_refused);
 
   // Register read views
   word_t ctrl_word;
@@ -531,8 +570,8 @@ module oxl_regs
   end
 
   // APB response
-  assign pready  = access;
-  assign pslverr = access && (error_q || refused);
+  assign pready  = access_end;
+  assign pslverr = access_end && (error_q || refused);
   assign prdata  = (access && !pwrite) ? read_word : '0;
 
   // Write enables and byte merge
@@ -543,7 +582,7 @@ module oxl_regs
   word_t                 strobe_mask;
   word_t                 merged      [REG_COUNT];
 
-  assign write_sel   = (access && pwrite && !refused) ? select_q : '0;
+  assign write_sel   = (access_end && pwrite && !refused) ? select_q : '0;
   assign strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
 
   always_comb begin
@@ -637,6 +676,43 @@ module oxl_regs
       if (write_sel[R_BUCKET_LEAK]) cfg_q.bucket_leak <= merged[R_BUCKET_LEAK][23:0];
     end
   end
+
+  // Programming limits
+  //
+  // The values that the write would put in force are taken in its setup
+  // phase, and the set is chosen from the registered select, so paddr does
+  // not reach the check.
+  logic    limit_start;
+  logic    limit_shadow_q;
+  logic    limit_same_bank;
+  timing_t limit_set;
+
+  // A rank takes a new REF_SAME_BANK at its own time, so both modes count until every rank has
+  assign limit_same_bank = select_d[R_CTRL] ? merged[R_CTRL][CTRL_REF_SAME_BANK] :
+      cfg_q.ref_same_bank;
+
+  assign limit_start = setup && slow_d;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) limit_shadow_q <= 1'b0;
+    else if (limit_start) limit_shadow_q <= select_d[R_COMMIT];
+  end
+
+  assign limit_set = limit_shadow_q ? shadow_q : active_q;
+
+  oxl_regs_limit u_limit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (limit_start),
+      .tim       (limit_set),
+      .postpone  (select_d[R_REF_CFG] ? merged[R_REF_CFG][3:0] : cfg_q.ref_postpone),
+      .maint_hit (select_d[R_HIT_LIMIT] ? merged[R_HIT_LIMIT][15:8] : cfg_q.maint_hit_limit),
+      .same_bank (limit_same_bank || (|regs.ref_mode)),
+      .all_bank  (!limit_same_bank || !(&regs.ref_mode)),
+      .ref_enable(select_d[R_CTRL] ? merged[R_CTRL][CTRL_REF_ENABLE] : cfg_q.ref_enable),
+      .done      (limit_done),
+      .pass      (limit_pass)
+  );
 
   // Strobes to the units
   logic write_mark;
