@@ -8,8 +8,8 @@ module oxl_regs_chk
     input logic                     penable,
     input logic                     pwrite,
     input logic    [APB_ADDR_W-1:0] paddr,
-    input logic                     pwdata_same_bank,
-    input logic                     pstrb_byte0,
+    input logic    [          15:0] pwdata,
+    input logic    [           1:0] pstrb,
     input logic                     pready,
     input logic                     pslverr,
     input logic    [APB_DATA_W-1:0] prdata,
@@ -26,15 +26,51 @@ module oxl_regs_chk
     input logic    [           3:0] postpone,
     input logic    [           4:0] owed_r0,
     input logic    [           4:0] owed_r1,
-    input logic                     recovery
+    input logic                     recovery,
+    input logic    [     RANKS-1:0] ref_mode
 );
 
-  // APB response
+  localparam logic [APB_ADDR_W-1:0] OFFSET_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] OFFSET_COMMIT = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] OFFSET_REF_CFG = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] OFFSET_HIT_LIMIT = 12'h04C;
+  localparam int unsigned CHECK_WAITS = 16;
+
+  // APB response. Writes to the four checked registers take exactly CHECK_WAITS wait states,
+  // and every other access takes none.
+  logic        access;
+  logic        access_write;
+  logic        checked_write;
+  int unsigned waits_q;
+  logic        commit_seen_q;
+  logic        commit_seen;
+
+  assign access = psel && penable;
+  assign access_write = access && pwrite;
+  assign checked_write = access_write && (paddr == OFFSET_CTRL || paddr == OFFSET_COMMIT ||
+                                          paddr == OFFSET_REF_CFG || paddr == OFFSET_HIT_LIMIT);
+  assign commit_seen = commit_seen_q || commit_req;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !access || pready) begin
+      waits_q       <= 0;
+      commit_seen_q <= 1'b0;
+    end else begin
+      waits_q       <= waits_q + 1;
+      commit_seen_q <= commit_seen;
+    end
+  end
+
   a_pready_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> (psel && penable));
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> access);
 
   a_pready_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) (psel && penable) |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) access && !checked_write |-> pready);
+
+  a_pready_check_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked_write |-> pready == (waits_q == CHECK_WAITS))
+  else $error("checked write at 0x%03h: PREADY %0d after %0d wait states", paddr, pready, waits_q);
 
   a_pslverr_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
@@ -68,18 +104,35 @@ module oxl_regs_chk
     close_nck   = max2(32'(t.ras), 32'(t.cwl) + 4 + 32'(t.wr)) + 32'(t.rp);
     maint_nck   = max2(max2(32'(t.rfc), 32'(t.rfcsb)), max2(32'(t.rfm), 32'(t.drfm)));
     payment_nck = max2(32'(t.rfc), 4 * 32'(t.rfcsb));
-    return 80 + (close_nck + 2 * maint_nck + 2 * payment_nck + 3) / 4;
+    return 83 + (close_nck + 2 * maint_nck + 2 * payment_nck + 3) / 4;
   endfunction
 
-  // Close of a blocked bank plus one refresh, in nCK
+  // Close of every blocked bank of a rank plus one refresh, in nCK
   function automatic int unsigned postpone_need(input timing_t t, input int unsigned maint_hit,
-                                                input logic same_bank);
-    int unsigned turn_nck;
+                                                input logic same_bank, input logic all_bank);
+    int unsigned pair_nck;
+    int unsigned other_nck;
+    int unsigned step_nck;
     int unsigned close_nck;
-    turn_nck = max2(max2(32'(t.ccd_l), 32'(t.rtw)), 32'(t.cwl) + 4 + 32'(t.wtr_l));
-    close_nck = max2(32'(t.ras), 32'(t.rcd) + maint_hit * turn_nck +
-                     max2(32'(t.rtp), 32'(t.cwl) + 4 + 32'(t.wr))) + 32'(t.rp);
-    return close_nck + (same_bank ? 4 * 32'(t.rfcsb) : 32'(t.rfc));
+    int unsigned spread_nck;
+    spread_nck = (t.cl > t.cwl) ? 32'(t.cl) - 32'(t.cwl) : 32'(t.cwl) - 32'(t.cl);
+    pair_nck = max2(32'(t.ccd_l), 32'(t.rtw)) + max2(32'(t.ccd_l), 32'(t.cwl) + 4 + 32'(t.wtr_l));
+    other_nck = max2(32'(t.rtw), 4 + 32'(t.rank_turn) + spread_nck);
+    step_nck = pair_nck + 2 * (other_nck + 4);
+    close_nck = max2(32'(t.ras), 32'(t.rcd) + 16 * (maint_hit + 1) * step_nck +
+                     max2(32'(t.rtp), 32'(t.cwl) + 4 + 32'(t.wr))) + 32'(t.rp) + 256;
+    return close_nck + max2(same_bank ? 4 * 32'(t.rfcsb) : 0, all_bank ? 32'(t.rfc) : 0);
+  endfunction
+
+  // Both limits, which hold trivially with refresh off
+  function automatic logic limits_met(input timing_t t, input int unsigned postpone_value,
+                                      input int unsigned maint_hit, input logic same_bank,
+                                      input logic ref_enable);
+    logic mode_same = same_bank || (|ref_mode);
+    logic mode_all = !same_bank || !(&ref_mode);
+    return !ref_enable || (4 * commit_cycles(t) < 32'(t.refi) &&
+                           max2(postpone_value, 1) * 32'(t.refi) >
+                           postpone_need(t, maint_hit, mode_same, mode_all));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -127,10 +180,11 @@ module oxl_regs_chk
   else
     $error("COMMIT still pending after %0d cycles, bound %0d", commit_cycles_q + 1, commit_limit_q);
 
-  // A commit that starts under a set outside the commit limit has no bound
+  // A commit that starts under a set outside the commit limit has no bound. With refresh off
+  // any set may be active.
   a_commit_in_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_req && !commit_req_q |-> 4 * commit_bound < 32'(tim.refi))
+      commit_req && !commit_req_q && cfg.ref_enable |-> 4 * commit_bound < 32'(tim.refi))
   else
     $error(
         "COMMIT written under a set outside the commit limit: 4 x T_commit %0d nCK, tREFI %0d nCK",
@@ -139,20 +193,20 @@ module oxl_regs_chk
     );
 
   // Programming limits, checked on the set that each swap makes active, with the live
-  // POSTPONE, MAINT_HIT and refresh mode. Writes of those registers outside a commit are not
-  // checked. The commit limit only warns here, because the hammer tests commit a tREFI far
-  // below it to reach a row period in simulation time, and they never commit under it.
+  // POSTPONE, MAINT_HIT and refresh mode, while refresh is on
   int unsigned commit_limit_new;
   int unsigned postpone_need_new;
 
   assign commit_limit_new  = commit_cycles(shadow);
-  assign postpone_need_new = postpone_need(shadow, 32'(cfg.maint_hit_limit), cfg.ref_same_bank);
+  assign postpone_need_new = postpone_need(shadow, 32'(cfg.maint_hit_limit),
+                                           cfg.ref_same_bank || (|ref_mode),
+                                           !cfg.ref_same_bank || !(&ref_mode));
 
   a_limit_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_req && quiet |-> 4 * commit_limit_new < 32'(shadow.refi))
+      commit_req && quiet && cfg.ref_enable |-> 4 * commit_limit_new < 32'(shadow.refi))
   else
-    $warning(
+    $error(
         "committed set outside the commit limit: 4 x T_commit %0d nCK, tREFI %0d nCK",
         4 * commit_limit_new,
         shadow.refi
@@ -160,7 +214,7 @@ module oxl_regs_chk
 
   a_limit_postpone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_req && quiet |->
+      commit_req && quiet && cfg.ref_enable |->
           32'(postpone == 4'd0 ? 4'd1 : postpone) * 32'(shadow.refi) > postpone_need_new)
   else
     $error(
@@ -171,31 +225,75 @@ module oxl_regs_chk
     );
 
   // Writes that a pending commit refuses
-  logic                                    access_write;
   logic                                    locked_addr;
   logic [$bits(cfg_t)+$bits(timing_t)-1:0] written;
 
   assign written = {cfg, shadow};
 
-  assign access_write = psel && penable && pwrite;
-  assign locked_addr = (paddr == 12'h030) ||
+  assign locked_addr = paddr == OFFSET_REF_CFG || paddr == OFFSET_HIT_LIMIT ||
       (paddr >= 12'h100 && paddr <= 12'h12C && paddr[1:0] == 2'b00) ||
-      (paddr == 12'h004 && pstrb_byte0 && pwdata_same_bank != cfg.ref_same_bank);
+      (paddr == OFFSET_CTRL && pstrb[0] &&
+       (pwdata[0] != cfg.ref_enable || pwdata[1] != cfg.ref_same_bank ||
+        pwdata[2] != cfg.rfm_enable));
 
   a_refused_pslverr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_write && commit_req && locked_addr |-> pslverr);
+      access_write && pready && commit_seen && locked_addr |-> pslverr);
 
   a_refused_no_effect :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access_write && commit_req && locked_addr |=> $stable(written));
-
-  a_locked_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      access_write && !commit_req && locked_addr |-> !pslverr);
+      access_write && pready && pslverr |=> $stable(written));
 
   c_refused_write :
-  cover property (@(posedge clk) disable iff (!rst_n) access_write && commit_req && locked_addr);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access_write && pready && commit_seen && locked_addr);
+
+  // Limit check of each checked write, computed here from the values the write would put in
+  // force. The set that each write is judged on is the shadow set for COMMIT and the active
+  // set for the others.
+  logic [3:0] written_postpone;
+  logic [7:0] written_maint_hit;
+  logic       written_same_bank;
+  logic       written_ref_enable;
+  logic       commit_write;
+  logic       direct_write;
+  logic       write_in_limit;
+
+  logic unused_data;
+  assign unused_data = ^pwdata[7:4];
+
+  assign written_postpone = (paddr == OFFSET_REF_CFG && pstrb[0]) ? pwdata[3:0] : cfg.ref_postpone;
+  assign written_maint_hit = (paddr == OFFSET_HIT_LIMIT && pstrb[1]) ? pwdata[15:8] :
+      cfg.maint_hit_limit;
+  assign written_same_bank = (paddr == OFFSET_CTRL && pstrb[0]) ? pwdata[1] : cfg.ref_same_bank;
+  assign written_ref_enable = (paddr == OFFSET_CTRL && pstrb[0]) ? pwdata[0] : cfg.ref_enable;
+
+  assign commit_write = access_write && pready && paddr == OFFSET_COMMIT && pstrb[0] && pwdata[0]
+      && !commit_req;
+  assign direct_write = access_write && pready && checked_write && paddr != OFFSET_COMMIT;
+  assign write_in_limit = limits_met(commit_write ? shadow : tim, 32'(written_postpone),
+                                     32'(written_maint_hit), written_same_bank,
+                                     written_ref_enable);
+
+  a_commit_judged :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_write |-> pslverr == !write_in_limit)
+  else $error("COMMIT of a set %s the programming limits got PSLVERR %0d",
+              write_in_limit ? "inside" : "outside", pslverr);
+
+  a_commit_refused_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_write && pslverr |=> !commit_req);
+
+  a_direct_judged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      direct_write && !(commit_seen && locked_addr) |-> pslverr == !write_in_limit)
+  else $error("write at 0x%03h %s the programming limits got PSLVERR %0d", paddr,
+              write_in_limit ? "inside" : "outside", pslverr);
+
+  c_commit_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_write && !write_in_limit);
+
+  c_direct_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) direct_write && !write_in_limit);
 
   // Settings that writes may never reach
   a_raaimt_nonzero :
@@ -214,8 +312,8 @@ bind oxl_regs oxl_regs_chk u_regs_chk (
     .penable         (penable),
     .pwrite          (pwrite),
     .paddr           (paddr),
-    .pwdata_same_bank(pwdata[1]),
-    .pstrb_byte0     (pstrb[0]),
+    .pwdata          (pwdata[15:0]),
+    .pstrb           (pstrb[1:0]),
     .pready          (pready),
     .pslverr         (pslverr),
     .prdata          (prdata),
@@ -232,5 +330,6 @@ bind oxl_regs oxl_regs_chk u_regs_chk (
     .postpone        (cfg_q.ref_postpone),
     .owed_r0         (oxl_top.u_refresh.owed_q[0]),
     .owed_r1         (oxl_top.u_refresh.owed_q[RANKS-1]),
-    .recovery        (regs.sched_st.recovery)
+    .recovery        (regs.sched_st.recovery),
+    .ref_mode        (regs.ref_mode)
 );
