@@ -64,12 +64,17 @@
 #define OXL_STATUS_GUARD_R1_SHIFT          27
 #define OXL_STATUS_GUARD_R1_MASK           0x08000000u
 
-/* Timing commit. While COMMIT reads 1, writes to the shadow set and REF_CFG, and CTRL writes
- * that change REF_SAME_BANK, get PSLVERR and have no effect. */
+/* Timing commit. While COMMIT reads 1, writes to the shadow set, REF_CFG and HIT_LIMIT, and CTRL
+ * writes that change REF_ENABLE, REF_SAME_BANK or RFM_ENABLE, get PSLVERR and have no effect.
+ * A COMMIT of a shadow set outside the programming limits gets PSLVERR and starts no commit, and
+ * so does a REF_CFG, HIT_LIMIT or CTRL write that would take the active set outside them. */
 #define OXL_COMMIT                         0x00Cu
 #define OXL_COMMIT_RESET                   0x00000000u
 #define OXL_COMMIT_COMMIT_SHIFT            0
 #define OXL_COMMIT_COMMIT_MASK             0x00000001u
+
+/* Writes to CTRL, COMMIT, REF_CFG and HIT_LIMIT hold PREADY low this many cycles */
+#define OXL_LIMIT_CHECK_WAITS              16u
 
 /* Interrupts; the bit numbers are the same in both registers */
 #define OXL_INT_STATUS                     0x010u
