@@ -1159,9 +1159,17 @@ Found while the fourth round was built
        nCK at POSTPONE 1 with every bank open and MAINT_HIT hits queued) can
        still pass the bound.
      - medium
-     - Not fixed. A whole-rank term would need the scheduler's slot bound
-       for the blocked banks' hits. Listed as a known issue.
-     - none yet
+     - t_close now counts the whole rank over the shared column slot:
+       32 x (MAINT_HIT + 1) column commands in pairs with one read-to-write
+       and one write-to-read turnaround per pair, and for each command one
+       column command of the other rank and one bubble, plus the rank's 32
+       PREs. The register block checks the limit at every COMMIT and at
+       every write of REF_CFG, HIT_LIMIT and CTRL, and refuses a set outside
+       it with PSLVERR. The case above comes to 8,648 nCK against 700 and
+       is refused. The count of the other rank's commands is one per closing
+       command, which Scheduling does not promise (R126).
+     - ``regs_limit_check``, ``a_commit_judged``, ``a_direct_judged``,
+       ``a_limit_postpone``
    * - R105
      - REFsb needs the devices in fine-granularity refresh mode, which is a
        mode register setting, and the controller issues no mode-register
@@ -1186,8 +1194,11 @@ Found while the fourth round was built
        commit's bound and the programming limits, but they can still be
        written while COMMIT reads 1.
      - low
-     - Not changed. Listed with the other open points of the commit.
-     - none
+     - While COMMIT reads 1, writes to HIT_LIMIT and CTRL writes that change
+       REF_ENABLE or RFM_ENABLE are refused as REF_CFG and REF_SAME_BANK
+       are. The limits are checked with the values these writes would put
+       in force.
+     - ``regs_limit_check``, ``a_refused_pslverr``, ``a_refused_no_effect``
    * - R108
      - POSTPONE can be programmed up to 15, above the number of refreshes
        that the devices allow to be postponed.
@@ -1289,12 +1300,12 @@ Found while the register block was revised
        testbench's count ended, and the next REFsb of set 1 came 31 cycles
        after it, which fits an RTL that leaves the refresh out.
      - low
-     - Not stated. A guard monitor that counts such a refresh in an early
-       reading only, and judges GUARD_R0 and GUARD_R1 outside the span
-       between the two ends, was written, but it failed
-       ``hammer_reset_samebank`` and was taken out, so the test stays a
-       listed known issue. Leaving the refresh out would match the rule for
-       a refresh in the cycle of a tick, which counts before the tick.
+     - Such a refresh counts before the change, as a refresh in the cycle of
+       a tick counts before the tick. It ends the old window and is not one
+       of the guard's R refreshes, which is what the refresh unit already
+       did, so the specification (Hammer management) now states it. The
+       testbench's guard monitor still has to follow it, so the test stays a
+       listed known issue.
      - ``hammer_window_change_samebank``, ``hammer_mode_change``
    * - R117
      - The postponement bound holds when POSTPONE intervals of T_REFI are

@@ -2452,23 +2452,25 @@ RAA count has reached RAAMMT takes no ACT until its RFM, and a bank with a
 pending DRFM takes no ACT until its DRFM. Urgent refreshes still issue, so
 the postponement bound of `Refresh`_ holds through the commit.
 
-COMMIT reads 0 at most T_commit cycles after the APB write of COMMIT, or
-after the end of recovery for a commit written during recovery::
+COMMIT reads 0 at most T_commit cycles after the APB write of COMMIT. For a
+commit written while a rank owes more than ``POSTPONE`` + 1 refreshes, during
+recovery or after a write that lowered POSTPONE, the count starts instead at
+the end of recovery described below::
 
-  T_commit = 80 + ceil((max(tRAS, CWL + 4 + tWR) + tRP + 2 x tM + 2 x tP) / 4)
+  T_commit = 83 + ceil((max(tRAS, CWL + 4 + tWR) + tRP + 2 x tM + 2 x tP) / 4)
 
 Here tM = max(tRFC, tRFCsb, tRFM,
 tDRFM) is taken once for the maintenance command in progress when the
 commit starts and once for the one shown, and tP = max(tRFC, 4 x tRFCsb)
 is one refresh payment in either mode, because a rank may still be in its
-old mode during a commit that comes with a change of REF_SAME_BANK. The 80
+old mode during a commit that comes with a change of REF_SAME_BANK. The 83
 cycles cover the commands already chosen (8), one PRE per bank in the row
 slot (64), the three settle cycles in which every bank is closed and
 nothing is presented, and the swap (8). At most two refresh payments
 per rank fall into a commit, one urgent when it starts and one that falls
 due during it, as long as 4 x T_commit is shorter than the programmed tREFI
 and no recovery refreshes are owed when COMMIT is written (every rank owes
-at most ``REF_CFG.POSTPONE`` + 1). At the default set T_commit is 1,097
+at most ``REF_CFG.POSTPONE`` + 1). At the default set T_commit is 1,100
 cycles, so the condition holds there, and also at tREFI2 (4,680 nCK).
 
 A commit written during recovery first waits for the end of recovery,
@@ -2505,8 +2507,13 @@ tREFI. For example, it commits tREFI2 (4,680 nCK) before it sets
 REF_SAME_BANK, and it clears REF_SAME_BANK before it commits tREFI (9,360
 nCK). A write is refused when COMMIT reads 1 in any cycle of its
 access phase, so a write whose access phase ends in the swap cycle is
-refused and one whose access phase starts in the cycle after it is taken. Writing COMMIT while it reads 1 has no further effect and
-gets no PSLVERR.
+refused and one whose access phase starts in the cycle after it is taken.
+
+A COMMIT write takes effect in the last cycle of its access phase. If
+COMMIT reads 1 in that cycle, the write has no further effect and gets no
+PSLVERR. Otherwise it is judged against the programming limits and starts a
+commit if it passes, also when an earlier commit ended during its wait
+states.
 
 The tREFI count runs on across a swap. The refresh timer is not restarted,
 so the interval that is running when the new set becomes active keeps the
@@ -2566,7 +2573,10 @@ The writes that are checked, and the values that each check uses, are these:
      - active
      - the written REF_SAME_BANK and REF_ENABLE, the others in force
 
-Written values are taken with the byte strobes applied. A checked write that
+Written values are taken with the byte strobes applied. A rank takes a new
+REF_SAME_BANK at its own time (see `Refresh`_), so until every rank has
+taken the value that the check uses, t_ref below is the larger of its two
+values. A checked write that
 comes while COMMIT reads 1 is refused as described above whatever the
 limits give, and a COMMIT write that finds COMMIT at 1 is not checked. Since
 the registers that the limits read cannot change during a commit, the set
@@ -2616,7 +2626,13 @@ demotion and age, and it leaves the choice between ranks to the issue
 stage, so a closing command can lose the slot to the other rank more than
 once, for example when its request is demoted or younger than the other
 rank's. The limit counts one such loss per closing command, and longer runs
-of the other rank are outside it.
+of the other rank are outside it. Such a run can last as long as the other
+rank's traffic. For example, in read mode rank 0 can issue a RD every tCCD_S
+across its bank groups, and a closing WR of rank 1 is then legal no earlier
+than rank 0's next RD (tRTW after the RD, 8 nCK at the default set, as is
+tCCD_S), with a lower priority because reads are preferred. The
+postponement bound of rank 1 then needs the scheduler to give its closing
+banks the slot, which it does not do.
 
 At the default set t_pair is 12 + 66 = 78 nCK, t_other is 8 nCK and t_step is
 102 nCK, so at the reset MAINT_HIT of 4::
@@ -2628,13 +2644,13 @@ the reset POSTPONE of 4 (37,440 nCK) and at POSTPONE 1 (9,360 nCK). In
 same-bank mode t_ref is 1,248 nCK, so at tREFI2 (4,680 nCK) the set needs
 POSTPONE 3 or more. At MAINT_HIT 0, t_close falls to
 max(77, 39 + 16 x 102 + 114) + 39 + 256 = 2,080 nCK, and tREFI2 is then
-inside the limit at every POSTPONE. T_commit at the default set is 1,097
-cycles (4,388 nCK) against tREFI 9,360 nCK.
+inside the limit at every POSTPONE. T_commit at the default set is 1,100
+cycles (4,400 nCK) against tREFI 9,360 nCK.
 
 For example, take the default set with tRFC and tRFM 40, tRFCsb 16 and
 tDRFM 40 nCK, all-bank mode, POSTPONE 1 and the reset MAINT_HIT of 4, at
 tREFI 700 nCK. Every bank of the rank is open with MAINT_HIT hits queued
-when its refresh falls due. T_commit is 171 cycles (684 nCK), inside the
+when its refresh falls due. T_commit is 174 cycles (696 nCK), inside the
 commit limit, but t_close + t_ref is 8,608 + 40 = 8,648 nCK against 700, so a
 COMMIT of this set is refused. The nearest sets that are accepted are:
 
