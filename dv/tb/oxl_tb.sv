@@ -1057,6 +1057,7 @@ module oxl_tb;
   `include "forward_two_copies.svh"
   `include "wr_withdraw.svh"
   `include "reset_r_channel.svh"
+  `include "regs_limit_check.svh"
 
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
@@ -1191,6 +1192,7 @@ module oxl_tb;
       "refresh_bound_samebank_p0": test_refresh_bound_samebank(0, test_name);
       "refresh_bound_samebank_p1": test_refresh_bound_samebank(1, test_name);
       "refresh_bound_commit": test_refresh_bound_commit();
+      "regs_limit_check": test_regs_limit_check();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
