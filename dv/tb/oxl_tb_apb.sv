@@ -31,6 +31,25 @@ module oxl_tb_apb
   int unsigned        wait_errors;
   string              wait_error_text;
 
+  // Writes to CTRL, COMMIT, REF_CFG and HIT_LIMIT hold PREADY low while the programming limits
+  // are checked, and every other access has no wait state. +APB_CHECKED_WAITS sets the count for
+  // a register block built before that check.
+  int unsigned        checked_waits = 16;
+  int unsigned        last_waits;
+
+  function automatic int unsigned expected_waits(request_t request);
+    if (!request.write) return 0;
+    case (request.addr)
+      12'h004, 12'h00C, 12'h030, 12'h04C: return checked_waits;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic void wait_error(string text);
+    if (wait_errors == 0) wait_error_text = text;
+    wait_errors++;
+  endfunction
+
   typedef enum logic [1:0] {
     APB_IDLE,
     APB_SETUP,
@@ -53,6 +72,11 @@ module oxl_tb_apb
       end
       APB_ACCESS: begin
         if (pready) begin
+          if (waited != expected_waits(current))
+            wait_error($sformatf("%s of offset 0x%03h took %0d wait states, expected %0d",
+                                 current.write ? "write" : "read", current.addr, waited,
+                                 expected_waits(current)));
+          last_waits = waited;
           result_data[completed]  = prdata;
           result_error[completed] = pslverr;
           completed++;
@@ -61,11 +85,9 @@ module oxl_tb_apb
           state <= APB_IDLE;
         end else begin
           waited++;
-          if (waited == 1) begin
-            wait_errors++;
-            wait_error_text =
-                $sformatf("PREADY low in the access phase at offset 0x%03h", current.addr);
-          end
+          if (waited == expected_waits(current) + 1)
+            wait_error($sformatf("PREADY low for more than %0d wait states at offset 0x%03h",
+                                 expected_waits(current), current.addr));
         end
       end
       default: begin
@@ -87,6 +109,7 @@ module oxl_tb_apb
   end
 
   initial begin
+    void'($value$plusargs("APB_CHECKED_WAITS=%d", checked_waits));
     state = APB_IDLE;
     psel = 1'b0;
     penable = 1'b0;
