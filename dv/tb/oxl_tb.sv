@@ -313,6 +313,8 @@ module oxl_tb;
   int unsigned     ref_postpone = 4;
   bit              ref_same_bank = 0;
   bit              ref_enable = 1;
+  int unsigned     maint_hit = 4;
+  localparam int unsigned REF_CFG_POSTPONE_RESET = 4;
   bit              verdict_given = 0;
   int unsigned     expected_poison = 0;
 
@@ -548,7 +550,7 @@ module oxl_tb;
       recovery_slots();
 
       // CTRL writes as the register file samples them
-      if (psel && penable && pready && pwrite && paddr == REG_CTRL && pstrb[1])
+      if (psel && penable && pready && !pslverr && pwrite && paddr == REG_CTRL && pstrb[1])
         sched_enabled = pwdata[CTRL_SCHED_ENABLE];
     end
   end
@@ -560,6 +562,14 @@ module oxl_tb;
 
   task automatic reg_write(logic [11:0] offset, logic [31:0] data);
     u_apb.write(offset, data);
+  endtask
+
+  // A write that the register block must take. A refused one would leave the bench's view of
+  // the registers wrong, so it fails the test.
+  task automatic reg_write_taken(logic [11:0] offset, logic [31:0] data, string what);
+    logic error;
+    u_apb.write_err(offset, data, 4'hF, error);
+    if (error) fail($sformatf("%s: write of 0x%08h to offset 0x%03h refused with PSLVERR", what, data, offset));
   endtask
 
   task automatic reg_read(logic [11:0] offset, output logic [31:0] data);
@@ -628,7 +638,7 @@ module oxl_tb;
     logic [31:0] ctrl;
     reg_read(REG_CTRL, ctrl);
     ctrl[CTRL_SCHED_ENABLE] = 1'b1;
-    reg_write(REG_CTRL, ctrl);
+    reg_write_taken(REG_CTRL, ctrl, "CTRL.SCHED_ENABLE");
   endtask
 
   // A second start in one test is a reset with the DRAM initialized, so software restores the
@@ -650,23 +660,31 @@ module oxl_tb;
   endtask
 
   // Software after a controller reset: the trained read latency, the refresh settings and the
-  // timing set go back in before scheduling is enabled
+  // timing set go back in before scheduling is enabled. The register block checks each write
+  // against the values in force, so MAINT_HIT goes first and a POSTPONE below its reset value
+  // goes in after the commit.
   task automatic restore_registers();
     logic [31:0] host_cfg;
     logic [31:0] ctrl;
+    logic [31:0] hit_limit;
+    bit          postpone_last = ref_postpone < REF_CFG_POSTPONE_RESET;
     reg_read(REG_HOST_CFG, host_cfg);
     host_cfg[HOST_CFG_RD_LATENCY+:6] = 6'(rd_latency);
     reg_write(REG_HOST_CFG, host_cfg);
+    reg_read(REG_HIT_LIMIT, hit_limit);
+    hit_limit[HIT_LIMIT_MAINT_HIT+:8] = 8'(maint_hit);
+    reg_write_taken(REG_HIT_LIMIT, hit_limit, "HIT_LIMIT after reset");
+    if (!postpone_last) reg_write_taken(REG_REF_CFG, ref_postpone, "REF_CFG after reset");
     reg_read(REG_CTRL, ctrl);
     ctrl[CTRL_REF_ENABLE] = ref_enable;
     ctrl[CTRL_REF_SAME_BANK] = ref_same_bank;
-    reg_write(REG_CTRL, ctrl);
-    reg_write(REG_REF_CFG, ref_postpone);
+    reg_write_taken(REG_CTRL, ctrl, "CTRL after reset");
     if (timing_active != TIMING_DEFAULT) begin
       timing_t trained = timing_active;
       timing_active = TIMING_DEFAULT;
       commit_timing(trained);
     end
+    if (postpone_last) reg_write_taken(REG_REF_CFG, ref_postpone, "REF_CFG after reset");
   endtask
 
   task automatic restore_after_reset();
@@ -719,12 +737,20 @@ module oxl_tb;
     reg_read(REG_CTRL, ctrl);
     ctrl[CTRL_REF_ENABLE] = enable;
     ctrl[CTRL_REF_SAME_BANK] = same_bank;
-    reg_write(REG_CTRL, ctrl);
-    reg_write(REG_REF_CFG, postpone);
+    reg_write_taken(REG_CTRL, ctrl, "CTRL refresh mode");
+    reg_write_taken(REG_REF_CFG, postpone, "REF_CFG.POSTPONE");
     ref_enable = enable;
     ref_same_bank = same_bank;
     ref_postpone = postpone;
     u_dram.set_refresh(enable, same_bank, postpone);
+  endtask
+
+  task automatic set_maint_hit(int unsigned hits);
+    logic [31:0] hit_limit;
+    reg_read(REG_HIT_LIMIT, hit_limit);
+    hit_limit[HIT_LIMIT_MAINT_HIT+:8] = 8'(hits);
+    reg_write_taken(REG_HIT_LIMIT, hit_limit, "HIT_LIMIT.MAINT_HIT");
+    maint_hit = hits;
   endtask
 
   task automatic program_shadow(timing_t timing);
@@ -740,7 +766,7 @@ module oxl_tb;
     logic [31:0] status;
     longint unsigned begin_cycle;
     program_shadow(timing);
-    reg_write(REG_COMMIT, 32'h1);
+    reg_write_taken(REG_COMMIT, 32'h1, "COMMIT");
     begin_cycle = cycle;
     $display("[%0d] COMMIT written", cycle);
     reg_read(REG_STATUS, status);
@@ -1058,6 +1084,9 @@ module oxl_tb;
   `include "wr_withdraw.svh"
   `include "reset_r_channel.svh"
 
+  // Refresh and programming limits
+  `include "refresh_limits.svh"
+
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
   // parallel, instead of one function holding every test
@@ -1148,6 +1177,11 @@ module oxl_tb;
       "wr_withdraw_blacklisted": test_wr_withdraw_blacklisted();
       "reset_r_channel": test_reset_r_channel();
       "r_channel_reset_peer": test_r_channel_reset_peer();
+
+      "refresh_bound_close": test_refresh_bound_close(1, test_name);
+      "refresh_bound_close_short": test_refresh_bound_close(0, test_name);
+      "refresh_bound_bubbles": test_refresh_bound_bubbles();
+      "refused_write_schedule": test_refused_write_schedule();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
@@ -1181,8 +1215,8 @@ module oxl_tb;
       "mark_during_reads": test_mark_during_reads();
       "scrub_uncorrectable_lines": test_scrub_uncorrectable_lines();
       "refresh_urgent_drain": test_refresh_urgent_drain();
-      "refresh_limit_one_samebank": test_refresh_limit_one_samebank(LIMIT_ONE_REFI);
-      "refresh_limit_one_samebank_short": test_refresh_limit_one_samebank(LIMIT_ONE_REFI_SHORT);
+      "refresh_limit_one_samebank": test_refresh_limit_one_samebank(0);
+      "refresh_limit_one_samebank_short": test_refresh_limit_one_samebank(1);
       "owed_refresh_reset": test_owed_refresh_reset(0);
       "owed_refresh_reset_samebank": test_owed_refresh_reset(1);
       "hammer_mode_to_samebank": test_hammer_restart(GUARD_MODE_TO_SAME_BANK, test_name);
