@@ -41,7 +41,7 @@ task automatic test_apb_regs();
   foreach (table_list[i]) begin
     reg_desc_t entry = table_list[i];
     if (entry.access != ACC_RW || entry.offset == REG_SEED_A || entry.offset == REG_SEED_B ||
-        entry.offset == REG_POST_LEVEL || entry.offset == REG_RAA_CFG)
+        entry.offset == REG_POST_LEVEL || entry.offset == REG_RAA_CFG || entry.offset == REG_HIT_LIMIT)
       continue;
     foreach (patterns[p]) begin
       u_apb.write_err(entry.offset, patterns[p], 4'hF, error);
@@ -58,6 +58,17 @@ task automatic test_apb_regs();
     end
     reg_write(entry.offset, entry.reset);
   end
+
+  // HIT_LIMIT holds every ROW_HIT and any MAINT_HIT inside the postponement limit, and a larger
+  // MAINT_HIT is refused
+  foreach (patterns[p]) begin
+    logic [31:0] taken = (patterns[p] & 32'hFFFF_00FF) | 32'h0000_0100;
+    u_apb.write_err(REG_HIT_LIMIT, taken, 4'hF, error);
+    if (error) fail($sformatf("PSLVERR writing HIT_LIMIT with 0x%08h", taken));
+    reg_expect(REG_HIT_LIMIT, taken, 32'h0000_FFFF, "HIT_LIMIT readback");
+  end
+  reg_write(REG_HIT_LIMIT, HIT_LIMIT_RESET);
+  limit_expect_refused(REG_HIT_LIMIT, 32'h0000_FF10, 4'hF, "HIT_LIMIT with MAINT_HIT 255 at the default set");
 
   // Writes that the register map ignores
   reg_write(REG_RAA_CFG, 32'h0123_0045);

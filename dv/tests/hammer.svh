@@ -111,10 +111,12 @@ task automatic hammer_run(hammer_plan_t plan, line_t aggressors[$]);
   start();
   if (plan.same_bank) set_refresh(1, 1, ref_postpone);
 
-  // Victim limit, window and post level
+  // Victim limit, window and post level. The short tREFI takes the short maintenance times,
+  // which keep it inside the commit limit, and the largest MAINT_HIT that the postponement
+  // limit accepts there.
   if (plan.straddle || !plan.low_limit) begin
-    timing_t timing = timing_active;
-    timing.refi = 16'(HAMMER_SHORT_REFI);
+    timing_t timing = limit_short_timing(HAMMER_SHORT_REFI);
+    limit_fit_hits(timing, ref_postpone, plan.same_bank, plan.name);
     commit_timing(timing);
   end
   if (plan.low_limit) begin

@@ -7,14 +7,9 @@ localparam int unsigned GUARD_BETWEEN_CYCLES = 3_000;
 localparam int unsigned GUARD_AFTER_CYCLES = 5_000;
 localparam int unsigned GUARD_POLL_CYCLES = 500;
 localparam int unsigned GUARD_END_MARGIN = 4;
-localparam int unsigned GUARD_REFI_ALL_BANK = 160;
-// The postponement bound needs POSTPONE intervals of tREFI to be longer than a blocked bank's
-// close plus one refresh. At POSTPONE 4 a close with reads and writes that alternate took
-// 416 nCK, so both modes run at 160 nCK.
-localparam int unsigned GUARD_REFI_SAME_BANK = 160;
-localparam int unsigned GUARD_RFC = 40;
-localparam int unsigned GUARD_RFCSB = 16;
-localparam int unsigned GUARD_MAINT = 40;
+// The guard lasts R refreshes, so these runs take the shortest tREFI that the programming
+// limits admit in both modes, at MAINT_HIT 0 and the short maintenance times
+localparam int unsigned GUARD_MAINT_HIT = 0;
 localparam int unsigned GUARD_MANY_ROWS = 8;
 localparam int unsigned GUARD_WINDOW_RESET = 6;
 
@@ -36,9 +31,11 @@ typedef enum int unsigned {
 // between that cycle and the first refresh of the new kind.
 //
 // A DRFM_CFG write that changes the effective WINDOW_LOG2 of a rank starts its guard again in
-// the cycle of the write. This includes the first write after a reset, which takes the window
-// from its reset value back to the one software runs with, often after several recovery
-// refreshes.
+// the cycle after the write's access phase, where the rank takes the new window. A refresh on
+// the pins in that cycle counts before the change and is not one of the guard's R refreshes,
+// and an ACT there is judged by the guard that was on before it. This includes the first write
+// after a reset, which takes the window from its reset value back to the one software runs
+// with, often after several recovery refreshes.
 bit              guard_monitor = 0;
 bit              guard_started    [RANKS];
 bit              guard_on         [RANKS];
@@ -59,6 +56,8 @@ int unsigned     guard_window_reg = GUARD_WINDOW_RESET;
 bit              guard_rank_same_bank[RANKS];
 bit              guard_rank_acted [RANKS];
 int unsigned     guard_window_starts = 0;
+bit              guard_window_due = 0;
+int unsigned     guard_window_value;
 
 function automatic int unsigned guard_period(bit same_bank);
   return same_bank ? HAMMER_ROW_PERIOD_SAME_BANK : HAMMER_ROW_PERIOD_ALL_BANK;
@@ -178,9 +177,16 @@ always @(posedge clk) begin
     if (rst_n !== 1'b1) foreach (guard_owes[r, b]) guard_owes[r][b] = 0;
     else if (phy_cmd0_valid === 1'b1) guard_slot0();
   end
+  if (guard_window_due) begin
+    guard_window_due = 0;
+    if (rst_n === 1'b1) begin
+      if (guard_monitor) guard_window_write(guard_window_value);
+      else guard_window_reg = guard_window_value;
+    end
+  end
   if (rst_n === 1'b1 && psel && penable && pready && pwrite && paddr == REG_DRFM_CFG && pstrb[0]) begin
-    if (guard_monitor) guard_window_write(pwdata[3:0]);
-    else guard_window_reg = pwdata[3:0];
+    guard_window_due = 1;
+    guard_window_value = pwdata[3:0];
   end
 end
 
@@ -214,19 +220,20 @@ task automatic guard_poll(string what = "");
 endtask
 
 function automatic timing_t guard_timing(int unsigned refi);
-  timing_t timing = TIMING_DEFAULT;
-  timing.rfc = 12'(GUARD_RFC);
-  timing.rfcsb = 12'(GUARD_RFCSB);
-  timing.rfm = 12'(GUARD_MAINT);
-  timing.drfm = 12'(GUARD_MAINT);
-  timing.refi = 16'(refi);
-  return timing;
+  return limit_short_timing(refi);
+endfunction
+
+function automatic int unsigned guard_least_refi();
+  timing_t timing = limit_short_timing(0);
+  return limit_max(limit_least_refi(timing, REF_CFG_POSTPONE_RESET, GUARD_MAINT_HIT, 0),
+                   limit_least_refi(timing, REF_CFG_POSTPONE_RESET, GUARD_MAINT_HIT, 1));
 endfunction
 
 // The post levels of these runs only fall with a change, so POST_LEVEL goes first
 task automatic guard_hammer_registers(int unsigned window_log2, int unsigned post_level);
   reg_write(REG_POST_LEVEL, post_level);
   reg_write(REG_DRFM_CFG, window_log2);
+  wait_cycles(2);
 endtask
 
 // A controller reset with the DRAM initialized. The DRAM model follows the controller's timing
@@ -306,7 +313,7 @@ task automatic test_hammer_restart(guard_case_e kind, string name);
                                 kind == GUARD_WINDOW_CHANGE_SAME_BANK);
   bit              same_after = (same_bank && kind != GUARD_MODE_CHANGE) ||
                                 kind == GUARD_MODE_TO_SAME_BANK;
-  int unsigned     refi = same_after ? GUARD_REFI_SAME_BANK : GUARD_REFI_ALL_BANK;
+  int unsigned     refi = guard_least_refi();
   int unsigned     window_log2 = same_bank ? 14 : 13;
   int unsigned     post_level;
   int unsigned     period_cycles;
@@ -336,6 +343,7 @@ task automatic test_hammer_restart(guard_case_e kind, string name);
   // Power-up, then the mode, window and post level before any ACT, which start no guard
   start();
   guard_monitor = 1;
+  set_maint_hit(GUARD_MAINT_HIT);
   commit_timing(guard_timing(refi));
   post_level = hammer_post_level(GUARD_VICTIM_LIMIT, same_bank, window_log2);
   if (same_bank) set_refresh(1, 1, ref_postpone);

@@ -2,7 +2,8 @@
 
 // Both ranks take row misses with RFM off, so the RAA counters climb at RAAIMT 1. RFM is then
 // set with a long tRFM, and the pending RFMs go ahead of the pending refreshes, so each rank
-// postpones up to its limit of 16. We reset the controller there. After the reset each rank
+// postpones up to its limit of 16. The long tRFM is the largest that the commit limit admits at
+// tREFI 2,000 nCK with the short tRFC and tRFCsb, and POSTPONE goes in before the commit. We reset the controller there. After the reset each rank
 // must show 16 owed (STATUS reads 15 for 15 or more) and pay 16 refreshes before its first ACT,
 // and the DRAM model checks the postponement bound across the reset. Software then restores a
 // short tRFM and RAAIMT 64, so the recovery RFMs are few and the first ACT comes soon. The
@@ -12,7 +13,6 @@ localparam int unsigned OWED_POSTPONE = 15;
 localparam int unsigned OWED_START = 16;
 localparam int unsigned OWED_READS_SATURATED = 15;
 localparam int unsigned OWED_REFI = 2000;
-localparam int unsigned OWED_SLOW_RFM = 2000;
 localparam int unsigned OWED_CLIMB_CYCLES = 20_000;
 localparam int unsigned OWED_WAIT_LIMIT = 80_000;
 localparam int unsigned OWED_AFTER_CYCLES = 30_000;
@@ -43,8 +43,8 @@ task automatic owed_feed(int unsigned cycles);
 endtask
 
 task automatic test_owed_refresh_reset(bit same_bank);
-  timing_t         slow = TIMING_DEFAULT;
-  timing_t         restored = TIMING_DEFAULT;
+  timing_t         slow = limit_short_timing(OWED_REFI);
+  timing_t         restored = limit_short_timing(OWED_REFI);
   logic     [31:0] ctrl;
   logic     [31:0] status;
   bit              reached = 0;
@@ -61,9 +61,8 @@ task automatic test_owed_refresh_reset(bit same_bank);
   longint unsigned reset_end = 0;
 
   watchdog_limit = 300_000;
-  slow.refi = 16'(OWED_REFI);
-  slow.rfm = 12'(OWED_SLOW_RFM);
-  restored.refi = 16'(OWED_REFI);
+  do slow.rfm += 12'd1; while (limit_commit_ok(slow));
+  slow.rfm -= 12'd1;
   foreach (paid[r]) begin
     paid[r] = 0;
     acted[r] = 0;
@@ -116,8 +115,9 @@ task automatic test_owed_refresh_reset(bit same_bank);
     begin
       owed_stop = 0;
       start();
-      commit_timing(slow);
       set_refresh(1, same_bank, OWED_POSTPONE);
+      $display("owed_refresh_reset: slow set %s", limit_text(slow, OWED_POSTPONE, maint_hit, same_bank));
+      commit_timing(slow);
       reg_write(REG_RAA_CFG, (OWED_RAAMMT << 16) | 1);
       reg_read(REG_CTRL, ctrl);
       ctrl[CTRL_RFM_ENABLE] = 1'b0;

@@ -152,11 +152,9 @@ task automatic bound_check_most(string name);
                    bound_status_text));
 endtask
 
-// Same-bank mode at tREFI2 under random reads and writes over both ranks. At POSTPONE 1 and 4
-// the default tREFI2 of 4,680 nCK lies inside the condition of the bound, since one interval is
-// longer than four closes of a set and four REFsb at the default set. At POSTPONE 0 no T_REFI
-// meets the condition as written (zero intervals), and the run checks the limit of one owed
-// refresh all the same.
+// Same-bank mode at tREFI2 under random reads and writes over both ranks. At POSTPONE 0 and 1
+// the default set at tREFI2 lies outside the postponement limit with the reset MAINT_HIT, so
+// MAINT_HIT goes first to the largest value that the limit accepts there.
 task automatic test_refresh_bound_samebank(int unsigned postpone, string name);
   timing_t         timing = TIMING_DEFAULT;
   traffic_t        traffic = bound_default_traffic();
@@ -176,6 +174,7 @@ task automatic test_refresh_bound_samebank(int unsigned postpone, string name);
   start();
   bound_reset_counts();
   bound_monitor = 1;
+  limit_fit_hits(timing, postpone, 1, name);
   set_refresh(1, 1, postpone);
   bound_wait_tick();
   commit_checked(timing, run);

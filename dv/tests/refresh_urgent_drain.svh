@@ -24,13 +24,15 @@ task automatic test_refresh_urgent_drain();
   start(0);
 
   // With POSTPONE 0 a refresh is urgent as soon as it is owed, so every tREFI
-  // tick that falls in a drain raises the urgent level there
+  // tick that falls in a drain raises the urgent level there. A shorter tREFI puts more ticks
+  // into the run, and the postponement limit takes MAINT_HIT 1 at tREFI2.
+  timing.refi = 16'(refi);
+  limit_fit_hits(timing, 0, 0, "refresh_urgent_drain");
   set_refresh(1, 0, 0);
   init_phy();
 
-  // A shorter tREFI puts more ticks into the run. The first interval after the swap is left
-  // out of the count below, because the tick that follows a swap is not placed by the rules.
-  timing.refi = 16'(refi);
+  // The first interval after the swap is left out of the count below, because the tick that
+  // follows a swap is not placed by the rules
   if (refi != TIMING_DEFAULT.refi) commit_timing(timing);
   begin_cycle = cycle;
 

@@ -13,8 +13,10 @@
 // wait behind them until a bank reaches RAAMMT and its RFM turns urgent.
 //
 // With RFM on at RAAIMT 1 the RFMs keep every count far below RAAMMT, so after the recovery the
-// counts climb once more with RFM off, and RFM is set again as soon as a bank is within RAAIMT
-// of RAAMMT. Only ACTs with RFM set count as reaching RAAMMT after the reset.
+// counts climb once more with RFM off. The RFMs of the highest set would bring it level with
+// the others, so every bank of the rank is filled to RAAIMT below RAAMMT, each read only while
+// its bank's count and its reads still waiting for an ACT stay below that level, and RFM is
+// set once every bank is there. Only ACTs with RFM set count as reaching RAAMMT after the reset.
 //
 // At RAAIMT 1 the recovery RFMs last about 1,000 tRFM, and they are urgent down to RAAMMT.
 // reset_raa therefore commits the short tRFM and tDRFM once they are over and sets
@@ -33,6 +35,44 @@ localparam int unsigned RESET_RAA_RFM_CYCLES = 20_000;
 localparam int unsigned RESET_RAA_RECOVERY = 60_000;
 
 bit reset_raa_stop = 0;
+int unsigned reset_raa_device[BANKS_PER_RANK];
+localparam int unsigned RESET_RAA_FILL_DEPTH = 24;
+
+// Row misses to every bank of the rank until each stands at level by the device count. A read
+// waits for an ACT of its bank, counted off from the pins, so no bank passes the level.
+task automatic reset_raa_fill(int unsigned rank, int unsigned level, int unsigned cycles,
+                              output bit filled);
+  int unsigned     waiting[BANKS_PER_RANK];
+  int unsigned     next = 0;
+  longint unsigned limit_cycle = cycle + cycles;
+  bit              stop = 0;
+  foreach (waiting[b]) waiting[b] = 0;
+  filled = 0;
+  fork
+    while (!stop) begin
+      @(posedge clk);
+      if (phy_cmd0_valid === 1'b1 && phy_cmd0_rank == rank && cmd_e'(phy_cmd0_cmd) == CMD_ACT &&
+          waiting[phy_cmd0_bank] != 0)
+        waiting[phy_cmd0_bank]--;
+    end
+    begin
+      while (!filled && cycle < limit_cycle) begin
+        int unsigned bank = next % BANKS_PER_RANK;
+        next++;
+        filled = 1;
+        foreach (reset_raa_device[b]) if (reset_raa_device[b] < level) filled = 0;
+        if (reset_raa_device[bank] + waiting[bank] < level &&
+            model.outstanding_reads() < RESET_RAA_FILL_DEPTH) begin
+          read_line(req_id(next % 4, next / 4), make_line(rank, bank, rand_below(65536), rand_below(128)));
+          waiting[bank]++;
+        end
+        if (next % BANKS_PER_RANK == 0) @(posedge clk);
+      end
+      wait_quiet(60_000);
+      stop = 1;
+    end
+  join
+endtask
 
 // A reset drops the reads in flight with the bench's requests, and their R beats never come.
 // feed_reads() counts reads in flight from issued reads and R beats, so the count is brought
@@ -139,6 +179,7 @@ task automatic test_reset_raa(bit commit_in_recovery);
                 over++;
               end
               device[bank]++;
+              reset_raa_device = device;
               if (device[bank] > top_before && !after) top_before = device[bank];
               if (device[bank] >= RESET_RAA_LEVEL && climbing) begin
                 level_seen = 1;
@@ -154,6 +195,7 @@ task automatic test_reset_raa(bit commit_in_recovery);
               for (int unsigned b = 0; b < BANKS_PER_RANK; b++)
               if (cmd == CMD_REFAB || b % BANKS_PER_GROUP == bank % BANKS_PER_GROUP)
                 device[b] = (device[b] > RESET_RAA_RAAIMT) ? device[b] - RESET_RAA_RAAIMT : 0;
+              reset_raa_device = device;
               if (after && first_cover_cycle == 0) first_cover_cycle = cycle;
               if (after && cmd == CMD_RFM) rfm_after++;
             end
@@ -225,27 +267,27 @@ task automatic test_reset_raa(bit commit_in_recovery);
       ctrl[CTRL_RFM_ENABLE] = 1'b0;
       reg_write(REG_CTRL, ctrl);
       resync_feed_counts();
-      reset_raa_stop = 0;
-      level_seen = 0;
-      fork
-        reset_raa_hammer(rank, RESET_RAA_AFTER_CYCLES);
-        begin
-          fork
-            wait (level_seen);
-            wait (reset_raa_stop);
-          join_any
-          if (level_seen) begin
-            reg_read(REG_CTRL, ctrl);
-            ctrl[CTRL_RFM_ENABLE] = 1'b1;
-            reg_write(REG_CTRL, ctrl);
-            climbing = 0;
-            $display("[%0d] reset_raa: a bank is at %0d after the reset, RFM_ENABLE set; %s", cycle,
-                     RESET_RAA_LEVEL, reset_raa_gaps(rank, device));
+      reset_raa_fill(rank, RESET_RAA_LEVEL, RESET_RAA_AFTER_CYCLES, level_seen);
+      resync_feed_counts();
+      if (level_seen) begin
+        reg_read(REG_CTRL, ctrl);
+        ctrl[CTRL_RFM_ENABLE] = 1'b1;
+        reg_write(REG_CTRL, ctrl);
+        climbing = 0;
+        $display("[%0d] reset_raa: every bank is at %0d after the reset, RFM_ENABLE set; %s", cycle,
+                 RESET_RAA_LEVEL, reset_raa_gaps(rank, device));
+        reset_raa_stop = 0;
+        fork
+          reset_raa_hammer(rank, RESET_RAA_RFM_CYCLES);
+          begin
             wait_cycles(RESET_RAA_RFM_CYCLES);
+            reset_raa_stop = 1;
           end
-          reset_raa_stop = 1;
-        end
-      join
+        join
+      end else begin
+        $display("[%0d] reset_raa: the banks did not all reach %0d after the reset; %s", cycle,
+                 RESET_RAA_LEVEL, reset_raa_gaps(rank, device));
+      end
       $display("[%0d] reset_raa: end of the RFM phase; %s", cycle, reset_raa_gaps(rank, device));
       wait_quiet(60_000);
       done = 1;
