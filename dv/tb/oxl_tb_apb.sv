@@ -119,12 +119,17 @@ module oxl_tb_apb
     pstrb = '0;
   end
 
+  // Requests go in and results come out at the falling edge, away from the driver's rising
+  // edge, so that a transfer starts and ends in the same cycle whatever order the simulator
+  // runs the caller and the driver in
   task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] addr,
                           input logic [31:0] data, input logic [3:0] strb,
                           output logic [31:0] read_data, output logic error);
-    int unsigned ticket = issued++;
+    int unsigned ticket;
+    @(negedge clk);
+    ticket = issued++;
     requests.push_back('{write, addr, data, strb});
-    while (completed <= ticket) @(posedge clk);
+    do @(negedge clk); while (completed <= ticket);
     read_data = result_data[ticket];
     error = result_error[ticket];
     result_data.delete(ticket);
