@@ -261,6 +261,8 @@ endtask
 // The hostile requester reads the aggressors in turn with up to 16 reads in flight, and three
 // other requesters send light random traffic. The run stops after max_cycles, or once the guard
 // of both ranks is over and GUARD_AFTER_CYCLES more have passed when until_over is set.
+// Every request is handed to the AXI master at the falling edge, so the master takes it at the
+// next rising edge and draws its own random numbers there, in either order of the processes.
 task automatic guard_traffic(line_t aggressors[$], int unsigned max_cycles, bit until_over);
   traffic_t        traffic = default_traffic();
   bit              stop = 0;
@@ -272,17 +274,17 @@ task automatic guard_traffic(line_t aggressors[$], int unsigned max_cycles, bit 
   fork
     begin
       while (!stop) begin
+        @(negedge clk);
         if (model.outstanding_reads_of(HOSTILE_REQUESTER) < 16 && u_axi.ar_backlog() < 8) begin
           read_line(HOSTILE_ID, aggressors[next%aggressors.size()]);
           next++;
-        end else begin
-          @(posedge clk);
         end
       end
     end
     begin
       while (!stop) begin
         throttle(traffic.backlog);
+        @(negedge clk);
         if (!stop) random_request(traffic);
         wait_cycles(rand_below(12));
       end
