@@ -289,16 +289,19 @@ function automatic string close_result(int unsigned refi);
                    bound_acts[1], bound_refab[0], bound_refab[1]);
 endfunction
 
-// Design review R104. The set of the review row lies outside the postponement limit, so its
-// COMMIT must be refused. We then run the nearest accepted set under hits to every bank of one
-// rank and bursts to the other. With keep_hits the set keeps MAINT_HIT 4 and POSTPONE 1 and
-// takes the smallest tREFI the limits admit. Without it, MAINT_HIT goes to 0 first and the
-// set keeps tREFI 700 nCK at the reset POSTPONE of 4.
+// Design review R104. The set of the review row lies outside the postponement limit. We run
+// the nearest accepted set under hits to every bank of one rank and bursts to the other. With
+// keep_hits the set keeps MAINT_HIT 4 and POSTPONE 1 and takes the smallest tREFI the limits
+// admit, and then the COMMIT of the review set and one a nCK below that tREFI must be refused.
+// Without it, MAINT_HIT goes to 0 first and the set keeps tREFI 700 nCK at the reset POSTPONE
+// of 4, and then a write of MAINT_HIT 4 and one of POSTPONE 1 must be refused. The refusals
+// come last, so a register block without the check still runs the traffic.
 task automatic test_refresh_bound_close(bit keep_hits, string name);
   timing_t     review = limit_short_timing(CLOSE_R104_REFI);
   timing_t     timing;
   int unsigned rank = rand_below(RANKS);
   int unsigned unused;
+  logic [31:0] hit_limit;
 
   start();
   set_refresh(1, 0, CLOSE_R104_POSTPONE);
@@ -306,13 +309,8 @@ task automatic test_refresh_bound_close(bit keep_hits, string name);
            limit_text(review, ref_postpone, maint_hit, 0), limits_ok(review, ref_postpone, maint_hit, 0));
   if (limits_ok(review, ref_postpone, maint_hit, 0))
     fail($sformatf("%s: bench fault, the review set lies inside the limits", name));
-  limit_commit_refused(review, {name, ": COMMIT of the review set"});
-
   if (keep_hits) begin
     timing = limit_short_timing(limit_least_refi(review, ref_postpone, maint_hit, 0));
-    timing.refi = timing.refi - 16'd1;
-    limit_commit_refused(timing, {name, ": COMMIT one nCK below the smallest tREFI"});
-    timing.refi = timing.refi + 16'd1;
   end else begin
     set_maint_hit(0);
     set_refresh(1, 0, REF_CFG_POSTPONE_RESET);
@@ -325,8 +323,8 @@ task automatic test_refresh_bound_close(bit keep_hits, string name);
   watchdog_limit = cycle + (CLOSE_INTERVALS + 10) * timing.refi / NCK_PER_CYCLE + 200_000;
 
   close_run(name, rank, 0, unused);
-  $display("RESULT %s: rank %0d with hits in every bank, %s, POSTPONE %0d, MAINT_HIT %0d, t_close + t_ref %0d nCK, %s",
-           name, rank, limit_text(timing, ref_postpone, maint_hit, 0), ref_postpone, maint_hit,
+  $display("RESULT %s: rank %0d with hits in every bank, %s, t_close + t_ref %0d nCK, %s",
+           name, rank, limit_text(timing, ref_postpone, maint_hit, 0),
            limit_t_close(timing, maint_hit) + limit_t_ref(timing, 0), close_result(timing.refi));
   bound_check_most(name);
   for (int unsigned r = 0; r < RANKS; r++)
@@ -334,10 +332,21 @@ task automatic test_refresh_bound_close(bit keep_hits, string name);
       fail($sformatf("%s: only %0d ACT to rank %0d, so the traffic missed its purpose", name, bound_acts[r], r));
   wait_host_idle();
   check_backdoor();
+
+  if (keep_hits) begin
+    limit_commit_refused(review, {name, ": COMMIT of the review set"});
+    timing.refi = timing.refi - 16'd1;
+    limit_commit_refused(timing, {name, ": COMMIT one nCK below the smallest tREFI"});
+  end else begin
+    reg_read(REG_HIT_LIMIT, hit_limit);
+    hit_limit[HIT_LIMIT_MAINT_HIT+:8] = 8'd4;
+    limit_expect_refused(REG_HIT_LIMIT, hit_limit, 4'hF, {name, ": MAINT_HIT 4 at tREFI 700 nCK"});
+    limit_expect_refused(REG_REF_CFG, CLOSE_R104_POSTPONE, 4'hF, {name, ": POSTPONE 1 at tREFI 700 nCK"});
+  end
 endtask
 
 // Design review R126. MAINT_HIT is the largest that the postponement limit accepts at POSTPONE 2,
-// one more is refused. One rank drains hits in every bank while the other keeps the column slot
+// and one more is refused at the end. One rank drains hits in every bank while the other keeps the column slot
 // busy, forward copies wait FWD_WAIT 1 and take bubbles, and write drains start and end as the
 // banks close.
 task automatic test_refresh_bound_bubbles();
@@ -360,9 +369,6 @@ task automatic test_refresh_bound_bubbles();
   commit_timing(timing);
   set_maint_hit(BUBBLE_HITS);
   set_refresh(1, 0, BUBBLE_POSTPONE);
-  reg_read(REG_HIT_LIMIT, hit_limit);
-  hit_limit[HIT_LIMIT_MAINT_HIT+:8] = 8'(BUBBLE_HITS + 1);
-  limit_expect_refused(REG_HIT_LIMIT, hit_limit, 4'hF, "refresh_bound_bubbles: MAINT_HIT one above the largest");
   reg_read(REG_HOST_CFG, host_cfg);
   host_cfg[31:24] = 8'(BUBBLE_FWD_WAIT);
   reg_write(REG_HOST_CFG, host_cfg);
@@ -383,6 +389,9 @@ task automatic test_refresh_bound_bubbles();
       fail($sformatf("only %0d ACT to rank %0d, so the traffic missed its purpose", bound_acts[r], r));
   wait_host_idle();
   check_backdoor();
+  reg_read(REG_HIT_LIMIT, hit_limit);
+  hit_limit[HIT_LIMIT_MAINT_HIT+:8] = 8'(BUBBLE_HITS + 1);
+  limit_expect_refused(REG_HIT_LIMIT, hit_limit, 4'hF, "refresh_bound_bubbles: MAINT_HIT one above the largest");
 endtask
 
 // Refused writes and the schedule. The same seeded traffic runs twice from a power-up reset,
