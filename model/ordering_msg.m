@@ -103,11 +103,6 @@ begin
   return strobe[0] & strobe[1];
 end;
 
-function untagged(line: line_t): boolean;
-begin
-  return burst_valid & line >= burst_next & line < burst_next + burst_left;
-end;
-
 -- Live slot that a new read or write of the line meets, or -1
 function match(line: line_t): -1..SLOTS-1;
 begin
@@ -139,10 +134,11 @@ begin
   return -1;
 end;
 
+-- Forwards hold a beat only while their slot is unissued
 function forward_pending(line: line_t): boolean;
 begin
   return exists s: slot_t do
-    slots[s].state != SLOT_FREE & slots[s].line = line & slots[s].fwd > 0
+    slots[s].state = SLOT_LIVE & slots[s].line = line & slots[s].fwd > 0
   end;
 end;
 
@@ -155,20 +151,14 @@ function eligible(s: slot_t): boolean;
 begin
   return slots[s].state = SLOT_LIVE & !slots[s].cancel
        & (slots[s].merge = MERGE_NONE | slots[s].merge = MERGE_OK)
-       & slots[s].fwd = 0 & war_clear(s);
+       & war_clear(s);
 end;
 
+-- A beat coalesces into a chosen WR's slot too, because the issue step
+-- takes every beat accepted before it
 function w_held(): boolean;
-var s: -1..SLOTS-1;
 begin
-  if forward_pending(w_line) then
-    return true;
-  end;
-  s := match(w_line);
-  if s >= 0 then
-    return locked[s];
-  end;
-  return free_slot() < 0;
+  return forward_pending(w_line) | match(w_line) < 0 & free_slot() < 0;
 end;
 
 function quiescent(): boolean;
@@ -213,10 +203,11 @@ begin
   reads[t].state := READ_FREE;
 end;
 
--- Cancel once the last forward has copied
+-- A slot marked for cancel takes no new forwards and is dropped once its
+-- last forward has copied
 procedure try_cancel(s: slot_t);
 begin
-  if slots[s].fwd = 0 & (slots[s].merge = MERGE_FAILED | slots[s].merge = MERGE_CLEAN) then
+  if slots[s].merge = MERGE_FAILED | slots[s].merge = MERGE_CLEAN then
     slots[s].cancel := true;
   end;
 end;
@@ -323,8 +314,6 @@ ruleset t: tag_t do
     slots[s].fwd := slots[s].fwd - 1;
     if slots[s].state = SLOT_WAIT_FWD & slots[s].fwd = 0 then
       free_slot_entry(s);
-    else
-      try_cancel(s);
     end;
   end;
 end;
@@ -399,10 +388,9 @@ begin
 end;
 
 -- A scrub request that meets a slot of its line is absorbed, because that
--- slot rewrites the whole line with a fresh codeword. Like a W beat, it
--- waits while its line is in the untagged range of a read burst.
+-- slot rewrites the whole line with a fresh codeword
 rule "scrub accept"
-  scrub_valid & !untagged(scrub_line)
+  scrub_valid
   & (match(scrub_line) >= 0 | forward_pending(scrub_line) | free_slot() >= 0)
 ==>
 var s: -1..SLOTS-1;
@@ -580,7 +568,7 @@ ruleset s: slot_t do
   end;
 
   rule "drop cancelled slot"
-    sched_wr[s] & !locked[s] & slots[s].cancel
+    sched_wr[s] & !locked[s] & slots[s].cancel & slots[s].fwd = 0
   ==>
   begin
     sched_wr[s] := false;

@@ -16,7 +16,7 @@ const
   OTHERS: 1;
   JUNK: 7;
   FWD_WAIT: 1;
-  COPY_BOUND: FWD_WAIT + 5 + 3 * (TAGS - 1);
+  COPY_BOUND: FWD_WAIT + 6 + 4 * (TAGS - 1);
 
 type
   line_t: 0..LINES-1;
@@ -30,7 +30,7 @@ type
   data_t: array [half_t] of value_t;
   strobe_t: array [half_t] of boolean;
 
-  slot_state_t: enum { SLOT_FREE, SLOT_LIVE, SLOT_WAIT_FWD };
+  slot_state_t: enum { SLOT_FREE, SLOT_LIVE, SLOT_ISSUED, SLOT_WAIT_FWD };
   merge_t: enum { MERGE_NONE, MERGE_QUEUED, MERGE_ISSUED, MERGE_OK, MERGE_CLEAN, MERGE_FAILED };
   read_state_t: enum { READ_FREE, READ_FWD, READ_HELD, READ_QUEUED, READ_ISSUED };
   resp_t: enum { B_NONE, B_WAIT, B_OKAY, B_SLVERR };
@@ -91,7 +91,6 @@ type
     beat_slot: slot_t;
     beat_strobe: strobe_t;
     beat_id: write_t;
-    beat_coalesce: boolean;
     elig: array [slot_t] of boolean;
     bubble_req: boolean;
     bubble_out: boolean;
@@ -100,6 +99,9 @@ type
     hold_poison: boolean;
     hold_data: data_t;
     hold_due: boolean;
+    fetch_valid: boolean;
+    fetch_slot: slot_t;
+    bubble_fetch: boolean;
 
     -- map to scheduler
     desc_rd: array [rtag_t] of boolean;
@@ -115,7 +117,8 @@ type
     drop_slot: slot_t;
     bubble: boolean;
 
-    -- decoder correction stage and decoder output
+    -- PHY read data, decoder correction stage and decoder output
+    phy: return_t;
     slow: return_t;
     ret: return_t;
 
@@ -151,11 +154,6 @@ begin
   return strobe[0] & strobe[1];
 end;
 
-function untagged(line: line_t): boolean;
-begin
-  return st.burst_valid & line >= st.burst_next & line < st.burst_next + st.burst_left;
-end;
-
 function is_write(c: cand_t): boolean;
 begin
   return c > RTAGS;
@@ -181,22 +179,34 @@ begin
   return r >= TAGS & r < OTHER;
 end;
 
--- A slot whose WR is on the broadcast is freed this cycle, so the compares
--- must not match it.
-function freeing(s: slot_t): boolean;
+-- The cycle in which the host sees a slot's WR on the broadcast is its
+-- cutoff. A beat compared then still coalesces, and a read tagged then goes
+-- to DRAM behind the WR.
+function cutoff(s: slot_t): boolean;
 begin
-  return is_write(st.broadcast) & slot_of(st.broadcast) = s & st.slots[s].fwd = 0;
+  return is_write(st.broadcast) & slot_of(st.broadcast) = s;
 end;
 
 function match(line: line_t): -1..SLOTS-1;
 begin
   for s: slot_t do
-    if st.slots[s].state = SLOT_LIVE & st.slots[s].line = line & !st.slots[s].cancel
-       & !freeing(s) then
+    if st.slots[s].state = SLOT_LIVE & st.slots[s].line = line & !st.slots[s].cancel then
       return s;
     end;
   end;
   return -1;
+end;
+
+function match_read(line: line_t): -1..SLOTS-1;
+var s: -1..SLOTS-1;
+begin
+  s := match(line);
+  if s >= 0 then
+    if cutoff(s) then
+      return -1;
+    end;
+  end;
+  return s;
 end;
 
 function free_slot(): -1..SLOTS-1;
@@ -219,60 +229,27 @@ begin
   return -1;
 end;
 
+-- Forwards hold a beat only while their slot is unissued
 function forward_pending(line: line_t): boolean;
 begin
   return exists s: slot_t do
-    st.slots[s].state != SLOT_FREE & st.slots[s].line = line & st.slots[s].fwd > 0
+    st.slots[s].state = SLOT_LIVE & st.slots[s].line = line & st.slots[s].fwd > 0
   end;
-end;
-
-function wr_finalist(s: slot_t): boolean;
-begin
-  return is_write(st.finalist) & slot_of(st.finalist) = s;
-end;
-
--- WR result cycle, the second cycle of the scheduler's lock
-function wr_result(s: slot_t): boolean;
-begin
-  return is_write(st.broadcast) & slot_of(st.broadcast) = s
-       | is_write(st.reject) & slot_of(st.reject) = s;
 end;
 
 function w_held(): boolean;
-var s: -1..SLOTS-1;
 begin
-  if forward_pending(HOT) then
-    return true;
-  end;
-  s := match(HOT);
-  if s >= 0 then
-    if wr_finalist(s) then
-      return true;
-    end;
-    return wr_result(s);
-  end;
-  return free_slot() < 0;
+  return forward_pending(HOT) | match(HOT) < 0 & free_slot() < 0;
 end;
 
--- Host eligibility, registered before the scheduler sees it
+-- Host eligibility, registered before the scheduler sees it. Neither a
+-- coalescing beat nor a forward count takes it back.
 function eligible(s: slot_t): boolean;
 begin
   return st.slots[s].state = SLOT_LIVE
        & !st.slots[s].cancel
        & (st.slots[s].merge = MERGE_NONE | st.slots[s].merge = MERGE_OK)
-       & st.slots[s].fwd = 0
-       & (forall t: tag_t do !st.slots[s].war[t] end)
-       & !(st.beat_valid & st.beat_slot = s);
-end;
-
-function inflight(s: slot_t): boolean;
-begin
-  return st.beat_valid & st.beat_coalesce & st.beat_slot = s;
-end;
-
-function wr_blocked(c: cand_t): boolean;
-begin
-  return is_write(c) & inflight(slot_of(c));
+       & (forall t: tag_t do !st.slots[s].war[t] end);
 end;
 
 function bubble_grant(): boolean;
@@ -327,6 +304,7 @@ end;
 function quiescent(): boolean;
 begin
   return !st.burst_valid & !st.w_valid & !st.beat_valid & !st.ret.valid & !st.slow.valid
+       & !st.phy.valid & !st.fetch_valid & !st.bubble_fetch
        & !st.drop_valid & !st.bubble_req & !st.bubble & !st.bubble_out & !st.hold_valid
        & st.finalist = 0 & st.broadcast = 0 & st.reject = 0
        & (forall s: slot_t do st.slots[s].state = SLOT_FREE end)
@@ -439,10 +417,11 @@ ruleset ar: 0..2; w_new: 0..3; split_go: boolean; env: 0..4 do
     & (w_new = 0 | !st.w_valid & st.writes_done < WRITES)
     & (!split_go | st.burst_valid & free_tag() >= 0
        & !(st.split_block & st.burst_next = HOT))
-    & (env != 1 | st.scrubs_done < SCRUBS & !untagged(HOT) & !(st.w_valid & !w_held() & !fill_now())
+    & (env != 1 | st.scrubs_done < SCRUBS & !(st.w_valid & !w_held() & !fill_now())
        & (match(HOT) >= 0 | forward_pending(HOT) | free_slot() >= 0))
     & (env != 2 | st.faults_done < FAULTS & !st.bad[HOT])
-    & (env != 3 | st.fills_done < FILLS & !st.ret.valid & !st.slow.valid & !is_read(st.broadcast)
+    & (env != 3 | st.fills_done < FILLS & !st.ret.valid & !st.slow.valid
+       & !(st.phy.valid & !st.phy.bubble & st.phy.tag != OTHER)
        & (st.w_valid | st.beat_valid))
     & (env != 4 | st.others_done < OTHERS & st.broadcast = 0 & !st.bubble
        & exists t: tag_t do st.reads[t].state = READ_FWD end)
@@ -464,17 +443,15 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
        | is_write(pick) & st.elig[slot_of(pick)] & st.slots[slot_of(pick)].queued
          & !st.slots[slot_of(pick)].locked & !busy(pick))
     & (issue = 0 | st.finalist != 0 & !bubble_grant())
-    & (issue = 0 | !wr_blocked(st.finalist))
     & (issue != 2 | is_read(st.finalist) & is_merge(tag_of(st.finalist))
        & st.slots[st.finalist - TAGS - 1].scrub)
     & (!fwd_go | exists t: tag_t do fwd_ready(t) end & rob_free())
-    & (!slow | (is_read(st.broadcast) | st.bubble | in_env = 4) & !st.slow.valid
-       & !st.broadcast_corrected)
+    & (!slow | st.phy.valid & !st.slow.valid & st.phy.status != ST_CORRECTED)
   ==>
   var n: state_t; s: -1..SLOTS-1; t: -1..TAGS-1; id: write_count_t; line: line_t;
-      status: status_t; w_accept: boolean; fetch: boolean; hit: -1..SLOTS-1;
+      status: status_t; w_accept: boolean; fetch: boolean; hit: -1..SLOTS-1; taken: -1..SLOTS-1;
       copied: boolean; rob_taken: boolean; ar: 0..2; w_new: 0..3; split_go: boolean;
-      scrub: boolean; fault: boolean; entry: return_t;
+      scrub: boolean; fault: boolean; entry: return_t; data: data_t;
   begin
     ar := in_ar;
     w_new := in_w;
@@ -490,6 +467,7 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
       n.fills_done := st.fills_done + 1;
     end;
     hit := -1;
+    taken := -1;
 
     -- W handshake and compare
     if !(st.beat_valid & fill_now()) then
@@ -497,7 +475,6 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
       undefine n.beat_slot;
       undefine n.beat_strobe;
       undefine n.beat_id;
-      n.beat_coalesce := false;
     end;
     if w_accept then
       n.writes_done := st.writes_done + 1;
@@ -531,6 +508,7 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
         end;
       else
         s := free_slot();
+        taken := s;
         allocate(n, s, st.w_strobe[0], st.w_strobe[1], false);
         n.bresp[id] := full(st.w_strobe) ? B_OKAY : B_WAIT;
       end;
@@ -539,7 +517,6 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
       n.beat_slot := s;
       n.beat_strobe := st.w_strobe;
       n.beat_id := id;
-      n.beat_coalesce := hit >= 0;
       n.w_valid := false;
       undefine n.w_strobe;
     end;
@@ -555,7 +532,8 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
     if scrub then
       n.scrubs_done := st.scrubs_done + 1;
       if match(HOT) < 0 & !forward_pending(HOT) then
-        allocate(n, free_slot(), false, false, true);
+        taken := free_slot();
+        allocate(n, taken, false, false, true);
       end;
     end;
 
@@ -578,7 +556,12 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
       n.reads[t].expect_old := st.golden[line];
       n.reads[t].expect_new := n.golden[line];
       n.reads[t].may_poison := st.burst_may_poison[line];
-      s := match(line);
+      -- The split stage sees a slot that a beat or a scrub takes in the
+      -- cycle of the tag
+      s := match_read(line);
+      if s < 0 & line = HOT then
+        s := taken;
+      end;
       if s >= 0 then
         n.reads[t].state := READ_FWD;
         n.reads[t].source := s;
@@ -628,8 +611,46 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
       end;
     end;
 
-    -- Issue broadcast from the previous cycle's finalist
+    -- WR broadcast, the cutoff of its slot
+    n.fetch_valid := false;
+    undefine n.fetch_slot;
+    if is_write(st.broadcast) then
+      s := slot_of(st.broadcast);
+      if st.slots[s].state != SLOT_LIVE | st.slots[s].cancel | !st.slots[s].locked then
+        error "WR broadcast for a slot that is not locked";
+      end;
+      n.slots[s].queued := false;
+      n.slots[s].locked := false;
+      n.slots[s].state := SLOT_ISSUED;
+      n.fetch_valid := true;
+      n.fetch_slot := s;
+    end;
+
+    -- WR data fetch in the cycle after the cutoff. The beat buffer's entry
+    -- for the slot is merged under its strobes, because merge fills can keep
+    -- a beat that coalesced up to the cutoff away from the RAM.
     fetch := false;
+    s := st.fetch_valid ? st.fetch_slot : -1;
+    if s >= 0 then
+      data := st.slots[s].ram;
+      if st.beat_valid & st.beat_slot = s then
+        for h: half_t do
+          if st.beat_strobe[h] then
+            data[h] := st.beat_id;
+          end;
+        end;
+      end;
+      for h: half_t do
+        assert data[h] != JUNK "WR carries unmerged bytes";
+      end;
+      fetch := true;
+      n.dram[st.slots[s].line] := data;
+      n.bad[st.slots[s].line] := false;
+      n.slots[s].state := SLOT_WAIT_FWD;
+    end;
+
+    -- Issue broadcast from the previous cycle's finalist. The DRAM takes
+    -- commands in order, so an RD reads the line after any earlier WR.
     undefine entry;
     entry.valid := false;
     entry.bubble := false;
@@ -650,7 +671,7 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
         n.slots[s].merge := MERGE_ISSUED;
         line := st.slots[s].line;
       end;
-      if st.bad[line] then
+      if n.bad[line] then
         status := ST_UNCORR;
       elsif st.broadcast_corrected then
         status := ST_CORRECTED;
@@ -660,7 +681,7 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
       entry.valid := true;
       entry.tag := tag_of(st.broadcast);
       entry.status := status;
-      entry.data := st.dram[line];
+      entry.data := n.dram[line];
     end;
 
     -- Read of another requester in a free column slot, which takes only the
@@ -673,14 +694,19 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
       entry.data := st.dram[0];
     end;
 
-    -- Bubble: an empty entry into the decoder, and the waiting copy reads
-    -- its line into the holding register at the free WR-fetch cycle
-    n.hold_due := false;
+    -- Bubble: an empty entry towards the decoder, and the free WR-fetch
+    -- cycle after it
+    n.bubble_fetch := st.bubble;
     if st.bubble then
       entry.valid := true;
       entry.bubble := true;
       entry.status := ST_CLEAN;
       n.bubble_req := false;
+    end;
+
+    -- The waiting copy reads its line into the holding register
+    n.hold_due := false;
+    if st.bubble_fetch then
       for x: tag_t do
         if !fetch & fwd_ready(x) then
           s := st.reads[x].source;
@@ -696,27 +722,8 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
         end;
       end;
     end;
-    decode(n, entry, slow);
-    if is_write(st.broadcast) then
-      s := slot_of(st.broadcast);
-      if st.slots[s].state != SLOT_LIVE | st.slots[s].cancel | !st.slots[s].locked then
-        error "WR broadcast for a slot that is not locked";
-      end;
-      assert !(st.beat_valid & st.beat_slot = s) "WR data fetch meets a beat write";
-      for h: half_t do
-        assert st.slots[s].ram[h] != JUNK "WR carries unmerged bytes";
-      end;
-      fetch := true;
-      n.slots[s].queued := false;
-      n.dram[st.slots[s].line] := st.slots[s].ram;
-      n.bad[st.slots[s].line] := false;
-      if st.slots[s].fwd = 0 then
-        clear_slot(n, s);
-      else
-        n.slots[s].state := SLOT_WAIT_FWD;
-        n.slots[s].locked := false;
-      end;
-    end;
+    decode(n, st.phy, slow);
+    n.phy := entry;
     if is_write(st.reject) then
       n.slots[slot_of(st.reject)].locked := false;
     end;
@@ -799,9 +806,6 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
       s := st.reads[t].source;
       complete_read(n, t, st.hold_poison, st.hold_data);
       n.slots[s].fwd := n.slots[s].fwd - 1;
-      if n.slots[s].state = SLOT_WAIT_FWD & n.slots[s].fwd = 0 then
-        clear_slot(n, s);
-      end;
       if !n.hold_due then
         n.hold_valid := false;
         undefine n.hold_tag;
@@ -828,9 +832,6 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
           assert !rob_taken "reorder-buffer write port taken twice";
           complete_read(n, x, st.slots[s].merge = MERGE_FAILED, st.slots[s].ram);
           n.slots[s].fwd := n.slots[s].fwd - 1;
-          if n.slots[s].state = SLOT_WAIT_FWD & n.slots[s].fwd = 0 then
-            clear_slot(n, s);
-          end;
           copied := true;
         end;
       end;
@@ -860,16 +861,27 @@ ruleset pick: cand_t; issue: 0..2; fwd_go: boolean; slow: boolean do
     end;
     n.drop_valid := false;
     undefine n.drop_slot;
+    -- A slot marked for cancel or drop takes no new forwards, and it is
+    -- dropped once its forward count is zero
     for x: slot_t do
-      if n.slots[x].state = SLOT_LIVE & n.slots[x].fwd = 0
+      if n.slots[x].state = SLOT_LIVE
          & (n.slots[x].merge = MERGE_FAILED | n.slots[x].merge = MERGE_CLEAN) then
         n.slots[x].cancel := true;
       end;
       if st.slots[x].state = SLOT_LIVE & st.slots[x].cancel & st.slots[x].queued
+         & st.slots[x].fwd = 0
          & !st.slots[x].locked & !n.drop_valid & !(st.drop_valid & st.drop_slot = x) then
         n.drop_valid := true;
         n.drop_slot := x;
         n.slots[x].queued := false;
+      end;
+    end;
+
+    -- Slot free once its WR has issued, its fetch has read it and its
+    -- forward count is zero
+    for x: slot_t do
+      if n.slots[x].state = SLOT_WAIT_FWD & n.slots[x].fwd = 0 then
+        clear_slot(n, x);
       end;
     end;
 
@@ -901,12 +913,15 @@ begin
   st.burst_left := 0;
   st.w_valid := false;
   st.beat_valid := false;
-  st.beat_coalesce := false;
   st.bubble_req := false;
   st.bubble := false;
   st.bubble_out := false;
   st.hold_valid := false;
   st.hold_due := false;
+  st.fetch_valid := false;
+  st.bubble_fetch := false;
+  st.phy.valid := false;
+  st.phy.bubble := false;
   st.slow.valid := false;
   st.slow.bubble := false;
   st.ret.valid := false;
