@@ -62,16 +62,6 @@ module oxl_tb_apb
 
   assign pprot = 3'd0;
 
-  // Writes to CTRL, COMMIT, REF_CFG and HIT_LIMIT wait for the programming-limit check
-  localparam int unsigned CHECK_WAITS = 16;
-
-  function automatic int unsigned waits_allowed(request_t request);
-    if (request.write && (request.addr == 12'h004 || request.addr == 12'h00C ||
-                          request.addr == 12'h030 || request.addr == 12'h04C))
-      return CHECK_WAITS;
-    return 0;
-  endfunction
-
   // Setup, access, then one idle cycle between transfers
   always @(posedge clk) begin
     case (state)
@@ -95,11 +85,6 @@ module oxl_tb_apb
           state <= APB_IDLE;
         end else begin
           waited++;
-          if (waited == waits_allowed(current) + 1) begin
-            wait_errors++;
-            wait_error_text = $sformatf("PREADY low for %0d cycles of the access phase at offset 0x%03h",
-                                        waited, current.addr);
-          end
           if (waited == expected_waits(current) + 1)
             wait_error($sformatf("PREADY low for more than %0d wait states at offset 0x%03h",
                                  expected_waits(current), current.addr));
