@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -24,6 +25,8 @@ def read_text(path):
         return Path(path).read_text()
     except OSError as err:
         raise ReportError(f"cannot read {path}: {err.strerror}") from err
+    except UnicodeDecodeError as err:
+        raise ReportError(f"{path} is not text") from err
 
 
 def to_float(text, where):
@@ -31,6 +34,8 @@ def to_float(text, where):
         value = float(text)
     except ValueError as err:
         raise ReportError(f"{where}: '{text}' is not a number") from err
+    if math.isnan(value):
+        raise ReportError(f"{where}: '{text}' is not a number")
     if abs(value) >= 1e20:
         raise ReportError(f"{where}: no constrained path (slack {text})")
     return value
@@ -48,9 +53,11 @@ def read_summary(path):
     complete = False
     for number, line in enumerate(read_text(path).splitlines(), 1):
         words = line.split()
+        if complete:
+            raise ReportError(f"{path}:{number}: '{line}' after end")
         if words == ["end"]:
             complete = True
-        elif len(words) == 2 and words[0] in SUMMARY_KEYS:
+        elif len(words) == 2 and words[0] in SUMMARY_KEYS and words[0] not in values:
             values[words[0]] = to_float(words[1], f"{path}:{number}")
         else:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
@@ -75,9 +82,11 @@ def read_drc(base, unit):
         metrics = json.loads(read_text(metrics_path))
     except json.JSONDecodeError as err:
         raise ReportError(f"{metrics_path}: {err}") from err
-    if DRC_METRIC not in metrics:
+    if not isinstance(metrics, dict) or DRC_METRIC not in metrics:
         raise ReportError(f"{metrics_path}: no {DRC_METRIC}")
-    count = int(metrics[DRC_METRIC])
+    count = metrics[DRC_METRIC]
+    if not isinstance(count, int) or count < 0:
+        raise ReportError(f"{metrics_path}: {DRC_METRIC} is '{count}'")
     report = base / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt"
     if report.is_file():
         listed = len(re.findall(r"^\s*violation type:", read_text(report), re.M))
@@ -101,8 +110,12 @@ def read_unit(folder, unit):
     result["gate"] = gate[-1] if gate else ""
     for corner in ("wc", "bc"):
         for check in ("setup", "hold"):
-            if not (signoff / f"{check}_{corner}.rpt").is_file():
-                raise ReportError(f"{signoff / f'{check}_{corner}.rpt'} is missing")
+            report = signoff / f"{check}_{corner}.rpt"
+            if not re.search(r"^\s*-?[\d.]+\s+slack \((MET|VIOLATED)\)", read_text(report), re.M):
+                raise ReportError(f"{report}: no timed path")
+    for key in ("instances", "signal_nets"):
+        if result[key] < 1:
+            raise ReportError(f"{signoff / 'summary.txt'}: {key} is {result[key]:.0f}")
     return result
 
 
@@ -112,6 +125,10 @@ def main():
     parser.add_argument("folder", help="folder of make pnr")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
+    repeated = sorted({unit for unit in args.units if args.units.count(unit) > 1})
+    if repeated:
+        print(f"pnr_report: units named twice: {' '.join(repeated)}", file=sys.stderr)
+        return 1
 
     problems = []
     try:
