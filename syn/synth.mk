@@ -12,7 +12,7 @@ SYN_UNIT_DIR := $(abspath $(BUILD)/syn_units)
 SYN_UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_UNIT_DIR)/$* OXL_TOP=$* NUM_CORES=1
 
-.PHONY: synth synth-units syn-sources $(addprefix synth-unit-,$(SYN_UNITS))
+.PHONY: synth synth-units syn-sources lib-arcs $(addprefix synth-unit-,$(SYN_UNITS))
 
 # Every run starts clean, so a stale report can never stand in for a new one.
 synth: syn-sources
@@ -48,3 +48,17 @@ syn-sources:
 	    *) echo "synth: $(RTL_F) entry '$$file' is not a source file"; exit 1 ;; \
 	  esac; \
 	done
+
+# Timing arcs of the WC and BC libraries, compared cell by cell, with the
+# warnings that OpenSTA gives while it reads them. The run target hides the
+# exit code of OpenSTA, so a run without its end line fails.
+LIB_ARCS_DIR := $(SYN_DIR)/lib_arcs
+lib-arcs: syn-sources
+	rm -rf $(LIB_ARCS_DIR)
+	mkdir -p $(LIB_ARCS_DIR)
+	OXL_LIB_ARCS=$(LIB_ARCS_DIR)/arcs.txt $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/lib_arcs.tcl \
+	  RUN_LOG_NAME_STEM=oxl_lib_arcs > $(LIB_ARCS_DIR)/read.log 2>&1
+	@tail -1 $(LIB_ARCS_DIR)/arcs.txt 2>/dev/null | grep -qx end \
+	  || { tail -20 $(LIB_ARCS_DIR)/read.log; echo "lib-arcs: the arc comparison did not finish"; exit 1; }
+	@grep -h "STA-1111" $(LIB_ARCS_DIR)/read.log | sort -u
+	@cat $(LIB_ARCS_DIR)/arcs.txt
