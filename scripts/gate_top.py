@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Put synthesized netlists in place of their RTL under the top-level testbench, and check reset."""
+"""Put synthesized netlists in place of their RTL under the top-level testbench."""
 
 import argparse
 import json
@@ -7,18 +7,6 @@ import re
 import subprocess
 import sys
 from pathlib import Path
-
-RESET_CYCLES = 16
-CHECK_CYCLES = 2000
-
-# Top outputs that carry data and no control; the write-data pipeline has no reset
-DATA_OUTPUTS = {"s_axi_rdata", "prdata", "phy_wr_data"}
-
-# AXI payload that the protocol reads only with its valid, so it is compared
-# only in cycles where that valid is set
-QUALIFIED = {"s_axi_bid": "s_axi_bvalid", "s_axi_bresp": "s_axi_bvalid",
-             "s_axi_rid": "s_axi_rvalid", "s_axi_rresp": "s_axi_rvalid",
-             "s_axi_rlast": "s_axi_rvalid"}
 
 
 def port_list_end(text, start):
@@ -74,62 +62,6 @@ def netlist_ports(netlist, unit):
     return names, renamed
 
 
-def top_ports(top_file):
-    """Flat ports of oxl_top as (direction, range, name), range as written in the RTL."""
-    text = Path(top_file).read_text()
-    ports = re.findall(r"^\s*(input|output)\s+logic\s*(\[[^\]]+\])?\s*(\w+)\s*,?\s*$", text, re.M)
-    if not ports:
-        sys.exit(f"gate_top: no ports found in {top_file}")
-    return ports
-
-
-def reset_bench(ports):
-    """Reset oxl_top and print every control output in each cycle after reset.
-
-    Inputs come from a fixed xorshift sequence and not from $urandom, so runs
-    with other random initial values see exactly the same stimulus.
-    """
-    names = {name for _, _, name in ports}
-    for needed in ("clk", "rst_n", "phy_init_done"):
-        if needed not in names:
-            sys.exit(f"gate_top: oxl_top has no {needed} port")
-    lines = ["// Reset check of oxl_top, written by scripts/gate_top.py", "module gate_reset_top;",
-             "  import oxl_pkg::*;", ""]
-    for _, width, name in ports:
-        lines.append(f"  logic {width} {name};" if width else f"  logic {name};")
-    lines += ["", "  oxl_top dut (.*);", "", "  logic [63:0] state = 64'h9E37_79B9_7F4A_7C15;", "",
-              "  function automatic logic [63:0] step(input logic [63:0] value);",
-              "    logic [63:0] next;", "    next = value ^ (value << 13);",
-              "    next = next ^ (next >> 7);", "    return next ^ (next << 17);", "  endfunction",
-              "", "  task automatic drive(input bit in_reset);"]
-    for direction, width, name in ports:
-        if direction != "input" or name in ("clk", "rst_n"):
-            continue
-        lines.append("    state = step(state);")
-        lines.append(f"    {name} = {{$bits({name}) / 64 + 1 {{state}}}};")
-    # After reset the buses stay idle and the PHY is initialized, so the
-    # controller runs its recovery
-    lines += ["    if (!in_reset) begin"]
-    for name in ("s_axi_awvalid", "s_axi_wvalid", "s_axi_arvalid", "psel", "penable",
-                 "phy_rd_valid"):
-        if name in names:
-            lines.append(f"      {name} = 1'b0;")
-    lines += ["      phy_init_done = 1'b1;", "    end", "  endtask", ""]
-    control = [name for direction, _, name in ports
-               if direction == "output" and name not in DATA_OUTPUTS]
-    fields = " ".join(f"{name}=%h" for name in control)
-    lines += ["  initial begin", "    clk = 1'b0;", "    rst_n = 1'b0;",
-              f"    for (int cycle = 0; cycle < {RESET_CYCLES}; cycle++) begin",
-              "      drive(1'b1);", "      #1 clk = 1'b1;", "      #1 clk = 1'b0;", "    end",
-              "    rst_n = 1'b1;",
-              f"    for (int cycle = 0; cycle < {CHECK_CYCLES}; cycle++) begin",
-              "      drive(1'b0);", "      #1 clk = 1'b1;", "      #1 clk = 1'b0;",
-              f"      $display(\"cycle %0d {fields}\", cycle, {', '.join(control)});", "    end",
-              f"    $display(\"reset check done, {len(control)} control outputs, "
-              f"{CHECK_CYCLES} cycles\");", "    $finish;", "  end", "", "endmodule", ""]
-    return "\n".join(lines)
-
-
 def prepare(args):
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -162,63 +94,9 @@ def prepare(args):
         if not set(bound) & set(args.units):
             checkers.append(checker)
     (out / "gate_top.f").write_text("\n".join(rtl + checkers + files) + "\n")
-    (out / "gate_reset_top.sv").write_text(reset_bench(top_ports("rtl/oxl_top.sv")))
-    (out / "gate_reset.f").write_text("\n".join(rtl + files + [str(out / "gate_reset_top.sv")])
-                                      + "\n")
     left_out = sorted(set(Path(args.checker_list).read_text().split()) - set(checkers))
     print(f"gate_top: {' '.join(args.units)} from their netlists, checkers left out: "
           f"{' '.join(left_out)}")
-    return 0
-
-
-def read_run(log):
-    cycles = {}
-    done = False
-    for line in Path(log).read_text().splitlines():
-        if line.startswith("cycle "):
-            fields = line.split()
-            cycles[int(fields[1])] = dict(field.split("=", 1) for field in fields[2:])
-        elif line.startswith("reset check done"):
-            done = True
-    if not done or len(cycles) != CHECK_CYCLES:
-        return None
-    return cycles
-
-
-def compare(args):
-    """An output that differs between runs from other initial values is not set by reset."""
-    runs = {}
-    for log in args.logs:
-        cycles = read_run(log)
-        if cycles is None:
-            print(f"FAIL: reset check: {log} did not finish")
-            return 1
-        runs[log] = cycles
-    first_log, first = next(iter(runs.items()))
-    unknown = {}
-    held = {}
-    for log, cycles in runs.items():
-        for cycle in range(CHECK_CYCLES):
-            for name, value in first[cycle].items():
-                if cycles[cycle].get(name) == value:
-                    continue
-                valid = QUALIFIED.get(name)
-                if valid and first[cycle][valid] == "0" and cycles[cycle][valid] == "0":
-                    held.setdefault(name, (cycle, log))
-                else:
-                    unknown.setdefault(name, (cycle, log))
-    outputs = len(first[0])
-    print(f"reset check: {outputs} control outputs of oxl_top, {CHECK_CYCLES} cycles after "
-          f"reset, {len(runs)} runs from other random initial values")
-    for name, (cycle, log) in sorted(held.items()):
-        print(f"  {name} differs from {first_log} in {log} while {QUALIFIED[name]} is low, "
-              f"first at cycle {cycle} (not counted)")
-    for name, (cycle, log) in sorted(unknown.items()):
-        print(f"  {name} differs from {first_log} in {log}, first at cycle {cycle}")
-    if unknown:
-        print("FAIL: reset check: control outputs of oxl_top depend on the state before reset")
-        return 1
-    print("PASS: reset check: every control output of oxl_top is set by reset")
     return 0
 
 
@@ -452,14 +330,12 @@ def flat(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="mode", required=True)
-    build = sub.add_parser("prepare", help="write the netlist wrappers, file lists and reset bench")
+    build = sub.add_parser("prepare", help="write the netlist wrappers and the file list")
     build.add_argument("--rtl-list", required=True, help="RTL file list")
     build.add_argument("--checker-list", required=True, help="bound checker file list")
     build.add_argument("--netlists", required=True, help="folder of make synth-unit-<unit>")
     build.add_argument("--out", required=True)
     build.add_argument("units", nargs="+")
-    check = sub.add_parser("compare", help="compare reset runs from other initial values")
-    check.add_argument("logs", nargs="+")
     whole = sub.add_parser("flat", help="check the ports of a flat netlist of the top and "
                            "write the testbench file list around it")
     whole.add_argument("--netlist", required=True)
@@ -471,9 +347,7 @@ def main():
     whole.add_argument("--tests", nargs="+", default=["smoke_rw"])
     whole.add_argument("--out", required=True)
     args = parser.parse_args()
-    if args.mode == "compare" and len(args.logs) < 2:
-        sys.exit("gate_top: compare needs at least two runs")
-    return {"prepare": prepare, "compare": compare, "flat": flat}[args.mode](args)
+    return {"prepare": prepare, "flat": flat}[args.mode](args)
 
 
 if __name__ == "__main__":

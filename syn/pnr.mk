@@ -69,18 +69,14 @@ $(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%: syn-sources
 # The full-size netlists of make synth-unit-<unit> take the place of their
 # RTL under the top-level testbench, and smoke_rw runs on the result. A
 # netlist older than any RTL source is made again first. Checkers bound to
-# those units look inside them, so they are left out of this build. Verilator
-# has no unknown value, so the reset check runs oxl_top with the same netlists
-# from four random initial states and fails on any control output that
-# differs between them after reset. The AXI B and R payload counts only in
-# cycles where its valid is set.
+# those units look inside them, so they are left out of this build. Reset
+# from unknown values is checked in Icarus on each unit netlist by make pnr
+# and on the whole controller by make gate-top-reset, so this target has no
+# reset run of its own.
 PNR_GATE_UNITS := oxl_map oxl_regs oxl_refresh oxl_scrub oxl_ecc
 PNR_GATE_DIR := $(abspath $(BUILD)/gate_top)
-PNR_GATE_SEEDS := 1 2 3 4
 PNR_GATE_NETLISTS := $(foreach unit,$(PNR_GATE_UNITS),$(SYN_UNIT_DIR)/$(unit)/results/asap7/$(unit)/base/1_2_yosys.v)
 PNR_COMB_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
-PNR_GATE_VERILATOR = verilator --binary --timing --assert -j $(JOBS) -Wno-fatal \
-  --x-initial unique --x-assign unique
 
 define pnr_gate_netlist
 $(SYN_UNIT_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v: $(filter %.sv %.v,$(shell cat $(RTL_F))) syn/config.mk
@@ -95,30 +91,19 @@ pnr-gate-top: $(PNR_GATE_NETLISTS)
 	python3 scripts/gate_top.py prepare --rtl-list $(RTL_F) --checker-list $(CHK_F) \
 	  --netlists $(SYN_UNIT_DIR) --out $(PNR_GATE_DIR)/src $(PNR_GATE_UNITS)
 	@start=$$(date +%s); \
-	$(PNR_GATE_VERILATOR) -f $(PNR_GATE_DIR)/src/gate_top.f $(PNR_COMB_MODELS) \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal --x-initial unique --x-assign unique \
+	  -f $(PNR_GATE_DIR)/src/gate_top.f $(PNR_COMB_MODELS) \
 	  syn/asap7_dff_model.v syn/fakeregfile_64x64_model.v -f $(TB_F) --top-module oxl_tb \
 	  -Mdir $(PNR_GATE_DIR)/obj -o ../Voxl_tb > $(PNR_GATE_DIR)/build.log 2>&1 \
 	  || { tail -40 $(PNR_GATE_DIR)/build.log; exit 1; }; \
 	echo "pnr-gate-top: testbench built in $$(( $$(date +%s) - start )) s"
-	@start=$$(date +%s); \
-	$(PNR_GATE_VERILATOR) -f $(PNR_GATE_DIR)/src/gate_reset.f $(PNR_COMB_MODELS) \
-	  syn/asap7_dff_model.v syn/fakeregfile_64x64_model.v --top-module gate_reset_top \
-	  -Mdir $(PNR_GATE_DIR)/reset_obj -o ../Vgate_reset > $(PNR_GATE_DIR)/reset_build.log 2>&1 \
-	  || { tail -40 $(PNR_GATE_DIR)/reset_build.log; exit 1; }; \
-	echo "pnr-gate-top: reset bench built in $$(( $$(date +%s) - start )) s"
 	@# A width mismatch at a netlist port would be cut or padded silently
 	@! grep -h "%Warning-WIDTH.*$(PNR_GATE_DIR)/src/oxl_" $(PNR_GATE_DIR)/build.log \
-	  $(PNR_GATE_DIR)/reset_build.log || { echo "pnr-gate-top: width mismatch at a netlist port"; exit 1; }
+	  || { echo "pnr-gate-top: width mismatch at a netlist port"; exit 1; }
 	echo "smoke_rw 1" > $(PNR_GATE_DIR)/tests.txt
 	python3 scripts/run_tests.py $(PNR_GATE_DIR)/Voxl_tb --list $(PNR_GATE_DIR)/tests.txt \
 	  --known dv/tests/known_issues.txt --logs $(PNR_GATE_DIR)/logs \
 	  --jobs 1 --results $(PNR_GATE_DIR)/results.txt
-	for seed in $(PNR_GATE_SEEDS); do \
-	  $(PNR_GATE_DIR)/Vgate_reset +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    > $(PNR_GATE_DIR)/reset.$$seed.log 2>&1 || exit 1; \
-	done
-	set -o pipefail; python3 scripts/gate_top.py compare \
-	  $(foreach seed,$(PNR_GATE_SEEDS),$(PNR_GATE_DIR)/reset.$(seed).log) | tee $(PNR_GATE_DIR)/reset.txt
 	python3 scripts/summary.py $(PNR_GATE_DIR)/results.txt
 	@grep -qx "pass smoke_rw.1" $(PNR_GATE_DIR)/results.txt \
 	  || { echo "pnr-gate-top: smoke_rw did not pass on the netlists"; exit 1; }
