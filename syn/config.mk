@@ -42,11 +42,25 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan (make pnr)
 #
 # oxl_map is a few hundred cells behind about 490 ports, so its die is sized
-# by the pin ring and not by the logic. Units with register-file macros get
-# more room for the macro halos and the channels between them.
+# by the pin ring and not by the logic.
 OXL_UTILIZATION_oxl_map = 2
-OXL_UTILIZATION_oxl_refresh = 35
 OXL_UTILIZATION ?= $(or $(OXL_UTILIZATION_$(OXL_TOP)),45)
+
+# The refresh unit's frequent-row table is ten register-file macros, whose
+# signal pins line one edge at every other M4 track. We place them ourselves
+# in two columns on the left and right core edges with their pins facing in,
+# cut the rows 5 um back from the pins, keep the I/O pins off those two edges
+# and spread the cells thinner than the platform's 0.60. The core is fixed at
+# 150 x 170 um so that five macros and their halos fit in each column.
+ifeq ($(OXL_TOP),oxl_refresh)
+export DIE_AREA = 0 0 154 174
+export CORE_AREA = 2 2 152 172
+export MACRO_PLACEMENT_TCL = $(OXL_ROOT)/syn/macro_columns.tcl
+export MACRO_ROWS_HALO_X = 5
+export PLACE_DENSITY = 0.40
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+else
 export CORE_UTILIZATION = $(OXL_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
