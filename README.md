@@ -230,9 +230,11 @@ routing. We then extract the routed wires with OpenRCX and time setup and
 hold at the slow (WC) and fast (BC) corners. The target fails on an
 unrouted net, a router DRC violation, a negative slack of either kind at
 either corner, a problem reported by `check_setup`, a stage that stops, a
-missing report or a figure it cannot parse.
+unit without its reports, a timing report without a timed path, or a line
+or figure that `scripts/pnr_report.py` cannot parse.
 
-Units under 40,000 cells are laid out whole. The scheduler and the timing
+Units under 40,000 cells are laid out whole, oxl_refresh included (see
+below). The scheduler and the timing
 unit are laid out at two ranks of two bank groups of two banks (8 banks
 instead of 64, `-G BANK_GROUPS_P=2 -G BANKS_PER_GROUP_P=2`), which keeps the
 same-group, other-group and other-rank rules in play. Their interface ports
@@ -257,7 +259,7 @@ a routed netlist race the flops in Icarus.
 | oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +922.7 ps | +457.1 ps | +1,045.5 ps | +472.7 ps | every output known |
 | oxl_regs | whole | 4,741 | 1,476 um2 | 0 | 0 | +237.1 ps | +91.0 ps | +468.3 ps | +45.6 ps | every output known |
 | oxl_scrub | whole | 13,472 | 3,830 um2 | 0 | 0 | +101.9 ps | +97.9 ps | +409.3 ps | +47.6 ps | every output known |
-| oxl_refresh | whole | 37,859 | stopped twice in detailed routing | | | | | | | every output known |
+| oxl_refresh | whole | 37,859 | not laid out with the macro placement below | | | | | | | every output known |
 | oxl_timing | 2 ranks of 2 groups of 2 banks | 24,617 | 7,069 um2 | 0 | 0 | +158.3 ps | +96.2 ps | +737.0 ps | +45.2 ps | every output known |
 | oxl_ecc_enc | the ECC encoder alone | 6,252 | 2,268 um2 | 0 | 0 | +695.7 ps | +100.4 ps | +937.0 ps | +49.6 ps | every output known |
 
@@ -270,26 +272,70 @@ decode flop and a few gates, and has not been laid out again. The timing unit's 
 (design review R98), so its row is of the earlier RTL. The encoder was laid
 out alone because that tree still split the ECC unit, and the next part, an
 ECC decoder lane, was stopped before it finished to free the machine for the
-CI run. The layout of
-oxl_refresh was stopped in the first iteration of detailed routing, where
-it held 11 GB, because the machine's other builds ran out of memory. A
-second attempt (`make pnr-unit-oxl_refresh PNR_CORES=4` on a copy of the
-tree at the start of this round) ended the first pass of detailed routing
-with 10,216 violations and had 5,565 left at 60% of the second, 42 minutes
-into detailed routing and at 13.4 GB, when it was stopped so that it would
-not hold the machine through the CI run. Its
-reset run is on that tree's refresh RTL, and the reset run of this tree's
-synthesized refresh unit (`make synth-unit-oxl_refresh`, then
-`scripts/gate_reset.py` with the arguments of the reset step) leaves every
-output known on seed 1. oxl_sched, oxl_ecc and oxl_host have not been laid
-out whole.
+CI run. The reset run of oxl_refresh is on an earlier refresh RTL, and the
+reset run of this tree's synthesized refresh unit (`make
+synth-unit-oxl_refresh`, then `scripts/gate_reset.py` with the arguments of
+the reset step) leaves every output known on seed 1. oxl_sched, oxl_ecc and
+oxl_host have not been laid out whole.
 
-The platform's fast-corner library of simple cells is a later release than
-its slow-corner one, and OpenSTA warns that some XOR, XNOR and half-adder
-arcs of the two do not match (STA-1111). We checked one of them by hand on
-the routed oxl_map. Its XOR2x2 A to Y arcs are timed from the fast library
-at BC (18.2 ps against 38.2 ps at WC), but the other cells named in the
-warning have not been checked.
+`make pnr` lays out the refresh unit whole and places its macros with a
+script. Its frequent-row table is 64 words of 596 bits, which the RAM
+wrapper tiles into ten `fakeregfile_64x64` macros. Every macro has its 208
+signal pins on one edge, at every other M4 track. Left to the flow's macro
+placer at 35% utilization, the unit did not finish detailed routing in two
+attempts. In the second (`make pnr-unit-oxl_refresh PNR_CORES=4`), the
+first pass ended with 10,216 violations, and 5,565 were left at 60% of the
+second pass, 42 minutes into detailed routing and at 13.4 GB. The timing
+unit at 24,617 cells and no macros routes clean at 45%, so we take the
+macro pins to be the likely cause.
+
+`syn/macro_columns.tcl` (the flow's `MACRO_PLACEMENT_TCL` for this unit)
+now places tiles 0 to 4 in a column on the left core edge, mirrored so that
+their pins face right, and tiles 5 to 9 on the right core edge with their
+pins facing left. No macro's pins face another macro, and the wires from
+the pins run straight into the core. `syn/config.mk` gives the unit a fixed
+core of 150 x 170 um, cuts the standard-cell rows 5 um back from the pin
+edges (`MACRO_ROWS_HALO_X`) so the pins have room to fan out, keeps the I/O
+pins off the left and right edges, and lowers `PLACE_DENSITY` from the
+platform's 0.60 to 0.40. The script fails the floorplan if the macros do
+not fit. We checked it in OpenROAD on a stand-in netlist of the ten macros
+in this core. The macros landed where intended, locked, and the rows start
+5 um from the pin edges. The whole unit has not been laid out this way yet.
+The next layout starts with `make pnr-unit-oxl_refresh PNR_CORES=4`.
+
+We did not reduce the bank count instead. oxl_refresh takes `RANKS_P`,
+`BANK_GROUPS_P` and `BANKS_PER_GROUP_P`, and at two ranks of two bank
+groups of two banks its table is 8 words of 596 bits (4,768 bits). That is
+still above the flow's 4,096-bit memory limit, and the wrapper tiles by
+width, so the same ten macros remain with most of their words unused. The
+logic would shrink while the pin problem stayed, and the full unit, at
+37,859 cells, is under the 40,000 cells that allow a whole layout. Note that
+the columns stretch the table's word across the core, about 130 um from one
+column to the other. The unit met setup by +169.5 ps before placement, and
+that margin must cover these wires.
+
+The platform's fast-corner library of simple cells (`SIMPLE_RVT_FF`, dated
+April 2025) is a later release than its slow-corner one (`SIMPLE_RVT_SS`,
+November 2020), and OpenSTA warns while reading them (STA-1111). `make
+lib-arcs` reads both corners as the flow does, lists the warnings and
+compares the timing arcs of every cell in the two corners. It compared 202
+cells and found seven that differ, exactly the seven of the warnings:
+HAxp5, XNOR2xp5, XNOR2x1, XNOR2x2, XOR2xp5, XOR2x1 and XOR2x2. Their pins
+and functions are the same in both libraries. The slow library gives each
+input-to-output arc of these cells (A and B to Y, or to SN for the half
+adder) as two conditional arcs, one positive unate and one negative unate
+(for example A to Y when B is low, and when B is high). The fast library
+has the same two and adds a third, unconditional non-unate arc. OpenSTA
+times a netlist with the cells of the slow library and finds each corner's
+arcs by matching, so at BC it uses the fast library's two conditional arcs
+and drops the unconditional one, which is what the warning says. We read
+the tables of the fast library by hand, and every value of an
+unconditional arc lies between the values of its two conditional arcs, so
+dropping it cannot make a BC setup or hold slack better than the library
+would. The BC figures above therefore stand. This has not yet been checked
+path by path on a routed unit other than oxl_map, where the XOR2x2 A to Y
+arcs were timed from the fast library at BC (18.2 ps against 38.2 ps at
+WC). That check waits for the layouts to end.
 
 
 ### Frequent-row table sizing
