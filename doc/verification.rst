@@ -1200,30 +1200,19 @@ scheduler and timing unit in RTL. It runs smoke_rw on seed 1. The checkers
 bound into the replaced units are left out. A netlist older than any RTL
 source is synthesized again first.
 
-Verilator has no unknown value, so the reset check is made by comparison.
-A second build runs oxl_top alone, with the same netlists, from four random
-initial states (``+verilator+rand+reset+2`` with seeds 1 to 4). It holds
-reset for 16 cycles with the same pseudo-random inputs in every run, then
-keeps the AXI and APB buses idle with ``phy_init_done`` high for 2,000
-cycles, in which the controller runs its recovery (64 PREs and 12 REFabs in
-that time). Every top output except read data, APB read data and PHY write
-data must then be equal in all four runs in every cycle. The B and R
-channel IDs, responses and RLAST are compared only while their valid is
-set. A flop that reset does not reach differs between two runs with
-probability one half, so the check is a sample and not a proof, and it is
-weaker than a run from unknown values in Icarus, which cannot read the RTL
-of the other units.
+This target has no reset check of its own. ``make pnr`` resets each unit
+netlist from unknown values in Icarus, and ``make gate-top-reset`` does the
+same for the whole controller, which is stronger than comparing Verilator
+runs from other random initial states.
 
-The steps of the target were run by hand on this tree with the netlists
-above (oxl_map 253 cells, oxl_regs 4,741, oxl_refresh 39,043, oxl_scrub
-13,472 and oxl_ecc 50,161), and smoke_rw passed with 44 R beats and 33 B
-responses checked. In the reset check, ``s_axi_rid`` and ``s_axi_rresp``
-differ between the runs while RVALID is low, so the host leaves them
-unreset, and every other output was equal. The testbench build took
-1,664 seconds and the reset build 824 seconds with ``JOBS=2`` on a loaded
-machine. ``make pnr-gate-top`` itself has not passed, because its
-testbench build was killed for lack of memory while layouts ran on the
-same machine.
+The steps of the target were run by hand with the netlists above (oxl_map
+253 cells, oxl_regs 4,741, oxl_refresh 39,043, oxl_scrub 13,472 and oxl_ecc
+50,161), on a refresh RTL older than the present one, and smoke_rw passed
+with 44 R beats and 33 B responses checked. The testbench build took 1,664
+seconds with ``JOBS=2`` on a loaded machine. The five syntheses come on top
+of that, and their time was not recorded, so the estimate of under an hour
+for the whole target on an idle machine is not a measurement. ``make
+pnr-gate-top`` has not yet been run as one target.
 
 Whole-controller netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~
