@@ -86,6 +86,11 @@ $(foreach unit,$(PNR_GATE_UNITS),$(eval $(call pnr_gate_netlist,$(unit))))
 
 .PHONY: pnr-gate-top
 pnr-gate-top: $(PNR_GATE_NETLISTS)
+	@# A netlist made with OXL_PARAMS keeps the full port widths, so only its size file tells
+	@for unit in $(PNR_GATE_UNITS); do \
+	  grep -qx "full size" $(SYN_UNIT_DIR)/$$unit/size.txt 2>/dev/null \
+	    || { echo "pnr-gate-top: no full-size netlist of $$unit, make synth-unit-$$unit without OXL_PARAMS"; exit 1; }; \
+	done
 	rm -rf $(PNR_GATE_DIR)
 	mkdir -p $(PNR_GATE_DIR)
 	python3 scripts/gate_top.py prepare --rtl-list $(RTL_F) --checker-list $(CHK_F) \

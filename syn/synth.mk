@@ -33,6 +33,7 @@ synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
 $(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%: syn-sources
 	rm -rf $(SYN_UNIT_DIR)/$*
 	mkdir -p $(SYN_UNIT_DIR)/$*/timing
+	echo "$(or $(strip $(OXL_PARAMS)),full size)" > $(SYN_UNIT_DIR)/$*/size.txt
 	$(SYN_UNIT_FLOW) synth > $(SYN_UNIT_DIR)/$*/flow.log 2>&1 \
 	  && OXL_TIMING_DIR=$(SYN_UNIT_DIR)/$*/timing $(SYN_UNIT_FLOW) run \
 	    RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=oxl_sta >> $(SYN_UNIT_DIR)/$*/flow.log 2>&1 \
