@@ -1198,7 +1198,9 @@ oxl_ecc in place of their RTL under the top-level testbench, with the
 ASAP7 cell models, our flop and register-file models, and the host,
 scheduler and timing unit in RTL. It runs smoke_rw on seed 1. The checkers
 bound into the replaced units are left out. A netlist older than any RTL
-source is synthesized again first.
+source is synthesized again first, and a netlist synthesized with
+``OXL_PARAMS`` stops the target, because its ports keep their full width
+and nothing else would show the smaller size.
 
 This target has no reset check of its own. ``make pnr`` resets each unit
 netlist from unknown values in Icarus, and ``make gate-top-reset`` does the
