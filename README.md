@@ -328,9 +328,10 @@ adder) as two conditional arcs, one positive unate and one negative unate
 has the same two and adds a third, unconditional non-unate arc. OpenSTA
 times a netlist with the cells of the slow library and finds each corner's
 arcs by matching, so at BC it uses the fast library's two conditional arcs
-and drops the unconditional one, which is what the warning says. We read
-the tables of the fast library by hand, and every value of an
-unconditional arc lies between the values of its two conditional arcs, so
+and drops the unconditional one, which is what the warning says. We also
+compared the delay and slew tables of the fast library outside the flow,
+and every value of an unconditional arc lies between the values of its two
+conditional arcs, so
 dropping it cannot make a BC setup or hold slack better than the library
 would. The BC figures above therefore stand. This has not yet been checked
 path by path on a routed unit other than oxl_map, where the XOR2x2 A to Y
