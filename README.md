@@ -298,18 +298,24 @@ core of 150 x 170 um, cuts the standard-cell rows 5 um back from the pin
 edges (`MACRO_ROWS_HALO_X`) so the pins have room to fan out, keeps the I/O
 pins off the left and right edges, and lowers `PLACE_DENSITY` from the
 platform's 0.60 to 0.40. The script fails the floorplan if the macros do
-not fit. We checked it in OpenROAD on a stand-in netlist of the ten macros
-in this core. The macros landed where intended, locked, and the rows start
-5 um from the pin edges. The whole unit has not been laid out this way yet.
-The next layout starts with `make pnr-unit-oxl_refresh PNR_CORES=4`.
+not fit. We ran the flow's floorplan step with this setup on the unit
+synthesized at the reduced size below, which has the same ten macros and
+the same ports. Every macro was placed and locked where intended, the
+flow's macro placer found no unfixed macro and skipped, the rows start 5 um
+from the pin edges, and the tap cells and the power grid went in. The
+whole unit has not been laid out this way yet. The next layout starts with
+`make pnr-unit-oxl_refresh PNR_CORES=4`.
 
 We did not reduce the bank count instead. oxl_refresh takes `RANKS_P`,
 `BANK_GROUPS_P` and `BANKS_PER_GROUP_P`, and at two ranks of two bank
 groups of two banks its table is 8 words of 596 bits (4,768 bits). That is
 still above the flow's 4,096-bit memory limit, and the wrapper tiles by
-width, so the same ten macros remain with most of their words unused. The
-logic would shrink while the pin problem stayed, and the full unit, at
-37,859 cells, is under the 40,000 cells that allow a whole layout. Note that
+width, so the same ten macros remain with most of their words unused. At
+that size `make synth-unit-oxl_refresh OXL_PARAMS='-G BANK_GROUPS_P=2 -G
+BANKS_PER_GROUP_P=2'` gives 18,033 cells, 10 macros and a worst WC slack
+of +157.7 ps before placement. The logic would halve while the pin problem
+stayed, and the full unit, at 37,859 cells, is under the 40,000 cells that
+allow a whole layout. Note that
 the columns stretch the table's word across the core, about 130 um from one
 column to the other. The unit met setup by +169.5 ps before placement, and
 that margin must cover these wires.
