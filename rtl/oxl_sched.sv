@@ -361,41 +361,9 @@ module oxl_sched
 
   assign cand.fin = fin;
 
-  // Write locks
-  cand_t [ RANKS_P-1:0] col_fin_last;
-  logic  [WQ_DEPTH-1:0] locked;
-  logic  [WQ_DEPTH-1:0] wr_fin;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      col_fin_last <= '0;
-    end else begin
-      for (int r = 0; r < RANKS_P; r++) col_fin_last[r] <= fin[r][FIN_COL];
-    end
-  end
-
-  // A slot stays locked while its WR is a finalist and through the cycle of
-  // its result, so the host holds W beats until the issue or reject is seen.
-  always_comb begin
-    wr_fin = '0;
-    locked = '0;
-    for (int r = 0; r < RANKS_P; r++) begin
-      if (fin[r][FIN_COL].valid && fin[r][FIN_COL].cmd == CMD_WR) begin
-        wr_fin[fin[r][FIN_COL].tag[WQ_IDX_W-1:0]] = 1'b1;
-      end
-      if (col_fin_last[r].valid && col_fin_last[r].cmd == CMD_WR) begin
-        locked[col_fin_last[r].tag[WQ_IDX_W-1:0]] = 1'b1;
-      end
-    end
-    locked |= wr_fin;
-  end
-
-  assign wq.locked = locked;
-  assign wq.wr_fin = wr_fin;
-
   // Cancelled heads
   // A slot is marked for cancel only before it has ever been eligible, so
-  // its WR is never in the tree and the drop needs no lock.
+  // its WR is never in the tree when it is dropped.
   logic [NUM_BANKS-1:0] drop_want;
   logic [NUM_BANKS-1:0] drop_pick;
   logic [ WQ_IDX_W-1:0] drop_slot;

@@ -38,7 +38,6 @@ module oxl_sched_chk
 
     input logic [ WQ_DEPTH-1:0] eligible,
     input logic [ WQ_DEPTH-1:0] cancel,
-    input logic [ WQ_DEPTH-1:0] locked,
     input logic                 drop_valid,
     input logic [ WQ_IDX_W-1:0] drop_slot,
     input logic [NUM_BANKS-1:0] drop_bank,
@@ -358,30 +357,23 @@ module oxl_sched_chk
     end
   end
 
-  // Write slot eligibility and locks
+  // Write slot eligibility
   // A WR finalist comes from the candidate formed two cycles before, from
   // the eligibility register of the cycle before that.
   localparam int unsigned WR_SAMPLE_AGE = 4;
 
   logic [WQ_DEPTH-1:0] seen_eligible;
-  logic [WQ_DEPTH-1:0] locked_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_eligible <= '0;
-      locked_last <= '0;
     end else begin
-      locked_last <= locked;
       for (int s = 0; s < WQ_DEPTH; s++) begin
         if (!queued[int'(WQ_TAG_BASE)+s]) seen_eligible[s] <= 1'b0;
         else if (eligible[s] && !cancel[s]) seen_eligible[s] <= 1'b1;
       end
     end
   end
-
-  a_drop_unlocked :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> !locked_last[drop_slot])
-  else $error("slot %0d dropped while its WR was a finalist", drop_slot);
 
   for (genvar s = 0; s < WQ_DEPTH; s++) begin : g_slot
     a_wr_sampled_eligible :
@@ -392,24 +384,12 @@ module oxl_sched_chk
     ))
     else $error("WR of slot %0d presented without an eligible sample", s);
 
-    // The drop takes no lock, because a slot is only cancelled before its
-    // write has ever been eligible in the scheduler
+    // A slot is only cancelled before its write has ever been eligible in
+    // the scheduler, so a dropped slot has no WR in the tree
     a_cancel_never_eligible :
     assert property (@(posedge clk) disable iff (!rst_n)
         cancel[s] && queued[int'(WQ_TAG_BASE)+s] |-> !seen_eligible[s])
     else $error("slot %0d marked for cancel after it was eligible", s);
-
-    a_wr_locked :
-    assert property (@(posedge clk) disable iff (!rst_n) fin_has_wr(
-        fin, WQ_IDX_W'(s)
-    ) |-> locked[s]);
-
-    a_wr_issue_locked :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ##1 slot[1].valid && slot[1].cmd == CMD_WR && slot[1].tag == WQ_TAG_BASE + TAG_W'(s) |->
-        locked[s] && $past(
-        locked[s]
-    ));
   end
 
   function automatic logic fin_has_wr(input cand_t [RANKS_P-1:0][FIN_PER_RANK-1:0] finalists,
@@ -855,7 +835,6 @@ bind oxl_sched oxl_sched_chk #(
     .rejected     (cand.rejected),
     .eligible     (wq.eligible),
     .cancel       (wq.cancel),
-    .locked       (locked),
     .drop_valid   (drop_valid_q),
     .drop_slot    (drop_slot_q),
     .drop_bank    (drop_bank_q),
