@@ -277,8 +277,10 @@ phase 3 leaves only phases 1 to 3 of the next cycle.
 Within the rules, the choice of command and phase is free, and tests must
 not depend on it. We place each command at its earliest legal phase. When a
 row and a column command share a cycle, the column slot normally chooses
-first. It takes its best finalist at the earliest phase that still leaves
-the row command a phase, and the row command takes the earliest one left.
+first. It takes its best finalist, and the row slot takes its best finalist
+that can share the cycle with it. The column command then goes at its
+earliest phase that still leaves the row command one, and the row command
+at the earliest phase left.
 
 At a set whose activation bound lies below the data-bus ceiling, which is
 when 4 x RANKS x (4 + tRANK) < max(tFAW, 4 x tRRD_S), ACT slots are the
