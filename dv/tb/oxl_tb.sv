@@ -475,10 +475,22 @@ module oxl_tb;
   // the shortest reset allowed
   int unsigned reset_on_wr_count = 0;
 
+  // A test may move the first low edge later and shorten the reset to the minimum
+  int unsigned reset_on_wr_after = 1;
+  int unsigned reset_on_wr_cycles = WRDATA_DELAY + 2;
+  int unsigned reset_on_wr_wait = 0;
+
   always @(posedge clk) begin
     if (reset_on_wr_count != 0) begin
       reset_on_wr_count--;
       if (reset_on_wr_count == 0) reset_on_wr_hold <= 1'b0;
+    end
+    if (reset_on_wr_wait != 0) begin
+      reset_on_wr_wait--;
+      if (reset_on_wr_wait == 0) begin
+        reset_on_wr_hold <= 1'b1;
+        reset_on_wr_count = reset_on_wr_cycles;
+      end
     end
     if (rst_n) begin
       log_slot(phy_cmd0_valid, phy_cmd0_cmd, phy_cmd0_rank, phy_cmd0_bank, phy_cmd0_row,
@@ -488,8 +500,12 @@ module oxl_tb;
       if (reset_on_wr_armed && phy_cmd1_valid && phy_cmd1_cmd == CMD_WR &&
           phy_cmd1_rank == reset_on_wr_loc.rank && phy_cmd1_bank == reset_on_wr_loc.bank &&
           phy_cmd1_col == reset_on_wr_loc.col) begin
-        reset_on_wr_hold <= 1'b1;
-        reset_on_wr_count = WRDATA_DELAY + 2;
+        if (reset_on_wr_after > 1) begin
+          reset_on_wr_wait = reset_on_wr_after - 1;
+        end else begin
+          reset_on_wr_hold <= 1'b1;
+          reset_on_wr_count = reset_on_wr_cycles;
+        end
         reset_on_wr_armed = 0;
         reset_on_wr_cycle = cycle;
       end
@@ -1058,6 +1074,14 @@ module oxl_tb;
   `include "wr_withdraw.svh"
   `include "reset_r_channel.svh"
 
+  // Write path at the WR cutoff
+  `include "wr_cutoff_sweep.svh"
+  `include "wr_beats_two_slots.svh"
+  `include "wr_eligible_sample.svh"
+  `include "wr_fill_hold.svh"
+  `include "wr_reset_data.svh"
+  `include "wr_poll_cancel.svh"
+
   // The tests are dispatched from four initial blocks, so Verilator turns each
   // group into a C++ function of its own and the compiler can take them in
   // parallel, instead of one function holding every test
@@ -1105,6 +1129,12 @@ module oxl_tb;
       "perf_target1_actbound": test_perf_target1_actbound(0);
       "perf_target1_actbound_refsb": test_perf_target1_actbound(1);
       "unloaded_read_budget": test_unloaded_read_budget();
+      "wr_cutoff_sweep": test_wr_cutoff_sweep();
+      "wr_beats_two_slots": test_wr_beats_two_slots();
+      "wr_eligible_sample": test_wr_eligible_sample();
+      "wr_fill_hold": test_wr_fill_hold();
+      "wr_reset_data": test_wr_reset_data();
+      "wr_poll_cancel": test_wr_poll_cancel();
       default: dispatch_missed++;
     endcase
     dispatch_done++;

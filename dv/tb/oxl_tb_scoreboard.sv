@@ -64,6 +64,16 @@ module oxl_tb_scoreboard
     foreach (ar_wait_max[r]) ar_wait_max[r] = 0;
   endfunction
 
+  // AR handshakes of one-line bursts, kept while ar_log is set
+  typedef struct {
+    line_t           line;
+    logic [7:0]      id;
+    longint unsigned cycle;
+  } ar_entry_t;
+
+  bit                                        ar_log = 0;
+  ar_entry_t                                 ar_entries         [$];
+
   // W beat holds. A beat is held in every cycle it is presented with WREADY low, so its hold
   // is the accept cycle less the cycle it was first presented. The log is kept while
   // w_hold_log is set.
@@ -162,6 +172,7 @@ module oxl_tb_scoreboard
         model.ar_accept(cycle, ar_start, arid, araddr, arlen, arsize, arburst);
         if (cycle - ar_start > ar_wait_max[model.requester(arid)])
           ar_wait_max[model.requester(arid)] = cycle - ar_start;
+        if (ar_log && arlen == 0) ar_entries.push_back('{araddr[34:6], arid, cycle});
         last_ar_cycle = cycle;
         ar_count++;
       end

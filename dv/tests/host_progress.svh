@@ -1,11 +1,17 @@
 // Writes into a buffer that is always being re-read, and a copy engine that holds R
 
 // The specification bounds a W beat's forward hold, at most (N + 2) x P + 2 cycles with
-// P = max(FWD_WAIT, RD_LATENCY + 8) + RD_LATENCY + 11, and states no limit on the time from a
-// write to its B response. Only requester 0 reads, so at most ROB_CAP reads forward (N). Each
-// beat's hold is checked against that bound, and the hand-over to B time is reported.
+// P = max(FWD_WAIT, RD_LATENCY + 8) + RD_LATENCY + 11. Only requester 0 reads, so at most
+// ROB_CAP reads forward (N). Each beat's hold is checked against that bound, and the hand-over
+// to B time is reported. A one-beat partial write gets BVALID within T_B = B + RD_LATENCY + 13
+// cycles of its W handshake, plus maintenance (Scheduling), with Q the reads queued in its
+// merge read's bank. We take Q from the RDs of the buffer's bank between the W handshake and
+// the B response, less the merge read, which can only overstate it. Writes with a refresh,
+// RFM or DRFM of the rank in that window or within tRFC before it are left out, because the
+// test does not work out M, and so are the host's request-port waits that T_B leaves out.
 task automatic test_reread_buffer_writes();
   line_t buffer = make_line(0, 9, 12000, 0);
+  dram_loc_t buffer_loc = line_to_loc(buffer);
   bit stop = 0;
   int unsigned bursts = 0;
   int unsigned fwd_wait;
@@ -16,6 +22,13 @@ task automatic test_reread_buffer_writes();
   longint unsigned worst_accept = 0;
   bit worst_partial = 0;
   logic [31:0] host_cfg;
+  longint unsigned partial_w[$];
+  longint unsigned partial_b[$];
+  longint unsigned maintenance[$];
+  longint unsigned t_b_worst = 0;
+  longint unsigned t_b_bound = 0;
+  int unsigned t_b_checked = 0;
+  int unsigned t_b_skipped = 0;
 
   watchdog_limit = 200_000;
   start();
@@ -29,6 +42,15 @@ task automatic test_reread_buffer_writes();
   u_sb.clear_w_holds();
 
   fork
+    // Maintenance commands of the buffer's rank
+    while (!stop) begin
+      @(posedge clk);
+      if (rst_n && phy_cmd0_valid && phy_cmd0_rank == 0 &&
+          (phy_cmd0_cmd == CMD_REFAB || phy_cmd0_cmd == CMD_REFSB || phy_cmd0_cmd == CMD_RFM ||
+           phy_cmd0_cmd == CMD_DRFM))
+        maintenance.push_back(cycle);
+    end
+
     // Requester 0 keeps two or more 4 KB reads of the buffer outstanding
     begin
       while (!stop) begin
@@ -58,6 +80,10 @@ task automatic test_reread_buffer_writes();
           worst_partial = (n % 4 == 3);
         end
         if (model.b_count == b_before) break;
+        if (n % 4 == 3) begin
+          partial_w.push_back(u_sb.last_w_cycle);
+          partial_b.push_back(u_sb.last_b_cycle);
+        end
         wait_cycles(rand_below(20));
       end
       stop = 1;
@@ -72,6 +98,37 @@ task automatic test_reread_buffer_writes();
                    u_sb.w_hold_max, hold_limit));
   if (worst > 4 * hold_limit)
     fail($sformatf("a write into the re-read buffer had no B response after %0d cycles", worst));
+
+  // T_B for each partial write
+  foreach (partial_w[i]) begin
+    longint unsigned w = partial_w[i];
+    longint unsigned b = partial_b[i];
+    longint unsigned from = (w > cycles_of(timing_active.rfc) + 20) ? w - cycles_of(timing_active.rfc) - 20 : 0;
+    longint unsigned bound;
+    int unsigned     rds = 0;
+    bit              busy = 0;
+    foreach (maintenance[k]) if (maintenance[k] >= from && maintenance[k] <= b) busy = 1;
+    if (busy) begin
+      t_b_skipped++;
+      continue;
+    end
+    foreach (u_mon.rd_cycles[line])
+    if (wr_in_bank(line, buffer_loc.rank, buffer_loc.bank))
+      foreach (u_mon.rd_cycles[line][k]) if (u_mon.rd_cycles[line][k] > w && u_mon.rd_cycles[line][k] < b) rds++;
+    wr_read_bound((rds > 0) ? rds - 1 : 0, bound);
+    bound += rd_latency + 13;
+    t_b_checked++;
+    if (b - w > t_b_worst) begin
+      t_b_worst = b - w;
+      t_b_bound = bound;
+    end
+    if (b - w > bound)
+      fail($sformatf("a partial write into the re-read buffer took BVALID %0d cycles after its W handshake, above T_B of %0d (Q at most %0d)",
+                     b - w, bound, (rds > 0) ? rds - 1 : 0));
+  end
+  $display("RESULT reread_buffer_writes: %0d partial writes checked against T_B, %0d left out for maintenance, longest W handshake to BVALID %0d cycles against T_B %0d",
+           t_b_checked, t_b_skipped, t_b_worst, t_b_bound);
+  if (t_b_checked == 0) fail("no partial write was checked against T_B");
   wait_quiet();
   wait_host_idle();
   check_backdoor();
