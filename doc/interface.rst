@@ -1276,45 +1276,47 @@ Ordering model
 --------------
 
 The host and the scheduler keep the ordering contract with a small protocol
-on tags: forward counts, merge states, WR locks, write-after-read bits and
-held W beats. We checked that protocol with two Murphi models before the host
-RTL was written. ``make model`` generates each checker with rumur, compiles it
-with ``-O2 -mcx16`` and explores every reachable state. It runs outside CI.
+on tags: forward counts, merge states, each slot's cutoff, write-after-read
+bits and held W beats. We check that protocol with two Murphi models.
+``make model`` generates each checker with rumur, compiles it with ``-O2
+-mcx16`` and explores every reachable state. It runs outside CI.
 
 The message model (``model/ordering_msg.m``) takes one event per step: AR
 accept, split (tag or forward), W accept or hold, scrub accept, forward copy,
-merge return, choose, issue, reject, read return, drop and free. Issue
-broadcasts reach the host in the step they happen, and read returns arrive
-later in RD order. A read line is ordered in its split step, and the split
-waits while a W beat to its line waits on a forward count. A message that arrives in a state that does not expect it
-is an error, for example a return for a tag with no RD issued or a WR
-broadcast for a slot that is not locked.
+merge return, choose, issue, reject, read return, drop and free. An issue
+reaches the host in the step it happens, and a WR takes its slot's data in
+that step, with every beat accepted before it. Read returns arrive later in
+RD order. A read line is ordered in its split step, and the split waits
+while a W beat to its line waits on a forward count. A message that arrives
+in a state that does not expect it is an error, for example a return for a
+tag with no RD issued or a WR broadcast for a slot that is not locked.
 
 The pipeline model (``model/ordering_pipe.m``) advances the host and the
 scheduler one controller cycle per step, with every boundary register
 between the units. Each cycle the inputs are chosen freely: an AR, a W beat,
 whether the splitter serves the burst, a scrub request, a DRAM fault or a
 merge fill of another line's slot, which column candidate is sampled,
-whether the finalist issues, whether a waiting forward copy gets the RAM
-ports, and whether a line entering the decoder goes through its correction
-stage. The other line's fill takes the write-queue write port for two
-cycles, as two merge returns in a row do. Its timing is below (cycle ``k``
-is the cycle of the first event in a row).
+whether the finalist issues or is rejected (which stands for every timing
+rule), whether a waiting forward copy gets the RAM ports, and whether a line
+entering the decoder goes through its correction stage. The other line's
+fill takes the write-queue write port for two cycles, as two merge returns
+in a row do. Its timing is below (cycle ``k`` is the cycle of the first
+event in a row).
 
 .. list-table::
    :header-rows: 1
 
    * - event
      - timing
-   * - W handshake, compare against every slot, hold decision, strobes
+   * - W handshake, compare against every unissued slot, hold decision,
+       strobes
      - ``k``
-   * - W beat RAM write
+   * - W beat RAM write from the one-entry beat buffer
      - ``k + 1``, later while a merge fill of any slot holds the write port
        (the W channel stalls meanwhile)
-   * - in-flight bit of the slot of a coalescing beat
-     - from ``k + 1`` until its RAM write
-   * - host eligibility register of the slot, cleared by that beat
-     - ``k + 1`` (from the compare) until the cycle after its RAM write
+   * - host eligibility register of a slot, cleared for one cycle by the
+       compare of a beat to it
+     - ``k + 1``
    * - AR handshake
      - ``k``
    * - splitter, one line per cycle, forward compare and ordering of the line
@@ -1323,40 +1325,40 @@ is the cycle of the first event in a row).
      - from ``k + 1``
    * - descriptor at the map output register, in the scheduler queue
      - one and two cycles after the request
-   * - WR sampled from the eligibility register, finalist, broadcast or
-       reject
+   * - WR sampled from the eligibility register, finalist, broadcast (the
+       slot's cutoff) or reject
      - ``k``, ``k + 1``, ``k + 2``
-   * - issue stage rejects a WR finalist whose slot's in-flight bit is set
-     - ``k + 1``
-   * - W beat whose compare finds the slot held (WR finalist bits, then the
-       lock of the result cycle)
-     - ``k + 1`` and ``k + 2``
-   * - WR data fetch, DRAM write, slot free
-     - ``k + 2``
-   * - RD sampled, finalist, broadcast (DRAM read), decoder output
-     - ``k``, ``k + 1``, ``k + 2``, and ``k + 3`` on the fast path or
-       ``k + 4`` through the correction stage
+   * - WR data fetch with the beat buffer merged under its strobes, DRAM
+       write
+     - ``k + 3``
+   * - slot free
+     - ``k + 3``, or the cycle of the last forward copy if that is later
+   * - RD sampled, finalist, broadcast (DRAM read), decoder input, decoder
+       output
+     - ``k`` to ``k + 3``, then ``k + 4`` on the fast path or ``k + 5``
+       through the correction stage
    * - forward copy without a bubble
      - any cycle after the slot's merge has resolved, when no WR fetch uses
        the write-queue read port, neither a decoded line nor a held copy
-       writes the reorder buffer and no beat to the slot is in flight
+       writes the reorder buffer and no beat to the slot is in the beat
+       buffer
    * - bubble request, grant, bubble broadcast
      - ``k``, ``k + 1`` and ``k + 2`` (``k`` is the cycle after the copy has
        waited ``FWD_WAIT`` cycles). The grant cycle issues no column command
+   * - copy into the holding register, empty entry into the decoder
+     - ``k + 3``, the bubble's WR-fetch cycle
+   * - copy into the reorder buffer
+     - ``k + 4`` or ``k + 5``, when the empty entry leaves the decoder
    * - next bubble request
      - from the cycle after the empty entry of the bubble before has left the
        decoder
-   * - copy into the holding register, empty entry into the decoder
-     - ``k + 2``, the bubble's WR-fetch cycle
-   * - copy into the reorder buffer
-     - ``k + 3`` or ``k + 4``, when the empty entry leaves the decoder
 
 A line goes through the correction stage when it is corrected, when an
 older line is still in that stage, or by free choice, which stands for a
-marked device. Lines leave the decoder in order, one per cycle. A compare in
-the cycle of a WR broadcast treats the slot as freed, so a read then goes to
-DRAM (its RD follows the WR) and a W beat takes a new slot. The read latency
-is cut to one cycle, because only the order of returns matters here.
+marked device. Lines leave the decoder in order, one per cycle. The read
+latency is cut to one cycle between the DRAM read and the decoder input,
+because only the order of returns matters here. The DRAM takes commands in
+order, so an RD reads the line after the data of every earlier WR.
 
 Both models check the properties below. A model passes only when the checker
 reports no error and has proved the liveness property for every state.
@@ -1379,27 +1381,28 @@ reports no error and has proved the liveness property for every state.
    * - unmerged bytes
      - no WR carries bytes that were neither written nor merged
    * - RAM ports
-     - in the pipeline model, no WR fetch, forward copy or copy into the
-       holding register reads a slot in the cycle a beat writes it
+     - in the pipeline model, no forward copy or copy into the holding
+       register reads a slot while a beat to it waits in the beat buffer,
+       the holding register takes one copy at a time, and the
+       reorder-buffer write port takes one line a cycle
    * - forward copy within its bound
      - in the pipeline model, a forward copy reaches the reorder buffer at
        most ``COPY_BOUND`` cycles after its slot's merge has resolved and
-       its slot has no beat in flight, counted per read tag
+       its slot has no beat in the beat buffer, counted per read tag
    * - drains
      - from every reachable state, a state with every queue, slot, tag and
        burst empty can be reached, so nothing hangs
 
-The pipeline model uses ``FWD_WAIT`` = 1. ``COPY_BOUND`` is 6 with one read
-tag and 9 with two. A copy's own bubble takes ``FWD_WAIT`` and then one cycle
-each for the grant, the bubble broadcast and the correction stage. One bubble
-is outstanding from its request until its empty entry has left the decoder,
-so a copy can also wait for an earlier bubble. With one tag that is a bubble
-that the read before asked for and then went without, which takes two more
-cycles to leave the decoder. With two tags the second copy can wait for the
-whole bubble of the first, five cycles from its request to the cycle in
-which its empty entry leaves the decoder. Both bounds are the smallest that
-pass. With 5 at one tag or 8 at two, the configuration with the other
-line's fills reports a copy past its bound.
+The pipeline model uses ``FWD_WAIT`` = 1. ``COPY_BOUND`` is 7 with one read
+tag and 11 with two. A copy's own bubble takes ``FWD_WAIT`` and then one
+cycle each for the grant, the bubble broadcast, the bubble's fetch cycle and
+the correction stage. One bubble is outstanding from its request until its
+empty entry has left the decoder, so a copy can also wait for an earlier
+bubble. With one tag that is a bubble that the read before asked for and
+then went without. With two tags the second copy can wait for the whole
+bubble of the first. Both bounds are the smallest that pass. With 6 at one
+tag the configuration with the other line's fills reports a copy past its
+bound, and with 10 at two tags both two-tag configurations do.
 
 Sizes and run times are given below, as measured by ``make model`` on a
 shared machine under load, with two checker threads. The times do not
@@ -1408,24 +1411,10 @@ goes to one line ``L``. A second line exists as the first line of a
 two-line read burst, and in the pipeline model as the owner of a slot whose
 merge fills take the write-queue write port for two cycles. That slot is
 reduced to its fills, which come at most once, in a cycle in which a W beat
-is presented or waits for its RAM write and no read returns in either of
-the two cycles. With the boundary registers, the decoder and the bubble,
-the pipeline model with the scrub request and the DRAM fault together ran
-past five minutes (more than 1,650,000 states in 285 s, stopped), and so
-did the configurations without the two-line burst (584,000 states) and
-with the other line's fills and the DRAM fault (720,000 states), both in
-their liveness proofs. It therefore runs in three configurations: without
-the DRAM fault, without the scrub request, and with the other line's fills
-and neither of the two. With two read tags, the configuration without the
-scrub request ran past five minutes too (more than 2,000,000 states,
-stopped in its liveness proof), and so did it without the two-line burst
-(1,450,000 states). The configuration with the other line's fills passed
-(870,414 states), but in up to 257 s on the loaded machine. The two-tag
-model therefore runs in the same three configurations without the two-line
-burst, and the two with the scrub request or the DRAM fault also leave out
-the read of another requester. The two-line burst takes both read lines, so
-with it there is no second read of ``L`` to forward. Every configuration
-has two write slots, two writes and two read lines.
+is presented or waits in the beat buffer and no read returns in either of
+the two cycles. Every configuration has two write slots, two writes and two
+read lines. The two-line burst takes both read lines, so with it there is no
+second read of ``L`` to forward.
 
 .. list-table::
    :header-rows: 1
@@ -1446,26 +1435,26 @@ has two write slots, two writes and two read lines.
      - none
      - yes
      - no
-     - 465,139
-     - 11 s
-   * - pipeline, ``FAULTS`` = 0
+     - 540,506
+     - 34 s
+   * - pipeline, ``FAULTS`` = 0, ``OTHERS`` = 0
      - 1
      - 1
      - 0
      - none
      - yes
-     - yes
-     - 685,366
-     - 120 s
-   * - pipeline, ``SCRUBS`` = 0
+     - no
+     - 588,265
+     - 289 s
+   * - pipeline, ``SCRUBS`` = 0, ``OTHERS`` = 0
      - 1
      - 0
      - 1
      - none
      - yes
-     - yes
-     - 535,794
-     - 85 s
+     - no
+     - 416,691
+     - 156 s
    * - pipeline, ``FILLS`` = 1
      - 1
      - 0
@@ -1473,36 +1462,41 @@ has two write slots, two writes and two read lines.
      - one, two cycles
      - yes
      - yes
-     - 261,784
-     - 51 s
-   * - pipeline, ``TAGS`` = 2, ``FILLS`` = 1, ``LONG_BURSTS`` = 0
+     - 563,707
+     - 225 s
+   * - pipeline, ``TAGS`` = 2, ``FILLS`` = 1, ``LONG_BURSTS`` = 0,
+       ``OTHERS`` = 0
      - 2
      - 0
      - 0
      - one, two cycles
      - no
-     - yes
-     - 613,505
-     - 193 s
-   * - pipeline, ``TAGS`` = 2, ``SCRUBS`` = 0, ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
+     - no
+     - 468,724
+     - 178 s
+   * - pipeline, ``TAGS`` = 2, ``SCRUBS`` = 0, ``FAULTS`` = 0,
+       ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
      - 2
      - 0
-     - 1
-     - none
-     - no
-     - no
-     - 828,625
-     - 227 s
-   * - pipeline, ``TAGS`` = 2, ``FAULTS`` = 0, ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
-     - 2
-     - 1
      - 0
      - none
      - no
      - no
-     - 833,677
-     - 199 s
+     - 197,515
+     - 75 s
 
+The configuration without the DRAM fault took 289 s of the 300 s that
+``make model`` allows a run, on a machine whose load average was about 20,
+so on a busier machine it can fail on time and must then be cut down
+further.
+
+The whole pipeline model runs past five minutes, so it is cut down. At one
+read tag, the configuration with the scrub request and the read of another
+requester but no DRAM fault ran past 300 s in its liveness proof, after more
+than 1,400,000 states, and the one with the DRAM fault and that read but no
+scrub did so after more than 1,000,000 states. At two read tags, the
+configuration with the scrub request ran past 300 s in its liveness proof
+after more than 1,250,000 states.
 The models leave out bursts longer than two lines, more than two writes or
 slots, writes to the second line, and the splitter's round-robin order and
 per-requester cap (the splitter may serve or wait in any cycle). They do not
@@ -1510,127 +1504,210 @@ check per-ID R order or B order. They have no bank mapping, page policy,
 timing rules, refresh or write-drain mode, so the scheduler may pick any
 queued candidate in any cycle. The pipeline model has at most two read
 tags, so a slot has at most two waiting forwards. At two tags it has no
-two-line burst, and the scrub request and the DRAM fault are never checked
-together with the read of another requester. It does not check the
-scrub request and the DRAM fault in one run, so a scrub merge that is
-uncorrectable is checked only in the message model. The decoder has one
-correction stage, so a line takes one of two latencies. The read-return
-FIFO's due cycles, stray and lost PHY valids, and the bubble counter are not
-modelled, and ``FWD_WAIT`` is fixed at 1. ECC is reduced to clean, corrected
-or uncorrectable per read, and an uncorrectable line stays so until a WR
-rewrites it. Reset and the timing commit are not modelled. The rule that the
-splitter tags no read of a line whose W beat waits on a forward count only
-bounds that wait, so with a bounded number of reads no property depends on
-it, and no weakened copy checks it. The pipeline model applies that rule one
-cycle after the hold, as the splitter does (see `Ordering contract`_). It
-makes the forward decision in the cycle of the tag, so it has no split
-stage, and its forward hold is the forward count alone. The message model
-has no cycles and applies the rule at the hold.
+two-line burst, no read of another requester, no scrub request and no DRAM
+fault. At one tag the scrub request and the DRAM fault are never checked
+together or with the read of another requester, so a scrub merge that is
+uncorrectable is checked only in the message model. The beat buffer has one
+entry, so a fetch merges at most one beat. The decoder has one correction
+stage, so a line takes one of two latencies. The read-return FIFO's due
+cycles, stray and lost PHY valids, and the bubble counter are not modelled,
+and ``FWD_WAIT`` is fixed at 1. ECC is reduced to clean, corrected or
+uncorrectable per read, and an uncorrectable line stays so until a WR
+rewrites it. Reset and the timing commit are not modelled, so the
+write-data path's behaviour across a reset is not checked here.
 
-Moving the order point to tag time removed the W hold for untagged burst
-lines, and the models then found one more case. A read of ``L`` tagged in
-the cycle a write takes a slot for ``L`` is not in that write's
-write-after-read compare, which is correct for that pair. A later write that
-coalesces into the slot must still take the compare, or the slot's WR can
-issue before the read's RD and the read returns the later write, which was
-ordered after its tag. Every accepted W beat therefore ORs its compare into
-the slot's write-after-read bits, coalescing or not. At the ports the read
-still returns a state of ``L`` inside its window, so the testbench cannot
-tell the two apart (``war_coalesce_same_cycle``). Only the pipeline model
-can show this, because in the message model a tag and a W accept are never
-in one step.
+Two rules only bound a wait, so with at most two reads no property depends
+on them and no weakened copy checks them. The splitter tags no read of a
+line whose W beat waits on a forward count, and a slot marked for cancel or
+drop takes no new forwards (which keeps a polled line from pinning the
+slot). The pipeline model applies the first rule one cycle after the hold,
+as the splitter does (see `Ordering contract`_). It makes the forward
+decision in the cycle of the tag, against the registered slots and a slot
+taken in that cycle, which stands for the split stage one cycle later, and
+its forward hold is the forward count alone. The message model has no
+cycles and applies the rule at the hold.
 
 Each rule is also checked for teeth. ``make model`` runs every weakened copy
 listed in ``model/weakened.txt`` (deliberate test bugs, applied to a copy in
 the build folder and never to the models) and passes only if the checker
-reports the expected error for each. The copies for the boundary rules are
-``pipe_issue_ignores_inflight`` (the issue stage takes a WR finalist whose
-slot's in-flight bit is set), ``pipe_w_ignores_finalist`` (the host
-coalesces a W beat into a slot whose WR is a finalist) and
-``pipe_no_bubble`` (the issue stage never grants a bubble, which breaks the
-copy's bound). The in-flight rule matters only when a merge fill delays the beat, so its
-copy runs in the configuration with the other line's fills, as do the
-forward copy's wait for a beat in flight (``pipe_forward_ignores_beat``) and
-the compare's clear of the eligibility register
-(``pipe_compare_keeps_eligible``, which the model catches as a WR that
-passes an older read of its line). The scrub request no longer needs to wait
-while its line is in the untagged range of a burst, because a read is now
-ordered at its tag, and the weakened copy that dropped that wait is no
-longer caught, so it was removed from the table.
+reports the expected error for each. Weakened copies run on one checker
+thread, so the counterexample, and the states explored until it was found,
+are the same in every run.
 
-The pipeline model also has one read of another requester, which can take
-an empty column slot while a forward waits. It passes through the decoder,
-with or without the correction stage, and takes the reorder-buffer write
-port, and the model checks that this port is never taken twice in a cycle.
-The weakened copy ``pipe_copy_fixed_offset`` writes the copy into the
-reorder buffer at the fixed read-return offset, instead of when the bubble's
-empty entry leaves the decoder. The model catches it (36,433 states): the
-other read takes the correction stage, the bubble follows it, and the copy
-meets it at the port. The other read enters at most once per run and only
-while a forward waits.
+.. list-table::
+   :header-rows: 1
 
-With two read tags (``TAGS`` = 2), two reads of ``L`` can forward from one
-slot and wait together, and each asks for its own bubble. Two rules of the
-copy path matter only then, and the model follows the RTL in both. One
-bubble is outstanding from its request until its empty entry has left the
-decoder, so the second copy asks for its bubble only after the first copy's
-empty entry has gone. A held copy writes the reorder buffer as its bubble's
-empty entry leaves the decoder, and a copy straight from the write queue
-waits in that cycle. Two weakened copies check these rules, and neither is
-caught with one tag. ``pipe_bubble_serves_two`` moves both waiting copies
-into the holding register at one bubble, so one of them is lost and passes
-its bound (376,750 states). ``pipe_copy_under_held_write`` lets a copy from
-the write queue take the reorder-buffer port in the cycle of a held copy,
-which the model reports as the port taken twice (58,620 states). At one tag
-both copies run to the end of the search without an error (261,784 states,
-as the unweakened model). Every other weakened copy of the pipeline model
-also runs at two tags (the names ending in ``_tags2``), and each is caught.
-The holding register never needs a second line in the model, because one
-bubble is outstanding and the read latency is one cycle. The RTL's two-line
-copy buffer also keeps a copy whose write waits behind a decoded line, which
-the model does not have, because its copy without a bubble reads the write
-queue and writes the reorder buffer in one cycle.
+   * - copy
+     - rule it breaks
+     - configuration
+     - error found
+     - states
+   * - ``msg_w_ignores_forwards``
+     - a W beat is held while reads forward from the unissued slot of its line
+     - message
+     - read returned data other than the last write
+     - 5,443
+   * - ``msg_forward_ignores_merge_status``
+     - a forwarded read takes the status of its slot's merge
+     - message
+     - read returned data other than the last write
+     - 9,588
+   * - ``msg_free_under_forward``
+     - a slot whose WR issues is freed only after its last forward copy
+     - message
+     - read returned data other than the last write
+     - 5,413
+   * - ``msg_coalesce_keeps_scrub``
+     - a coalescing beat makes a scrub slot an ordinary write
+     - message
+     - acknowledged write kept
+     - 5,847
+   * - ``msg_drop_full_slot``
+     - an uncorrectable merge of a slot whose strobes have become full is
+       ignored
+     - message
+     - acknowledged write kept
+     - 11,889
+   * - ``pipe_fetch_early``
+     - the WR data fetch comes in the cycle after the cutoff (the copy fetches
+       in the cutoff cycle, before the beat compared then is in the beat
+       buffer)
+     - ``FAULTS`` = 0, ``OTHERS`` = 0
+     - acknowledged write kept
+     - 48,150
+   * - ``pipe_fetch_skips_beats``
+     - the fetch merges a beat of its slot from the beat buffer
+     - ``FILLS`` = 1
+     - acknowledged write kept
+     - 78,628
+   * - ``pipe_free_before_last_copy``
+     - a slot is freed only once its forward count is zero
+     - ``FAULTS`` = 0, ``OTHERS`` = 0
+     - read returned data other than the last write
+     - 72,040
+   * - ``pipe_split_misses_taken``
+     - a read tagged in the cycle a W beat or a scrub takes a new slot
+       forwards from it
+     - ``FILLS`` = 1
+     - read returned data other than the last write
+     - 143,579
+   * - ``pipe_drop_full_slot``
+     - as in the message model
+     - ``SCRUBS`` = 0, ``OTHERS`` = 0
+     - acknowledged write kept
+     - 110,691
+   * - ``pipe_w_ignores_forwards``
+     - as in the message model
+     - ``FAULTS`` = 0, ``OTHERS`` = 0
+     - read returned data other than the last write
+     - 17,594
+   * - ``pipe_forward_ignores_beat``
+     - a forward copy waits for a beat of its slot in the beat buffer
+     - ``FILLS`` = 1
+     - forward copy meets a beat write
+     - 702
+   * - ``pipe_no_bubble``
+     - the issue stage grants a column bubble
+     - ``FAULTS`` = 0, ``OTHERS`` = 0
+     - forward copy within its bound
+     - 112,264
+   * - ``pipe_copy_fixed_offset``
+     - a held copy writes the reorder buffer when its bubble's empty entry
+       leaves the decoder, not at the fast-path offset
+     - ``FILLS`` = 1
+     - reorder-buffer write port taken twice
+     - 81,844
+   * - ``pipe_fetch_early_tags2``
+     - as ``pipe_fetch_early``
+     - ``TAGS`` = 2, ``SCRUBS`` = 0, ``FAULTS`` = 0, ``LONG_BURSTS`` = 0,
+       ``OTHERS`` = 0
+     - acknowledged write kept
+     - 19,124
+   * - ``pipe_fetch_skips_beats_tags2``
+     - as ``pipe_fetch_skips_beats``
+     - ``TAGS`` = 2, ``FILLS`` = 1, ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
+     - acknowledged write kept
+     - 51,491
+   * - ``pipe_free_before_last_copy_tags2``
+     - a slot with two forwards is not freed after the first copy
+     - ``TAGS`` = 2, ``SCRUBS`` = 0, ``FAULTS`` = 0, ``LONG_BURSTS`` = 0,
+       ``OTHERS`` = 0
+     - read returned data other than the last write
+     - 32,577
+   * - ``pipe_split_misses_taken_tags2``
+     - as ``pipe_split_misses_taken``
+     - ``TAGS`` = 2, ``FILLS`` = 1, ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
+     - read returned data other than the last write
+     - 181,770
+   * - ``pipe_w_ignores_forwards_tags2``
+     - as in the message model
+     - ``TAGS`` = 2, ``SCRUBS`` = 0, ``FAULTS`` = 0, ``LONG_BURSTS`` = 0,
+       ``OTHERS`` = 0
+     - read returned data other than the last write
+     - 5,009
+   * - ``pipe_forward_ignores_beat_tags2``
+     - as ``pipe_forward_ignores_beat``
+     - ``TAGS`` = 2, ``FILLS`` = 1, ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
+     - forward copy meets a beat write
+     - 399
+   * - ``pipe_no_bubble_tags2``
+     - as ``pipe_no_bubble``
+     - ``TAGS`` = 2, ``SCRUBS`` = 0, ``FAULTS`` = 0, ``LONG_BURSTS`` = 0,
+       ``OTHERS`` = 0
+     - forward copy within its bound
+     - 123,664
+   * - ``pipe_bubble_serves_two``
+     - one bubble moves one waiting copy into the holding register
+     - ``TAGS`` = 2, ``FILLS`` = 1, ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
+     - forward copy within its bound
+     - 297,509
+   * - ``pipe_copy_under_held_write``
+     - a copy from the write queue waits in the cycle a held copy writes the
+       reorder buffer
+     - ``TAGS`` = 2, ``FILLS`` = 1, ``LONG_BURSTS`` = 0, ``OTHERS`` = 0
+     - reorder-buffer write port taken twice
+     - 53,013
 
-The rank step passes over a WR whose slot's in-flight bit is set, so such a
-WR never beats another candidate. Before, it could become a finalist, and
-the issue stage then withdrew it. We checked the change by adding the rule
-to the pipeline model's candidate sample. Each of the six configurations we
-ran with it (the three at one tag, and at two tags the one with the other
-line's fills and the two-line burst and the two without the read of another
-requester) reached exactly the same states as without it, so no property
-changed, because the host's eligibility register already clears the slot of
-a beat in flight, by the compare in the beat's own cycle and by the
-eligibility term while the beat waits for the write port. The issue stage's
-reject is still needed, because a beat compared in the cycle of the sample
-sets the in-flight bit only in the issue cycle, and
-``pipe_issue_ignores_inflight`` was caught with the rule in place (35,821
-states). The model leaves the rule out all the same. Its sample and rank
-step are one cycle, so with the rule the rank step sees a beat compared in
-the cycle before the sample as still in flight, and the copy without the
-compare's clear of the eligibility register
-(``pipe_compare_keeps_eligible``) was no longer caught (263,010 states, no
-error). In the RTL the rank step comes two cycles after the bank candidate
-register, and by then such a beat has normally written its RAM and cleared
-its bit, so the rule cannot stand in for the compare's clear, and the RTL
-must keep the clear. For the same reason the model cannot show a W beat that
-is compared after the bank candidate register has sampled a WR of its slot
-and before that WR is a finalist. The model does not cover the arbitration's
-fairness, so the change's effect on the blacklist bound is not checked here.
+When the models were brought to the cutoff rule, the pipeline model found
+one more case, which is now a decision above. A read of ``L`` tagged in the
+cycle a partial write takes a new slot for ``L`` was queued for DRAM, and
+the slot's own write-after-read compare had not seen it. A second write to
+``L`` then coalesced after the slot's WR had been sampled, the WR carried
+both writes ahead of the read's RD, and the read returned the second write,
+which was ordered after its tag. The split stage compares in the cycle
+after the tag and sees the new slot, so the read forwards from it and the
+second write waits for its copy (``pipe_split_misses_taken``,
+``war_coalesce_same_cycle``).
 
-With the in-flight rule in the issue stage, the host's own eligibility term
-for a beat in flight is no longer needed in the model: its weakened copy
-(``pipe_eligible_beat_in_flight``) ran to the end of its search without an
-error (157,988 states) and was taken out of the table. The RTL keeps the
-term.
+Three rules of the pipeline model are not needed for its properties. Each
+was taken out alone, and the checker ran to the end of its search with no
+error:
 
-The copy in which a W beat is not held in the result cycle of its slot's WR
-(the second cycle of the lock, ``pipe_w_ignores_lock``) is not caught
-either (381,525 states, no error), and it was taken out of the table too. In the model a compare in the WR broadcast cycle treats a slot
-without waiting forwards as freed, a waiting forward holds the beat anyway,
-and after a reject the beat clears the slot's eligibility bit while the
-bank is still masked. The model's WR data fetch falls in the broadcast
-cycle, so it cannot show whether the later fetch of the RTL needs that
-cycle of the lock, and the RTL keeps it.
+.. list-table::
+   :header-rows: 1
+
+   * - rule taken out
+     - configuration
+     - states
+   * - the compare of a W beat clears its slot's eligibility register for
+       one cycle
+     - ``FILLS`` = 1
+     - 566,416
+   * - a coalescing W beat ORs its write-after-read compare into the slot
+     - ``FILLS`` = 1
+     - 563,707
+   * - a read tagged in a slot's cutoff cycle goes to DRAM (with the rule
+       taken out it forwards from the slot)
+     - ``FILLS`` = 1, and ``FAULTS`` = 0 with ``OTHERS`` = 0
+     - 576,253 and 567,107
+
+The first two became redundant with the split-stage rule, because a read of
+``L`` that is queued for DRAM always meets a newer slot of ``L`` at that
+slot's own compare, so no later beat finds a read that the slot has not
+recorded. A read that forwards in the cutoff cycle copies the slot with
+every beat up to the cutoff, and those beats are ordered no later than its
+tag. The models keep all three rules. A design can leave out any one of
+them, but leaving out two together has not been checked.
 
 Decisions
 ~~~~~~~~~
@@ -1645,12 +1722,28 @@ and the RTL must follow them.
      - rule
    * - a read meets a slot whose WR is chosen but not yet issued
      - it forwards from the slot. If the WR then issues while the forward
-       count is not zero, the slot leaves every compare at once but is freed
-       only when its last forward has copied
+       count is not zero, the slot leaves every compare after its cutoff but
+       is freed only when its last forward has copied
+   * - a read is tagged in the cycle in which a W beat or a scrub request of
+       its line takes a new slot
+     - it forwards from that slot. The split stage makes the forward
+       decision in the cycle after the tag and sees the new slot, so the
+       read is never queued for DRAM beside a slot whose write-after-read
+       compare missed it
+   * - a read is tagged in the cutoff cycle of a slot of its line
+     - it goes to DRAM, and its RD follows the WR. The model also passes
+       with the read forwarding from the slot instead (see the rules that
+       are not needed, above), so either choice keeps the contract
+   * - a slot is freed while a beat of it is still in the beat buffer
+     - the pipeline model allows it, because the fetch has merged the beat
+       and its late RAM write lands in a free slot or in bytes that a new
+       owner writes or merges over. A design that also waits for the beat
+       buffer is covered by the same run
    * - a read arrives while a scrub slot of its line waits for its merge
      - it forwards from the scrub slot and takes the merge's data and
        status, so it is poisoned if the merge is uncorrectable. A clean scrub
-       slot is cancelled after the copy
+       slot is marked for cancel when its merge lands and is dropped after
+       the copy
    * - a scrub request meets a live slot of its line
      - it is absorbed without a new slot, because that slot either rewrites
        the whole line with a fresh codeword or is dropped on an
@@ -1666,9 +1759,10 @@ and the RTL must follow them.
        line and serves the others (see the example under `Ordering
        contract`_), so no read of the line tagged after the first cycle of
        the hold joins the wait
-   * - a W beat or a read meets a cancelled slot
-     - a cancelled slot is left out of every compare. The W beat takes a new
-       slot, and the read goes to DRAM
+   * - a W beat or a read meets a slot marked for cancel or drop
+     - the slot is left out of every compare. A read goes to DRAM. A W beat
+       waits while reads still forward from the slot and then takes a new
+       slot
    * - the write-after-read compare
      - it looks at AXI reads whose RD has not issued, from the cycle after
        the read's tag, so reads that are not yet in the scheduler's pool are
@@ -1682,9 +1776,9 @@ and the RTL must follow them.
      - the fill wins and the beat waits a cycle, with WREADY low
    * - a W beat's compare and the slot's eligibility register in the same
        cycle
-     - the compare clears the slot's bit for the next cycle, so the tree does
-       not pick the WR from eligibility taken before the write-after-read
-       bits that the beat sets
+     - the compare clears the slot's bit for the next cycle. The model also
+       passes without the clear (see the rules that are not needed, above),
+       so a slot may instead stay eligible from the cycle it first becomes so
    * - the forward copy's wait for a bubble
      - it counts only cycles in which the copy could go (its slot's merge
        has resolved and no beat to the slot is in flight)
@@ -1759,29 +1853,30 @@ testbench turns each into a test of the same name. ``L`` is one line,
    * - ``wr_lock_coalesce``
      - full write to ``L`` whose WR is chosen in the cycle a partial write to
        ``A`` is presented
-     - the second write is held until the WR broadcast, then takes a new
-       slot, and ``L`` ends with the second write over the first
+     - the second write coalesces if it is compared up to the cycle of the
+       WR broadcast and takes a new slot otherwise, and ``L`` ends with the
+       second write over the first
    * - ``war_coalesce_same_cycle``
      - a read of ``L`` tagged in the cycle a partial write to ``A`` takes a
-       slot, then a write to ``B`` that coalesces before the read's RD
-     - the slot's WR waits for the read's RD, because the coalescing beat
-       takes the write-after-read compare too. The read returns the old data
-       or the first write. At the ports a read may return any state of ``L``
-       in its window, so the test checks only that
+       slot, then a write to ``B`` presented before the read returns
+     - the read forwards from the new slot, so the write to ``B`` waits for
+       its copy. The read returns the old data or the first write. At the
+       ports a read may return any state of ``L`` in its window, so the test
+       checks only that
    * - ``wr_fetch_delayed_beat``
      - full write to ``L`` whose WR is sampled in the cycle of (or the cycle
        after) the compare of a coalescing beat to ``L``, while merge fills of
        another line hold the write port for two cycles
-     - the WR data fetch comes after the beat's RAM write, and ``L`` holds
-       the second write over the first
+     - the WR data fetch merges the beat from the beat buffer, and ``L``
+       holds the second write over the first
    * - ``forward_fill_gap``
      - as ``wr_fetch_delayed_beat``, with a read of ``L`` tagged right after
        the coalescing beat, so that it forwards in the gap
      - the read returns the coalesced line with the new bytes
    * - ``forward_two_copies``
      - full write to ``L``, then two one-line reads of ``L`` that forward
-       from its slot while WR fetches and read returns keep both copies off
-       the ports until each has asked for a bubble
+       from its slot while read returns keep both copies off the
+       reorder-buffer port until each has asked for a bubble
      - both reads return the write, each copy takes its own bubble, and the
        second bubble is requested only after the first bubble's empty entry
        has left the decoder
@@ -1793,21 +1888,23 @@ testbench turns each into a test of the same name. ``L`` is one line,
 ``forward_two_copies`` and ``forward_copy_behind_held`` come from the two-tag
 weakened copies. A bubble cannot be told apart at the PHY from any other
 empty slot 1, so both tests read CNT_BUBBLE back to back while row-hit read
-bursts and a stream of full writes keep the RAM ports busy, and they place
-each bubble only to within one poll. With ``FWD_WAIT`` at 2 they run 96
-rounds of one full write to ``L`` and two one-line reads of ``L`` from two
-requesters, and the held variant also stops new read bursts at an offset
-swept over 48 cycles. A round of ``forward_two_copies`` reaches its timing
-when both reads forward, two bubbles are seen, each R beat comes at least
-``RD_LATENCY`` + 3 cycles after its own bubble, and the two R beats are at
-least ``RD_LATENCY`` apart. A round of ``forward_copy_behind_held`` reaches
-it when both reads forward and both R beats come within 4 cycles of each
-other and at least ``RD_LATENCY`` + 3 cycles after the first bubble. Each
-test fails when no round reaches its timing, and when two bubbles are seen
-closer than ``RD_LATENCY`` + 3 cycles less one poll period. On seed 1 no
-round of either test reaches its timing, because the RAM ports never keep
-the second copy off long enough for it to need a bubble of its own, so both
-are listed as known issues. Every read returned the write.
+bursts keep the reorder-buffer write port busy, and they place each bubble
+only to within one poll. They run with refresh off, a rank turnaround of 0
+and ``FWD_WAIT`` at 1. A second copy can wait in the copy buffer behind the
+held one, so only the decoded lines after the first bubble's empty entry
+keep it from the port, and a WR in a column slot would leave that port free
+one read latency later. The stream of full writes is therefore off unless
+the plusarg ``COPY_WRITES=1`` is given. The tests run 96 rounds of one full
+write to ``L`` and two one-line reads of ``L`` from two requesters, and the
+held variant also stops new read bursts at an offset swept over 48 cycles.
+A round of ``forward_two_copies`` reaches its timing when both reads
+forward, two bubbles are seen, each R beat comes at least ``RD_LATENCY`` + 3
+cycles after its own bubble, and the two R beats are at least
+``RD_LATENCY`` apart. A round of ``forward_copy_behind_held`` reaches it
+when both reads forward and both R beats come within 4 cycles of each other
+and at least ``RD_LATENCY`` + 3 cycles after the first bubble. Each test
+fails when no round reaches its timing, and when two bubbles are seen
+closer than ``RD_LATENCY`` + 3 cycles less one poll period.
 
 Bursts
 ------

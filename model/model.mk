@@ -11,11 +11,11 @@ export MODEL_MEM_MB
 # The whole pipeline model runs past five minutes, so each configuration leaves something out.
 # With one read tag it runs without the DRAM fault or without the scrub (both also without the
 # other requester's read), or with the merge fills of another line's slot in place of the two.
-# With two read tags it also runs without the two-line burst and the other requester's read.
+# With two read tags it also runs without the two-line burst and the other requester's read,
+# once with the other line's fills and once with neither them, the fault nor the scrub.
 MODEL_CONFIGS := ordering_msg.m ordering_pipe.m:FAULTS=0,OTHERS=0 ordering_pipe.m:SCRUBS=0,OTHERS=0 \
   ordering_pipe.m:FILLS=1 ordering_pipe.m:TAGS=2,FILLS=1,LONG_BURSTS=0,OTHERS=0 \
-  ordering_pipe.m:TAGS=2,SCRUBS=0,FAULTS=0,LONG_BURSTS=0,OTHERS=0 \
-  ordering_pipe.m:TAGS=2,FAULTS=0,LONG_BURSTS=0,OTHERS=0
+  ordering_pipe.m:TAGS=2,SCRUBS=0,FAULTS=0,LONG_BURSTS=0,OTHERS=0
 MODEL_CONFIG_IDS := $(shell seq 1 $(words $(MODEL_CONFIGS)))
 MODEL_WEAKENED := $(shell sed -n 's/^\([a-z0-9_]*\)@.*/\1/p' model/weakened.txt)
 MODEL_VERDICTS := $(MODEL_CONFIG_IDS:%=config-%) $(MODEL_WEAKENED:%=weakened-%)

@@ -5,6 +5,7 @@ localparam int unsigned DENSE_TARGET_GAP = 40;
 localparam int unsigned DENSE_MAX_READERS = 7;
 localparam int unsigned DENSE_BUS_GOAL_PCT = 90;
 localparam int unsigned DENSE_ROB_LINES = 64;
+localparam int unsigned DENSE_FWD_WAIT = 1;
 
 // Stimulus knobs, with plusargs of the same names for exploring denser mixes
 int unsigned dense_readers = 7;
@@ -18,6 +19,7 @@ int unsigned dense_writers = 0;
 int unsigned dense_write_gap = 0;
 int unsigned dense_target_gap = DENSE_TARGET_GAP;
 int unsigned dense_second_delay = 2;
+int unsigned dense_fwd_wait = DENSE_FWD_WAIT;
 bit          dense_busy[longint unsigned];
 
 int unsigned dense_run;
@@ -171,6 +173,8 @@ task automatic test_forward_hold_dense(bit marked);
   void'($value$plusargs("DENSE_WRITE_GAP=%d", dense_write_gap));
   void'($value$plusargs("DENSE_TARGET_GAP=%d", dense_target_gap));
   void'($value$plusargs("DENSE_SECOND_DELAY=%d", dense_second_delay));
+  void'($value$plusargs("DENSE_FWD_WAIT=%d", dense_fwd_wait));
+  if (dense_fwd_wait == 0 || dense_fwd_wait > 255) dense_fwd_wait = DENSE_FWD_WAIT;
   if (dense_readers > DENSE_MAX_READERS) dense_readers = DENSE_MAX_READERS;
   if (dense_writers > 8) dense_writers = 8;
 
@@ -181,12 +185,15 @@ task automatic test_forward_hold_dense(bit marked);
   dense.rank_turn = 8'd0;
   commit_timing(dense);
 
-  // Reset FWD_WAIT, a reorder-buffer cap that leaves the target requester its slots, and
-  // long read phases and drains, which a read age limit above the drain length lets run
+  // The shortest FWD_WAIT, so that a copy kept off the ports for one cycle asks for its
+  // bubble, a reorder-buffer cap that leaves the target requester its slots, and long read
+  // phases and drains, which a read age limit above the drain length lets run
   reg_read(REG_HOST_CFG, host_cfg);
   host_cfg[HOST_CFG_ROB_CAP+:7] = 7'(dense_rob_cap);
+  host_cfg[HOST_CFG_FWD_WAIT+:8] = 8'(dense_fwd_wait);
   reg_write(REG_HOST_CFG, host_cfg);
-  hold_fwd_wait = host_cfg[HOST_CFG_FWD_WAIT+:8];
+  reg_expect(REG_HOST_CFG, host_cfg, 32'hFF00_0000, "HOST_CFG.FWD_WAIT");
+  hold_fwd_wait = dense_fwd_wait;
   drain_cfg = DRAIN_CFG_RESET;
   drain_cfg[DRAIN_CFG_WR_MAX+:8] = 8'(dense_wr_max);
   drain_cfg[DRAIN_CFG_RD_MIN+:8] = 8'(dense_rd_min);

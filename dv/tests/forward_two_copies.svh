@@ -1,9 +1,15 @@
 // Two reads of one line forwarding from its write-queue slot while the RAM ports stay busy
 
-localparam int unsigned COPY_FWD_WAIT = 2;
+localparam int unsigned COPY_FWD_WAIT = 1;
 localparam int unsigned COPY_ROUNDS = 96;
 localparam int unsigned COPY_REQ_FIRST = 6;
 localparam int unsigned COPY_REQ_SECOND = 7;
+
+// Stimulus knobs, with plusargs of the same names
+int unsigned copy_fwd_wait = COPY_FWD_WAIT;
+int unsigned copy_depth = 3;
+bit copy_writes = 0;
+bit copy_refresh = 0;
 
 bit copy_stop;
 bit copy_read_pause;
@@ -38,7 +44,8 @@ task automatic copy_read_streams();
   end
   while (!copy_stop) begin
     for (int unsigned s = 0; s < HOLD_STREAMS; s++) begin
-      if (!copy_read_pause && model.outstanding_reads_of(s) < 3 && u_axi.ar_backlog() < 3) begin
+      if (!copy_read_pause && model.outstanding_reads_of(s) < copy_depth &&
+          u_axi.ar_backlog() < 3) begin
         u_axi.read(8'(s) | 8'(rand_below(4) << 3),
                    line_addr(make_line(s % 2, 4 * (s / 2), row[s], column[s])), 8'd15);
         column[s] += 16;
@@ -52,10 +59,12 @@ task automatic copy_read_streams();
   end
 endtask
 
-// Full lines to banks of their own, for WR fetches on the write-queue read port
+// Full lines to banks of their own, for WR fetches on the write-queue read port. They are off
+// by default, because every WR takes a column slot from the reads and so leaves the
+// reorder-buffer port free one read latency later.
 task automatic copy_write_stream();
   int unsigned n = 0;
-  while (!copy_stop) begin
+  while (copy_writes && !copy_stop) begin
     if (!copy_write_pause && u_axi.aw_backlog() < 2 && u_axi.w_queue.size() < 2) begin
       write_line(8'h0D, make_line(n % 2, 16 + (n / 2) % 12, 31000 + n / 256, n % 128),
                  random_data());
@@ -108,15 +117,25 @@ task automatic test_forward_two_copies(bit behind_held);
   int unsigned reached = 0;
   longint unsigned slack;
 
+  void'($value$plusargs("COPY_FWD_WAIT=%d", copy_fwd_wait));
+  if (copy_fwd_wait == 0 || copy_fwd_wait > 255) copy_fwd_wait = COPY_FWD_WAIT;
+  void'($value$plusargs("COPY_DEPTH=%d", copy_depth));
+  if (copy_depth == 0 || copy_depth > 16) copy_depth = 3;
+  void'($value$plusargs("COPY_WRITES=%d", copy_writes));
+  void'($value$plusargs("COPY_REFRESH=%d", copy_refresh));
+
+  // Refresh is off by default, because a REFab leaves one rank to fill every second column
+  // slot, and a gap in the read returns lets the second copy go without its bubble
   watchdog_limit = 400_000;
   start();
   wait_recovered();
+  if (!copy_refresh) set_refresh(0, 0, ref_postpone);
   dense.rank_turn = 8'd0;
   commit_timing(dense);
 
-  // A short wait, so a copy asks for its bubble after two blocked cycles as in the model
+  // The shortest wait, so a copy asks for its bubble after one blocked cycle as in the model
   reg_read(REG_HOST_CFG, host_cfg);
-  host_cfg[HOST_CFG_FWD_WAIT+:8] = 8'(COPY_FWD_WAIT);
+  host_cfg[HOST_CFG_FWD_WAIT+:8] = 8'(copy_fwd_wait);
   reg_write(REG_HOST_CFG, host_cfg);
   reg_expect(REG_HOST_CFG, host_cfg, 32'hFF00_0000, "HOST_CFG.FWD_WAIT");
 
@@ -238,7 +257,7 @@ task automatic test_forward_two_copies(bit behind_held);
   $display(
       "RESULT %s: %0d of %0d rounds reached the timing, %0d forwarded both reads, %0d with two bubbles, %0d bubbles in all, CNT_BUBBLE polled every %0d cycles at most, FWD_WAIT %0d",
       name, reached, COPY_ROUNDS, forwarded, two_bubbles, copy_bubbles.size(), copy_poll_period,
-      COPY_FWD_WAIT);
+      copy_fwd_wait);
   if (reached == 0) fail($sformatf("%s: no round reached the scenario's timing", name));
   check_backdoor();
 endtask
