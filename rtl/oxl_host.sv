@@ -492,9 +492,4 @@ module oxl_host
                         issue.slot[0], col_cmd.bank, col_cmd.row, col_cmd.col, col_cmd.ap,
                         col_cmd.phase, ecc.mark_valid, ecc.mark_dev};
 
-  // The scheduler still drives its WR lock and finalist bits, which no
-  // longer hold any W beat
-  logic unused_wr_lock;
-  assign unused_wr_lock = ^{wq.locked, wq.wr_fin};
-
 endmodule
