@@ -59,8 +59,12 @@ a frequent-row table and a checked random sampler.
   64-line reorder buffer, a 32-line write queue with coalescing, partial-write
   merge reads, write-to-read forwarding and the hazard rules of the ordering
   contract. Reads are ordered when they get their tag, so no W beat waits
-  for a read burst. The reorder-buffer, write-queue and burst-queue depths
-  are parameters of oxl_host.
+  for a read burst. A slot takes beats and forwarding reads up to and
+  including the cycle in which the host sees its WR on the broadcast, and
+  the WR data fetch merges the slot's beats that still wait in the beat
+  buffer, so a WR always carries every beat accepted before its cutoff. The
+  reorder-buffer, write-queue and burst-queue depths are parameters of
+  oxl_host.
 - Scheduler: a 128-entry descriptor pool with per-bank read and write
   queues, read mode and write drains bounded by WR count and read age,
   closed-page policy with auto-precharge and row-hit limits, a registered
@@ -68,9 +72,10 @@ a frequent-row table and a checked random sampler.
   requester blacklisting with an age limit that bounds a listed request's
   wait, ties in the top age bucket broken in favour of the bank whose last
   command issued earliest, reads past the read age limit that hold their
-  bank from writes, a WR whose write-queue slot turns ineligible at the
-  rank step left out of the column compare in favour of its bank group's
-  best read, maintenance arbitration, and a scheduling enable.
+  bank from writes, closing commands of a bank blocked by maintenance that
+  are never demoted, maintenance arbitration, and a scheduling enable. A
+  WR that the tree has chosen is never withdrawn, because a write-queue
+  slot stays eligible from the cycle it rises until its WR issues.
 - Forward hold bound: a forward copy that has waited HOST_CFG.FWD_WAIT
   cycles takes a column bubble, whose empty entry travels through the
   return FIFO and the decoder, so a W beat held on a forward count waits a
@@ -100,10 +105,13 @@ a frequent-row table and a checked random sampler.
   device marking, patrol and demand scrub with corrected write-back.
 - Registers: APB4 with a shadowed timing set, whose commit takes only
   urgent refreshes after the maintenance each rank shows and ends within a
-  stated bound, writes to the shadow set or REF_CFG and changes of
-  CTRL.REF_SAME_BANK refused with PSLVERR while a commit is pending,
-  interrupt status and enable. The R channel's ID, response and last flag
-  read 0 while RVALID is low. `sw/oxl_regs.h` is the C register header.
+  stated bound. The register block refuses with PSLVERR, changing nothing,
+  a COMMIT whose shadow set breaks the commit or postponement limit and a
+  write to REF_CFG, HIT_LIMIT or CTRL that would break one, checked in 16
+  wait states without a divider, and every shadow, REF_CFG and HIT_LIMIT
+  write while a commit is pending. Interrupt status and enable. The R
+  channel's ID, response and last flag read 0 while RVALID is low.
+  `sw/oxl_regs.h` is the C register header.
 
 The port, register and ordering contract is in `doc/interface.rst`. The
 design-review findings and their covering tests are in
