@@ -1492,10 +1492,12 @@ below.
        fixed tie between ranks, a rank-1 RD that is legal only when rank 0's
        RD is also legal at phase 0 loses every tie.
      - high
-     - The issue stage's rank choice is stated, and a full tie goes to the
-       rank that did not take the slot last time, so a legal finalist loses
-       at most one tie in a row to the other rank.
-     - ``blacklist_age_bound``, ``wr_beats_two_slots``
+     - The issue stage's rank choice is now stated as built (class, then
+       earlier legal phase, then priority, then rank 0). B no longer claims
+       to bound the slots a read loses to the other rank, and a tie rule
+       that alternates between ranks is not built yet, so this stays open
+       and is listed as a known issue.
+     - none yet
    * - R130
      - The formal check of B claimed that depth 58 covers the whole bound
        for a read that arrives in the first eight cycles, but the start
@@ -1685,10 +1687,12 @@ below.
        fixed tie between ranks, a rank-1 RD that is legal only when rank 0's
        RD is also legal at phase 0 loses every tie.
      - high
-     - The issue stage's rank choice is stated, and a full tie goes to the
-       rank that did not take the slot last time, so a legal finalist loses
-       at most one tie in a row to the other rank.
-     - ``blacklist_age_bound``, ``wr_beats_two_slots``
+     - The issue stage's rank choice is now stated as built (class, then
+       earlier legal phase, then priority, then rank 0). B no longer claims
+       to bound the slots a read loses to the other rank, and a tie rule
+       that alternates between ranks is not built yet, so this stays open
+       and is listed as a known issue.
+     - none yet
    * - R130
      - The formal check of B claimed that depth 58 covers the whole bound
        for a read that arrives in the first eight cycles, but the start
