@@ -18,13 +18,13 @@ Timing unit
 
 ``formal/oxl_timing_fv.sv`` feeds ``oxl_timing`` with unconstrained finalists
 (any command, bank, row, column, auto-precharge, prio and tag, in every
-finalist position) and checks the issue broadcast against a rule monitor of
-its own. The monitor keeps the open state and row of each bank and, for every
-earlier command, its distance in nCK from the start of the current cycle,
-saturated at 32. It checks the two commands of a cycle in DRAM clock order,
-so a row command and a column command of one cycle are also checked against
-each other. The timing set is fixed at small values to keep the counters
-short:
+finalist position) and a free column-bubble request, and checks the issue
+broadcast against a rule monitor of its own. The monitor keeps the open
+state and row of each bank and, for every earlier command, its distance in
+nCK from the start of the current cycle, saturated at 32. It checks the two
+commands of a cycle in DRAM clock order, so a row command and a column
+command of one cycle are also checked against each other. The timing set is
+fixed at small values to keep the counters short:
 
 .. list-table::
    :header-rows: 1
@@ -50,7 +50,7 @@ short:
      - tRTP, tWR
      - 2, 8
    * - tRTW, tRANK
-     - 5, 1
+     - 5, 1 or 0
      - tRFC, tRFCsb
      - 14, 10
    * - tRFM, tDRFM
@@ -60,8 +60,15 @@ short:
 
 tFAW is larger than four tRRD_L and two tRC, so the window really limits two
 banks. tWR minus tRTP is larger than tWTR_L, so a RD with auto-precharge
-after a WR is held by its precharge bound and not by tWTR. Reset is applied
-in the first cycle only, and ``phy_init_done`` never falls once raised.
+after a WR is held by its precharge bound and not by tWTR. tRANK is chosen
+freely at reset and then fixed. At tRANK 0 the activation bound of one rank
+lies below the data-bus ceiling, and the issue stage lets the row slot
+choose first, so both orders of the issue stage are proved. One rank never
+uses tRANK for a rule. Reset is applied in the first cycle only, and
+``phy_init_done`` never falls once raised. Both banks start open with an
+unknown row, as after a reset with the DRAM initialized, and the recovery
+wait is cut to 10 nCK so that the cover task reaches commands within its
+depth.
 
 .. list-table::
    :header-rows: 1
@@ -86,6 +93,8 @@ in the first cycle only, and ``phy_init_done`` never falls once raised.
        CWL
    * - ``a_command_bus``
      - 2 nCK between any two commands
+   * - ``a_recovery_quiet``
+     - no command within the recovery wait after reset
    * - ``a_one_result``
      - every valid finalist gets exactly one of issued and rejected, an
        invalid one gets neither
@@ -98,18 +107,22 @@ in the first cycle only, and ``phy_init_done`` never falls once raised.
      - no command before ``phy_init_done``
    * - ``a_shadow``
      - ``bank_if.open`` and ``bank_if.row`` agree with the monitor
+   * - ``a_column_holds``
+     - a bubble is granted when requested unless one was granted in the
+       cycle before, and no column finalist issues in a bubble cycle
 
-Every assertion of the table, and ``a_column_holds`` for the column bubble
-and the WR in-flight hold (the bubble request and the in-flight bits are
-free inputs), is proved unbounded by ``abc pdr`` (task ``prove`` of
-``formal/timing.sby``). The task ``cover`` reaches an ACT held back by tFAW,
-a RD with auto-precharge after a WR to its bank, and a cycle with both slots
-in use, so the assumptions do not rule those cases out. The rank turnaround
-toward another rank and the _S bounds between bank groups cannot occur at one
-rank and one bank group, so they are not proved. A run at a larger set
-(tFAW 28, tRFC 24) proved 18 of the 20 assertions in about 10 minutes and
-left ``a_tfaw`` and ``a_refresh_busy`` undecided, so the smaller set is the
-one that is run.
+The task ``prove`` of ``formal/timing.sby`` runs every assertion of the
+table through ``abc pdr``, which proves them unbounded. The task ``cover``
+reaches an ACT held back by tFAW (``c_faw_limited_act``), a RD with
+auto-precharge after a WR to its bank (``c_rd_ap_after_wr``), the recovery
+PRE of a bank with an unknown row (``c_recovery_pre``), a cycle with both
+slots in use (``c_both_slots``) and a bubble beside a row command
+(``c_bubble_beside_row``), so the assumptions do not rule those cases out.
+The rank turnaround toward another rank and the _S bounds between bank
+groups cannot occur at one rank and one bank group, so they are not proved.
+The timing set is kept small because a larger set (tFAW 28, tRFC 24) left
+``a_tfaw`` and ``a_refresh_busy`` undecided after about 10 minutes. That run
+has not been repeated on this harness.
 
 Scheduler
 ~~~~~~~~~
@@ -122,21 +135,26 @@ row), never a row and a column command to one bank in one cycle, and it
 rejects at most K - 1 legal finalists in a row at one position, with K = 2.
 Cycles with no finalist there do not break the run, because a rejected bank
 is masked for a cycle or two before it is offered again. This is the
-fairness assumption of the proof.
+fairness assumption of the proof. Both banks start open with an unknown
+row, so the first command of each is its recovery PRE.
 
 Requests come from free inputs with unique tags, of the right kind for
 their port, at one rank and two banks. Tags are limited to four of each kind
 (reads 0 to 3, merges 64 to 67, writes 96 to 99) and the flops without reset
 start at zero, which lets Yosys drop the unused pool entries. Every entry is
 written at enqueue before it is read. Maintenance, the timing commit and
-write cancellation are held off. Write-slot eligibility is one free input
-shared by every slot and held high once the input stops, so a WR can be
-withdrawn at the rank step. Both banks are in one bank group, so the harness
-reaches a withdrawal only against a read of the same group. The case of a
-read in another group is left to the arbiter checker and the top-level test
-``wr_withdraw_read``. The blacklist threshold is
-1 and the interval 1,000 cycles, and the write watermarks are 2 and 0, so
-drain mode is entered.
+write cancellation are held off. The blacklist threshold is 1 and the
+interval 1,000 cycles, BL_AGE_LIMIT is 2 and RD_AGE_LIMIT 3, and the write
+watermarks are 2 and 0, so drain mode is entered.
+
+Write-slot eligibility follows the host's rule of the interface
+specification (Scheduling). Each slot has its own eligibility bit, which
+rises in any cycle that its free input asks for and falls only in the cycle
+that the slot's WR is on the broadcast. Once the inputs stop, every slot
+becomes eligible, so every queued write can drain. Both banks are in one
+bank group, so the rank step never weighs a WR against a RD of another
+group. That case is left to the arbiter checker and the top-level test
+``wr_withdraw_read``.
 
 .. list-table::
    :header-rows: 1
@@ -159,52 +177,45 @@ drain mode is entered.
        Scheduling section of the interface specification, in counted cycles
    * - ``a_drained``
      - once requests stop, every outstanding request is issued within
-       16 cycles per request allowed outstanding, so none is lost
+       40 cycles per request allowed outstanding, so none is lost
 
-The scheduler proofs are bounded. The task ``bound`` runs the harness at
-BL_AGE_LIMIT 2 and RD_AGE_LIMIT 3 with at most one read per bank and two
-writes, so a free writer can keep the watched read's bank at the high
-watermark, and checks ``a_blacklisted_served`` alone by ``abc bmc3`` to depth
-58. The harness lowers the age at which requests share the top age bucket
-from 120 to 3 cycles (``AGE_TOP_P``), so a watched read is in the top bucket
-as soon as it is counted, as a read is at full size with the reset limits.
-The bound there is 3 + (5 + 1) x 7 = 45 counted cycles, with one lost slot
-per command of the read's bank for the one other bank. A read that arrives
-in cycle a after reset is first counted at age 2 and can pass 45 counted
-cycles no earlier than cycle a + 49, so depth 58 checks the whole bound for
-every read that arrives in the first eight cycles after reset, and a read
-that arrives later only for its first 54 - a counted cycles. One more step
-took the solver over 400 seconds on its own, which is why the depth stops
-there. The same
-property runs as ``a_bl_age_bound`` of the scheduler checker in every
-top-level test, at full size. ``abc pdr`` did not decide it in about 20
-minutes on the tree before the tie rule, and smtbmc took over a minute a
-step past depth 25, so no unbounded proof is claimed.
+The harness counts a watched read's cycles as the specification does. A
+cycle is not counted during recovery, while the read's bank candidate is
+not ready, or while the slot it needs carries a rejected finalist. A slot
+taken by the other bank is counted when the candidate was in the tree for
+that slot three cycles earlier.
+
+The task ``bound`` checks ``a_blacklisted_served`` alone by ``abc bmc3`` to
+depth 58. It runs the narrow form of the harness, with two tags of each
+kind, two write slots, two requesters and one row and one column bit, at
+most one read per bank, at most two reads, two writes and four requests in
+all. Two writes reach the high watermark, so a free writer can keep the
+write queue at the high watermark while the watched read waits. The harness lowers the age at which
+requests share the top age bucket from 120 to 3 cycles (``AGE_TOP_P``), so
+a watched read is in the top bucket as soon as it is counted, as a read is
+at full size with the reset limits. The bound there is 3 + (5 + 1) x 7 = 45
+counted cycles, with one lost slot per command of the read's bank for the
+one other bank. What depth 58 covers of that bound is given in the
+Scheduling section of the interface specification. The same property runs
+as ``a_bl_age_bound`` of the scheduler checker in every top-level test, at
+full size. No unbounded proof of it has been run on this harness, so none
+is claimed.
 
 The task ``cover`` reaches ``c_watch_lost``, a counted cycle in which the
 other bank takes the watched read's slot, so the lost-slot term is
-exercised. A check of the same harness with the bound replaced by 38, the
-formula without that term, found no counterexample to depth 52, so the
-harness does not show that the term is needed. With the bound replaced by
-12, ``abc bmc3`` found a counterexample at step 23, so the harness can
-break a small bound. With the bound replaced by 30 it passed step 48 and
-did not finish step 49 within 20 minutes, so that check is undecided.
+exercised. It also reaches ``c_watch_served``, the watched read's RD, and
+``c_drained``, a scheduler emptied after the inputs stop, so the
+assumptions are not vacuous. No run with the bound replaced by a smaller
+value has been made on this harness, so it is not known whether the harness
+can break a bound below B or needs the lost-slot term.
 
-The task ``cover`` also reaches ``c_watch_withdrawal``, a withdrawal while
-the watched read is counted, and ``c_read_after_withdrawal``, a RD chosen in
-the cycle of a withdrawal.
-
-The task ``bmc`` allows three outstanding requests, so heads, links and
-drain mode are exercised. It is run to 17 cycles, because the next cycle
-alone took the solver more than four minutes. It checks the four tag
-assertions to that depth. The task ``cover`` also reaches a watched request
-being issued and a drained scheduler, so the assumptions are not vacuous.
-
-The table gives the runs of ``make formal-ci`` on a machine shared with
-other runs, so the run times are upper figures. The three scheduler rows
-were run again, with ``make formal-proofs`` and the same tasks, after the
-write-slot eligibility of the harness was made free and the withdrawal rules
-of the scheduler tree were added.
+The task ``bmc`` runs the full form of the harness, with three outstanding
+requests, four write slots and four tags of each kind, so heads, links and
+drain mode are exercised. It checks the four tag assertions and
+``a_drained`` by smtbmc to 17 cycles. ``a_drained`` cannot fail within that
+depth, because the drain bound is 120 cycles at three outstanding requests,
+so it is checked in the simulation run only (see below). This is a weakness
+of the task, listed here until the bound or the depth changes.
 
 .. list-table::
    :header-rows: 1
@@ -212,33 +223,30 @@ of the scheduler tree were added.
    * - task
      - engine
      - depth
-     - result
-     - run time
+     - checks
    * - ``timing.sby prove``
      - abc pdr
      - unbounded
-     - pass, all assertions
-     - 342 s
+     - every assertion of the timing table
    * - ``timing.sby cover``
      - smtbmc yices
      - 16
-     - pass, all covers
-     - 16 s
+     - five covers
    * - ``sched.sby bound``
      - abc bmc3
      - 58
-     - pass
-     - 90 s
+     - ``a_blacklisted_served``
    * - ``sched.sby bmc``
      - smtbmc yices
      - 17
-     - pass, all assertions
-     - 11 s
+     - the tag assertions and ``a_drained``
    * - ``sched.sby cover``
      - smtbmc yices
      - 40
-     - pass, all five covers
-     - 19 s
+     - three covers
+
+``make formal-ci`` has not been run on the harnesses as they are, so no
+result or run time is given for any task.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -246,7 +254,7 @@ Planted faults
 The faults below are deliberate test bugs. Each was applied by hand to a
 copy of ``rtl/oxl_timing.sv`` outside the source tree, and the timing
 harness was run on the copy with ``abc bmc3``. They are not part of
-``make formal``.
+``make formal``. The runs have not been repeated on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -265,34 +273,29 @@ harness was run on the copy with ``abc bmc3``. They are not part of
      - ``a_tfaw``
      - 10
 
-The second fault went unseen with an earlier set in which tWR minus tRTP was
-below tWTR_L, which is why tWR is 8 in the set above.
-
-Two deliberate test bugs were applied in the same way to copies of the
-scheduler, and the task ``bound`` was run on each. One takes the arbiter,
-candidate and scheduler files from before the withdrawal rules, so a
-withdrawn WR leaves the column slot empty. The other ties off the end of the
-write turn on a withdrawal. ``a_blacklisted_served`` still passed to depth
-58 on both, in about 90 s each. The harness therefore reaches withdrawals
-but does not show within its depth that either rule is needed, and the
-rules rest on the argument in the Scheduling section of the interface
-specification, on the arbiter checker and on ``wr_withdraw_read``.
+No fault has been planted in the scheduler for the present harness.
 
 Simulation of the same properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every assertion above is a clocked ``assert property`` of one expression in
 the harness, so Verilator runs the same text. ``formal/oxl_timing_fv_tb.sv``
-drives random finalists for 20,000 cycles, and ``formal/oxl_sched_fv_tb.sv``
-drives random traffic and a random fair timing unit for 20,000 cycles, each
-on three seeds. The bound checkers in ``rtl/chk/`` already hold the
-finalist result, no-phantom, slot, initialization, command bus, bank state,
-tRCD, tRP (after an explicit PRE), tRAS, tRC, tRRD, tFAW and tCCD checks of
-the timing unit, on absolute times. The tWTR, tRTW, tRTP, tWR, refresh busy,
-data bus and auto-precharge checks, and the scheduler tag checks, are new in
-the harnesses.
+drives random finalists and bubble requests for 20,000 cycles, and
+``formal/oxl_sched_fv_tb.sv`` drives random traffic, random slot
+eligibility and a random fair timing unit for 20,000 cycles, each on three
+seeds. The scheduler run stops its inputs 200 cycles before the end, so
+``a_drained`` is checked there. It fails when it sees fewer than one CAS per
+20 cycles, no watched read or no WR issued in a write turn, since the cover
+task has no cover of that case.
 
-The bound checkers also hold two rules that no harness states. In the timing
+The bound checkers in ``rtl/chk/`` already hold the finalist result,
+no-phantom, slot, initialization, command bus, recovery, bubble, bank
+state, tRCD, tRP (after an explicit PRE), tRAS, tRC, tRRD, tFAW and tCCD
+checks of the timing unit, on absolute times. The tWTR, tRTW, tRTP, tWR,
+refresh busy, data bus and auto-precharge checks, and the scheduler tag
+checks, are held only in the harnesses.
+
+The bound checkers also hold rules that no harness states. In the timing
 checker, ``a_pre_ok_tras`` requires that a bank with ``pre_ok`` set has met
 tRAS at the last nCK of the broadcast after the current one, which is the
 slot the look-ahead bit of the PRE mask speaks for. The shadow keeps no RD or
@@ -302,29 +305,45 @@ pool entry linked to its successor has its next-same bit equal to the
 requester equality of the two entries, from the link until the entry leaves
 its queue.
 
-The arbiter checker holds three rules of the withdrawal at full size. In
-``a_wr_fin_eligible`` a WR finalist had an eligible slot at the rank step
-and its group withdrew no WR in the cycle before. In
-``a_group_quiet_after_withdrawal`` a group's step chooses no WR in the cycle
-after the group withdrew one. In ``a_slot_not_lost`` the column finalist is
-empty only when no group offers an entry, counting the best RD of a group
-whose WR is withdrawn.
+Write-slot eligibility is checked on both sides. In the host checker,
+``a_eligible_kept`` holds a slot's eligibility until its WR issues. In the
+scheduler checker, ``a_wr_sampled_eligible`` requires that a WR finalist
+comes from a sample of its slot taken eligible and not cancelled four
+cycles earlier, and ``a_cancel_never_eligible`` that a slot is cancelled
+only before the scheduler has seen it eligible.
 
-The register checker watches the timing commit in every top-level test.
-``a_commit_bound`` holds COMMIT to T_commit, counted from the end of recovery
-for a commit written during it, and reads the owed counts from the refresh
-unit, since STATUS saturates them at 15. ``a_refused_pslverr`` and
-``a_refused_no_effect`` check the writes that a pending commit refuses,
-and ``a_locked_taken`` checks that the same writes are taken while COMMIT
-reads 0. At every swap ``a_limit_commit`` and ``a_limit_postpone`` compare
-the new set with the programming limits of the interface specification
-(Timing commit). ``a_limit_commit`` only warns, because the hammer tests
-commit tREFI 160 and 2,000 nCK, below the commit limit, to reach a row
-period in simulation time. ``a_commit_in_limit`` is an error, and fires
-when a commit starts under a set outside the commit limit, where T_commit
-does not hold. ``a_limit_postpone`` is an error too. Writes
-of POSTPONE, MAINT_HIT or REF_SAME_BANK between commits are not checked
-against the limits.
+The arbiter checker holds two rules of the rank step at full size. In
+``a_slot_not_lost`` the column finalist is never empty while the slot is
+allowed, not held, and some group offers an entry whose bank is neither
+killed nor presented. In ``a_col_fin_offered`` every column finalist is the
+entry (bank and tag) of a group that offers one. The cover
+``c_read_over_write`` is hit when a RD takes the column finalist while a
+group offers a WR.
+
+The register checker is bound into ``oxl_regs`` in every top-level test. A
+write to CTRL, COMMIT, REF_CFG or HIT_LIMIT takes exactly 16 wait states,
+in which the block checks the programming limits, and every other access
+takes none (``a_pready_check_waits``, ``a_pready_zero_wait``). The checker
+computes both limits of the interface specification (Timing commit,
+Programming limits) on its own, from the values that each checked write
+would put in force, and requires PSLVERR exactly when the write breaks one
+of them (``a_commit_judged`` for COMMIT against the shadow set,
+``a_direct_judged`` for the others against the active set). A refused
+COMMIT starts no commit (``a_commit_refused_idle``). The writes that a
+pending commit refuses get PSLVERR (``a_refused_pslverr``), and no write
+with PSLVERR changes a configuration or shadow register
+(``a_refused_no_effect``). The covers ``c_refused_write``,
+``c_commit_refused`` and ``c_direct_refused`` mark each kind of refusal.
+
+``a_commit_bound`` holds COMMIT to T_commit, counted from the end of
+recovery for a commit written during it, and reads the owed counts from the
+refresh unit, since STATUS saturates them at 15. At every swap with refresh
+on, ``a_limit_commit`` and ``a_limit_postpone`` check the new set against
+both limits with the POSTPONE, MAINT_HIT and refresh mode in force, and
+``a_commit_in_limit`` requires that a commit starts only under an active
+set inside the commit limit, where T_commit holds. Every one of these is an
+error. ``a_raaimt_nonzero`` and ``a_post_level_nonzero`` check that RAAIMT
+and POST_LEVEL never read zero.
 
 Reference model and ordering
 ----------------------------
@@ -390,16 +409,17 @@ the second design review round and check the host and the targets.
 Service bound and write-path tests
 ----------------------------------
 
-``wr_withdraw_blacklisted`` sets a read R of a blacklisted requester in bank 0 of
-rank 0 against a writer that sends single beats to one line X of bank 5, in
-another bank group of the same rank, one every 2 to 6 cycles, full and
-partial in turn. Each beat clears the eligibility of X's slot for a few
-cycles, so a WR of X that was sampled eligible can win the rank's column slot
-and then not issue. The period and R's offset against the beats are swept
-over 40 trials. In half of them row-miss writes to one bank of rank 1 keep 14
+``wr_withdraw_blacklisted`` sets a read R of a blacklisted requester in bank
+0 of rank 0 against a writer that sends single beats to one line X of bank
+5, in another bank group of the same rank, one every 2 to 6 cycles, full and
+partial in turn. The period and R's offset against the beats are swept over
+40 trials. In half of them row-miss writes to one bank of rank 1 keep 14
 lines queued, so that the drain does not offer R until it is overdue, and R
 then meets X's WR in the top age bucket. Refresh, RFM and DRFM are off, so M
 is zero, and the age limits are at their reset values, so B is 510 cycles.
+X's slot stays eligible from the first time it rises until its WR issues,
+and the later beats are merged at the WR data fetch, so the test checks B
+under a writer that keeps one line busy.
 
 The test counts R's cycles as the Scheduling section does, from R's arrival
 on the descriptor interface into the scheduler (the one internal signal it
@@ -408,39 +428,15 @@ DRAM timing rule, when the slot carries a command of the other rank, or when
 it carries a command of another bank of the rank and R was not ready three
 cycles earlier. The ports do not show a rejected finalist, so a cycle in
 which R is ready and its slot is empty is counted. That is stricter than the
-specification wherever a finalist was rejected, and it is the cycle that a
-WR withdrawn after the rank step leaves. The test reports these empty-slot
-cycles beside the raw wait from the AR handshake.
-
-The check is meant to hold whether or not an ineligible WR can beat R, so it
+specification wherever a finalist was rejected. The test reports these
+empty-slot cycles beside the raw wait from the AR handshake. Besides B, it
 asks only for what the stimulus controls: R listed throughout in at least
 half of the trials, beats of X accepted while R waits in at least half, and
 at least one drain.
 
-.. list-table::
-   :header-rows: 1
-
-   * - seed
-     - worst counted wait
-     - its raw wait from AR
-     - of it, empty-slot cycles with R ready
-     - empty-slot cycles with R ready, all trials
-   * - 1
-     - 253 of 510
-     - 275
-     - 246
-     - 4,957
-   * - 2
-     - 253 of 510
-     - 275
-     - 246
-     - 4,950
-
-The worst waits are those of trials with the rank-1 writes, where R waits
-for the overdue rule. No trial came near B, so the weakness that the README
-lists for a WR withdrawn at the rank step was not shown to cost more than
-the bound allows in these runs. Its empty-slot cycles fall mostly while R is
-not yet overdue, where the first term of B covers them.
+The test is a listed known issue, for ``a_bl_served`` firing on X's own WR
+once R has been served. That listing rests on a run that has not been
+repeated on this tree, so no wait figures are given here.
 
 ``reset_r_channel`` checks that RID and RRESP are known after reset. Our
 simulator has no unknown value, so the test compares values instead. It
@@ -456,32 +452,31 @@ after both of its resets, although the reads between them carried RID 0xc3,
 and its second copy reads RID 0x23 RRESP 2. Seed 2 reads RID 0x9a RRESP 2,
 and its copy RID 0x98 RRESP 1.
 
-``wr_choice_sweep`` reaches offset -6 in a third phase. A partial write P to
-an idle bank of rank 1 goes first, W1 follows after a delay that is swept,
-and W2 is aimed at 6 cycles before W1's WR. Where W1's WR came 35 cycles
-after P's merge RD, and a full write to a third line went just ahead of W2,
-W2 was first presented 6 cycles before the WR and held until after it, with
-a partial and with a full W2 (seeds 1 and 2). Both hits had the third
-line ahead of W2, and the trials at that timing without it gave -7. A beat
-presented 6 cycles early can therefore be held there while another line's
-merge result lands, which the first two phases could not show.
 
-``forward_hold_dense`` now keeps seven requesters (every one but the target
+``wr_choice_sweep`` presents a second write W2 to the line of a full write
+W1 at every offset from 10 cycles before to 6 cycles after W1's WR reaches
+the PHY, partial and full. A second phase fills every write-queue slot
+ahead of W1 with row-miss writes to the other rank, and a third phase lets
+the merge result of a partial write P to another line land around W1's
+WR, with a full write to a third line just ahead of W2 in every second
+trial. Every line must read back W2 over W1, and the DRAM must hold W2 at
+the end. The test has not been run on this tree, so the offsets that its
+phases reach are not known.
+
+``forward_hold_dense`` keeps seven requesters (every one but the target
 requester) at eight outstanding read bursts of eight lines each, with a
-reorder-buffer cap of 9. Each requester walks bank 0 and bank 3 of every
-bank group of both ranks in its own order, so consecutive bursts change rank
-and bank group. With no write streams the data bus was in use in 91.3% of
-the 20,000 measured cycles on seed 1 and 90.8% on seed 2 (90.5% and 90.1%
-marked), and every W-beat hold was within its bound. The write streams of
-the earlier stimulus took bus use down to between 43% and 75% in every mix
-tried, because reads lose more cycles to the drains than the writes fill.
-No W beat was held for FWD_WAIT cycles with the bus busy throughout, and
-the longest hold was 10 cycles. By the Ordering contract a copy ends in a
-cycle in which no decoded line writes the reorder buffer and no WR fetch
-reads the write queue, or through a bubble, whose empty column slot leaves
-one bus cycle without data. On read traffic that busy a hold can therefore
-end with the bus busy throughout only where a write beat falls in the right
-cycle. This is our reading of the specification, and no run shows it.
+reorder-buffer cap of 9 and no write stream. Each requester walks bank 0
+and bank 3 of every bank group of both ranks in its own order, so
+consecutive bursts change rank and bank group. The test sets
+HOST_CFG.FWD_WAIT to 1, so that a hold of one cycle on a busy bus makes the
+copy ask for its bubble. It has not been run with that setting and is a
+listed known issue until it has been shown to reach its case. By the
+Ordering contract a copy ends in a cycle in which no decoded line writes
+the reorder buffer and no WR fetch reads the write queue, or through a
+bubble, whose empty column slot leaves one bus cycle without data. On read
+traffic that busy a hold can therefore end with the bus busy throughout
+only where a write beat falls in the right cycle. This is our reading of
+the specification, and no run shows it.
 
 Mutants
 -------
@@ -722,7 +717,9 @@ The copy and its three benches were built with
 ``make BUILD=<folder> JOBS=3 mutants-build`` from the table as first
 committed, and the run step of ``make mutants`` was then started by hand on
 those binaries, because the table had been given its new columns and the
-target would have rebuilt everything first. It passed the 19 listed tests on
+target would have rebuilt everything first. That run came before the
+present scheduler, host and timing unit and has not been repeated on this
+tree. Every fault's drawn text is still found by ``mutants.py check``. It passed the 19 listed tests on
 the unmutated copy and ran the 35 faults in 2 minutes 32 seconds at
 ``JOBS=3``. The build took 72 minutes on a machine whose memory was full at
 the time, so that figure says little about CI.
@@ -1044,7 +1041,8 @@ design review names covering tests, not cover points. The plan in
 cover property each. They are written in ``rtl/chk/oxl_top_cover.sv``, which
 is bound into ``oxl_top``. Most read the signals between units, and the
 DRFM and other-kind points also read the scheduler's bank heads and open
-rows. The hits below are from the CI run of this tree.
+rows. The hits below were measured by ``make coverage`` before the present
+scheduler, host and timing unit, and have not been measured on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -1089,17 +1087,14 @@ is reached in two cycles of the whole suite.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` with ``JOBS=3`` on the
-tree before the host, scheduler and refresh changes that landed with it,
-from an empty build folder. Every test passed or failed as listed (99
+The figures below were measured by ``make coverage`` with ``JOBS=3`` from an
+empty build folder, before the present scheduler, host and timing unit.
+``make coverage`` has not been run on this tree, so they do not describe
+its RTL. Every test passed or failed as listed (99
 top-level tests passed and 5 failed as known issues, and the refresh unit's
 merge test failed as listed), no coverage file was missing, and the target
-passed. The clean CI run of the landed tree gave 99.6% of line points (891
-of 895) and 97.6% of branch points (1,154 of 1,182), with every cover point
-hit (c_drfm_queued_hits 4,694, c_mark_reads_in_flight 13,
-c_refresh_urgent_in_drain 46,404, c_sampler_seed_zero 3,402,
-c_scrub_uncorrectable 2), and those are the README's figures. Verilator counts a line point for each block of
-procedural statements, so continuous assignments carry none, and a branch
+passed. Verilator counts a line point for each block of procedural
+statements, so continuous assignments carry none, and a branch
 point for each arm of an ``if``, ``case`` or ``?:`` in those blocks. Points
 are kept per instance path, so a line of ``oxl_refresh`` or ``oxl_ecc`` has
 one point in the top-level testbench and one in its unit testbench, and
