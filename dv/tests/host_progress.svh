@@ -8,7 +8,9 @@
 // merge read's bank. We take Q from the RDs of the buffer's bank between the W handshake and
 // the B response, less the merge read, which can only overstate it. Writes with a refresh,
 // RFM or DRFM of the rank in that window or within tRFC before it are left out, because the
-// test does not work out M, and so are the host's request-port waits that T_B leaves out.
+// test does not work out M. T_B also leaves out the cycles in which the merge request waits
+// for the host's request port behind the buffer reads. Those are not visible at the ports, so
+// the check counts them and is stricter than T_B by that much.
 task automatic test_reread_buffer_writes();
   line_t buffer = make_line(0, 9, 12000, 0);
   dram_loc_t buffer_loc = line_to_loc(buffer);
