@@ -1397,8 +1397,12 @@ revision worked cases through it and found the five faults below.
      - critical
      - One inclusive cutoff cycle (the broadcast cycle) for beats, reads
        and the fetch. The fetch merges every beat-buffer entry of its slot
-       under its strobes, in beat order, chosen in the broadcast cycle.
-     - ``wr_fill_hold``, ``wr_cutoff_sweep``, ``wq_fetch_merge``, ``make model``
+       under its strobes, in beat order, chosen in the broadcast cycle. A
+       head beat of the slot being read waits one cycle for the write port,
+       because the register-file macro returns unknown data for a read of
+       the word it writes.
+     - ``wr_fill_hold``, ``wr_cutoff_sweep``, ``wq_fetch_merge``,
+       ``a_fetch_takes_buffered``, ``a_eligible_kept``, ``make model``
    * - R123
      - A WR issues in cycle I and ``rst_n`` falls in I + 1. The broadcast
        flop and the fetch delay reset, the fetch never happens, and the PHY
@@ -1408,7 +1412,7 @@ revision worked cases through it and found the five faults below.
      - The write-data chain that holds no reset starts at the WR on the
        broadcast and carries slot, valid and the choice of beat-buffer
        entries through the fetch, the merge and the encoder.
-     - ``wr_reset_data``, ``reset_under_traffic``
+     - ``wr_reset_data``, ``reset_under_traffic``, ``a_enc_after_wr``
    * - R124
      - Software commits a good set, then writes the largest tRFC into the
        shadow set while COMMIT reads 1. The check passed at the COMMIT
@@ -1429,7 +1433,7 @@ revision worked cases through it and found the five faults below.
      - A slot marked for cancel or drop takes no new forwards and no beats,
        and reads of its line go to DRAM, which holds the same data or
        poison, so the count only falls.
-     - ``wr_poll_cancel``
+     - ``wr_poll_cancel``, ``a_doomed_no_forward``, ``merge_uncorr_forward``
    * - R126
      - MAINT_HIT at the largest accepted value, rank 0's REFab pending while
        its banks drain their hits and rank 1 keeps the bus busy. Forward
@@ -1592,8 +1596,12 @@ revision worked cases through it and found the five faults below.
      - critical
      - One inclusive cutoff cycle (the broadcast cycle) for beats, reads
        and the fetch. The fetch merges every beat-buffer entry of its slot
-       under its strobes, in beat order, chosen in the broadcast cycle.
-     - ``wr_fill_hold``, ``wr_cutoff_sweep``, ``wq_fetch_merge``, ``make model``
+       under its strobes, in beat order, chosen in the broadcast cycle. A
+       head beat of the slot being read waits one cycle for the write port,
+       because the register-file macro returns unknown data for a read of
+       the word it writes.
+     - ``wr_fill_hold``, ``wr_cutoff_sweep``, ``wq_fetch_merge``,
+       ``a_fetch_takes_buffered``, ``a_eligible_kept``, ``make model``
    * - R123
      - A WR issues in cycle I and ``rst_n`` falls in I + 1. The broadcast
        flop and the fetch delay reset, the fetch never happens, and the PHY
@@ -1603,7 +1611,7 @@ revision worked cases through it and found the five faults below.
      - The write-data chain that holds no reset starts at the WR on the
        broadcast and carries slot, valid and the choice of beat-buffer
        entries through the fetch, the merge and the encoder.
-     - ``wr_reset_data``, ``reset_under_traffic``
+     - ``wr_reset_data``, ``reset_under_traffic``, ``a_enc_after_wr``
    * - R124
      - Software commits a good set, then writes the largest tRFC into the
        shadow set while COMMIT reads 1. The check passed at the COMMIT
@@ -1624,7 +1632,7 @@ revision worked cases through it and found the five faults below.
      - A slot marked for cancel or drop takes no new forwards and no beats,
        and reads of its line go to DRAM, which holds the same data or
        poison, so the count only falls.
-     - ``wr_poll_cancel``
+     - ``wr_poll_cancel``, ``a_doomed_no_forward``, ``merge_uncorr_forward``
    * - R126
      - MAINT_HIT at the largest accepted value, rank 0's REFab pending while
        its banks drain their hits and rank 1 keeps the bus busy. Forward
