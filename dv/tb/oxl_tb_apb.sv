@@ -32,15 +32,14 @@ module oxl_tb_apb
   string              wait_error_text;
 
   // Writes to CTRL, COMMIT, REF_CFG and HIT_LIMIT hold PREADY low while the programming limits
-  // are checked, and every other access has no wait state. +APB_CHECKED_WAITS sets the count for
-  // a register block built before that check.
-  int unsigned        checked_waits = 16;
+  // are checked, and every other access has no wait state
+  localparam int unsigned CHECKED_WAITS = 16;
   int unsigned        last_waits;
 
   function automatic int unsigned expected_waits(request_t request);
     if (!request.write) return 0;
     case (request.addr)
-      12'h004, 12'h00C, 12'h030, 12'h04C: return checked_waits;
+      12'h004, 12'h00C, 12'h030, 12'h04C: return CHECKED_WAITS;
       default: return 0;
     endcase
   endfunction
@@ -109,7 +108,6 @@ module oxl_tb_apb
   end
 
   initial begin
-    void'($value$plusargs("APB_CHECKED_WAITS=%d", checked_waits));
     state = APB_IDLE;
     psel = 1'b0;
     penable = 1'b0;
