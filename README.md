@@ -271,20 +271,24 @@ a routed netlist race the flops in Icarus.
 | oxl_timing | 2 ranks of 2 groups of 2 banks | 24,617 | 7,069 um2 | 0 | 0 | +158.3 ps | +96.2 ps | +737.0 ps | +45.2 ps | every output known |
 | oxl_ecc_enc | the ECC encoder alone | 6,252 | 2,268 um2 | 0 | 0 | +695.7 ps | +100.4 ps | +937.0 ps | +49.6 ps | every output known |
 
-These rows were measured by `make pnr-unit-<unit>`, run one unit after
-another in the order of PNR_UNITS on a copy of the tree at the start of this
-round (so the host and ECC unit were still split into parts there). The RTL
-of oxl_map, oxl_scrub and the ECC encoder is the same on this tree. The
-register block has since gained the refusal of writes during a commit, a
-decode flop and a few gates, and has not been laid out again. The timing unit's readiness toward the scheduler has changed since
-(design review R98), so its row is of the earlier RTL. The encoder was laid
-out alone because that tree still split the ECC unit, and the next part, an
-ECC decoder lane, was stopped before it finished to free the machine for the
-CI run. The reset run of oxl_refresh is on an earlier refresh RTL, and the
-reset run of this tree's synthesized refresh unit (`make
+The rows of oxl_map, oxl_scrub and the ECC encoder were measured by `make
+pnr-unit-<unit>` on RTL that this tree keeps unchanged. The rows of oxl_regs
+and oxl_timing are of earlier RTL of those units and have not been laid out
+again. The register block has since gained the programming-limit check
+(8,302 cells in `make synth-unit-oxl_regs`), and the timing unit the
+row-first order of its issue stage. The encoder row is of the encoder laid
+out alone. The reset run of oxl_refresh is on an earlier refresh RTL, and
+the reset run of this tree's synthesized refresh unit (`make
 synth-unit-oxl_refresh`, then `scripts/gate_reset.py` with the arguments of
-the reset step) leaves every output known on seed 1. oxl_sched, oxl_ecc and
-oxl_host have not been laid out whole.
+the reset step) leaves every output known on seed 1.
+
+The ECC unit is laid out whole (50,161 cells in synthesis). One attempt,
+`make pnr-unit-oxl_ecc PNR_CORES=4` on this tree's ECC RTL, went through
+floorplan, placement at 45% utilization (7,405 um2 of cells), clock tree and
+global routing with no antenna or hold violation reported, at a peak of
+1.5 GB, and was stopped at the start of detailed routing after three hours
+on a machine shared with eight testbench builds, to free it for the CI run.
+It has no sign-off figures. oxl_sched and oxl_host have not been laid out.
 
 `make pnr` lays out the refresh unit whole and places its macros with a
 script. Its frequent-row table is 64 words of 596 bits, which the RAM
