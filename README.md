@@ -270,6 +270,7 @@ a routed netlist race the flops in Icarus.
 | oxl_refresh | whole | 37,859 | not laid out with the macro placement below | | | | | | | every output known |
 | oxl_timing | 2 ranks of 2 groups of 2 banks | 24,617 | 7,069 um2 | 0 | 0 | +158.3 ps | +96.2 ps | +737.0 ps | +45.2 ps | every output known |
 | oxl_ecc_enc | the ECC encoder alone | 6,252 | 2,268 um2 | 0 | 0 | +695.7 ps | +100.4 ps | +937.0 ps | +49.6 ps | every output known |
+| oxl_ecc | whole | 50,161 | stopped at the start of detailed routing | | | | | | | not run |
 
 The rows of oxl_map, oxl_scrub and the ECC encoder were measured by `make
 pnr-unit-<unit>` on RTL that this tree keeps unchanged. The rows of oxl_regs
