@@ -214,16 +214,17 @@ Figures from `make coverage`:
 | the test plan's seven cover points | every one hit (hits in cycles: c_drfm_queued_hits 122,519, c_mark_reads_in_flight 50, c_rd_held_for_write 2,319,492, c_refresh_urgent_in_drain 483, c_sampler_seed_zero 2,111, c_scrub_uncorrectable 18, c_wr_held_for_read 463,998), and the two checker covers of this round, c_refused_write 60 and c_withdrawn_read 403 | `make coverage` (in CI) |
 | planted faults | 30 drawn and 5 carried: 34 killed, 0 equivalent, 1 waived, 0 survived. m33 (the host's read-issue flag without the column slot's valid bit) is waived by reasoning and not by proof, because an idle slot is all zero. m63 (the refresh unit's maintenance selection without its reset) is now killed by drfm_reset_cold on the refresh unit testbench, which holds a DRFM through a reset with phy_init_done low | `make mutants` (in CI) |
 
-Other runs, outside CI:
+Other runs:
 
 | run | result | target |
 | --- | --- | --- |
-| ordering models | message model 465,139 states in 11 s; pipeline model with every boundary register, the WR in-flight rule, the column bubble (one outstanding until its empty entry leaves the decoder) and one read of another requester, at one read tag 685,366 states in 120 s without the fault, 535,794 in 85 s without scrub and 261,784 in 51 s with merge fills of another line; at two read tags, with two forwards waiting on one slot and without the two-line burst, 613,505 in 193 s with the fills, 828,625 in 227 s with the fault and 833,677 in 199 s with the scrub (the last two without the other requester's read); all 29 deliberately weakened copies are caught, two of which only two tags can catch | `make model` |
-| timing unit at one rank of two banks | every rule assertion and the column-bubble and WR in-flight holds proved unbounded (abc pdr) in 214 s, and every cover reached | `make formal-ci` (in CI) |
-| scheduler at one rank of two banks | bounded proof at depth 17 and every cover reached; the blacklist bound proved by bounded model checking to depth 58 in 68 s, which covers the harness's whole bound of 45 counted cycles for reads that arrive in the first eight cycles after reset | `make formal-ci` (in CI) |
-| whole-controller netlist of `make synth`, reset from unknown values in Icarus | every one of the 30 control outputs known in each of the 32 cycles after an 8-cycle reset, in 22 minutes at 6.2 GB, on the netlist of the tree at the start of this round | `make gate-top-reset` |
-| whole controller at 1,667 ps, slow corner, before placement | setup met: 606,490 cells, 79,721 flops, 26 macros, 86,395 um2, worst slack +150.5 ps (from the port s_axi_awaddr into the host's event-drop counter), no failing endpoint, in 53 minutes at a peak of 3.4 GB, on the tree at the start of this round | `make synth` |
-| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | on this tree: oxl_timing 85,306 cells, +102.8 ps; oxl_refresh 37,859 cells, +169.5 ps. On the RTL of this tree's units, run on their own branches: oxl_sched 287,198 cells, +73.7 ps (a fresh read offered into a bank candidate register), with this round's withdrawal rule; oxl_host 155,734 cells, +63.7 ps, and oxl_regs 4,741 cells, +356.5 ps, before this round's R-channel and refusal changes. Not run again since the previous tree, whose RTL they keep: oxl_map (+471 ps), oxl_ecc (+663 ps), oxl_scrub (+160 ps) | `make synth-unit-<unit>` (`make synth-units`) |
+| ordering models, at one and two read tags with every boundary register, the WR cutoff, the fetch merge, the column bubble and the copy buffer | message model 540,506 states in 34 s; pipeline model 588,265 states in 289 s without the DRAM fault or another requester's read, 416,691 in 156 s without scrub, 563,707 in 225 s with merge fills of another line, and at two read tags 468,724 in 178 s with the fills and 197,515 in 75 s without fills, scrub or fault; all 23 deliberately weakened copies are caught, among them the fetch one cycle early and the slot freed before its last copy | `make model` (outside CI) |
+| timing unit at one rank of two banks, both issue orders | every rule assertion and the column-bubble hold proved unbounded in 529 s, every cover reached in 37 s | `make formal-ci` (in CI) |
+| scheduler at one rank of two banks | bounded proof at depth 17 in 19 s, every cover reached in 31 s, and the blacklist bound by bounded model checking to depth 58 in 59 s (what that depth covers is in the interface specification, Scheduling) | `make formal-ci` (in CI) |
+| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_timing 85,583 cells, 9,070 flops, worst slack +13.9 ps (port cand.fin into the issue stage's slot register), 23 minutes; oxl_regs 8,302 cells, 1,158 flops, +362.9 ps. On RTL that this tree keeps unchanged: oxl_refresh 37,859 cells, +169.5 ps (its RTL has since gained one line for the refresh mode shown to the register block), oxl_map +471 ps, oxl_ecc +663 ps, oxl_scrub +160 ps. oxl_host and oxl_sched were not synthesized after this tree's changes | `make synth-unit-<unit>` (outside CI) |
+
+`make synth` of the whole controller and `make gate-top-reset` have not been
+run on this tree.
 
 The formal harnesses, their fixed small timing set and their limits are in
 `doc/verification.rst`.
