@@ -1113,10 +1113,11 @@ module oxl_tb;
   `include "wr_reset_data.svh"
   `include "wr_poll_cancel.svh"
 
-  // The tests are dispatched from four initial blocks, so Verilator turns each
-  // group into a C++ function of its own and the compiler can take them in
-  // parallel, instead of one function holding every test
-  localparam int unsigned DISPATCH_GROUPS = 4;
+  // Each initial block below dispatches a handful of tests. Verilator inlines
+  // the tests into the block's coroutine, and the compile time of one such
+  // function grows faster than its size, so many small groups build much
+  // faster than a few large ones and can be compiled in parallel.
+  localparam int unsigned DISPATCH_GROUPS = 23;
   bit          dispatch_ready;
   int unsigned dispatch_done;
   int unsigned dispatch_missed;
@@ -1141,25 +1142,56 @@ module oxl_tb;
       "backpressure": test_backpressure();
       "reset_under_traffic": test_reset_under_traffic();
       "timing_commit": test_timing_commit();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "refresh_during_drain": test_refresh_during_drain();
       "axi_errors": test_axi_errors();
       "apb_regs": test_apb_regs();
       "uncorrectable_read": test_uncorrectable_read();
       "ecc_single_device": test_ecc_single_device();
       "exclusive": test_exclusive();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "splitter_fairness": test_splitter_fairness();
       "rowhit_no_duplicate": test_rowhit_no_duplicate();
       "forward_merge_pending": test_forward_merge_pending();
       "merge_uncorr_full": test_merge_uncorr(1);
       "merge_uncorr_partial": test_merge_uncorr(0);
       "wr_lock_coalesce": test_wr_lock_coalesce();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
 
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "blacklist_age_bound": test_blacklist_age_bound(BL_AGE_RESET, 0);
       "blacklist_age_bound_min": test_blacklist_age_bound(0, 0);
       "blacklist_age_bound_writer": test_blacklist_age_bound(BL_AGE_RESET, 1);
       "perf_target1_actbound": test_perf_target1_actbound(0);
       "perf_target1_actbound_refsb": test_perf_target1_actbound(1);
       "unloaded_read_budget": test_unloaded_read_budget();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "wr_cutoff_sweep": test_wr_cutoff_sweep();
       "wr_beats_two_slots": test_wr_beats_two_slots();
       "wr_eligible_sample": test_wr_eligible_sample();
@@ -1180,40 +1212,62 @@ module oxl_tb;
       "ram_port_conflict": test_ram_port_conflict();
       "forward_write_hold": test_forward_write_hold();
       "forward_during_wr_issue": test_forward_during_wr_issue();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "forward_slot_freed": test_forward_slot_freed();
       "merge_uncorr_forward": test_merge_uncorr_forward();
       "scrub_coalesce_write": test_scrub_race(0);
       "scrub_untagged_burst": test_scrub_race(1);
       "perf_target1": test_perf_target1(0);
       "perf_target1_refsb": test_perf_target1(1);
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "perf_target2": test_perf_target2();
       "perf_target3": test_perf_target3();
       "ecc_dead_device_marking": test_ecc_dead_device_marking();
       "ecc_marked_plus_one": test_ecc_marked_plus_one();
       "ecc_second_dead_device": test_ecc_second_dead_device();
       "scrub_patrol_repair": test_scrub_patrol_repair();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
 
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "forward_hold_bound": test_forward_hold_bound(0);
       "forward_hold_bound_marked": test_forward_hold_bound(1);
       "forward_hold_dense": test_forward_hold_dense(0);
       "forward_hold_dense_marked": test_forward_hold_dense(1);
       "forward_two_copies": test_forward_two_copies(0);
       "forward_copy_behind_held": test_forward_two_copies(1);
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "tag_block_hold_start": test_tag_block(0);
       "tag_block_count_zero": test_tag_block(1);
       "wr_choice_sweep": test_wr_choice_sweep();
       "poisoned_data_zero": test_poisoned_data_zero();
       "event_drop_count": test_event_drop_count();
       "top_bucket_bound": test_top_bucket_bound(1);
-      "top_bucket_bound_default": test_top_bucket_bound(0);
-      "wr_withdraw_blacklisted": test_wr_withdraw_blacklisted();
-      "reset_r_channel": test_reset_r_channel();
-      "r_channel_reset_peer": test_r_channel_reset_peer();
-
-      "refresh_bound_close": test_refresh_bound_close(1, test_name);
-      "refresh_bound_close_short": test_refresh_bound_close(0, test_name);
-      "refresh_bound_bubbles": test_refresh_bound_bubbles();
-      "refused_write_schedule": test_refused_write_schedule();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
@@ -1222,42 +1276,40 @@ module oxl_tb;
   initial begin
     wait (dispatch_ready);
     case (test_name)
+      "top_bucket_bound_default": test_top_bucket_bound(0);
+      "wr_withdraw_blacklisted": test_wr_withdraw_blacklisted();
+      "reset_r_channel": test_reset_r_channel();
+      "r_channel_reset_peer": test_r_channel_reset_peer();
+      "refresh_bound_close": test_refresh_bound_close(1, test_name);
+      "refresh_bound_close_short": test_refresh_bound_close(0, test_name);
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "refresh_bound_bubbles": test_refresh_bound_bubbles();
+      "refused_write_schedule": test_refused_write_schedule();
       "scrub_uncorrectable_no_writeback": test_scrub_uncorrectable_no_writeback();
       "demand_scrub": test_demand_scrub();
       "hammer_double_sided": test_hammer_double_sided();
       "hammer_many_sided": test_hammer_many_sided();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "sampler_zero_seed": test_sampler_zero_seed();
       "w_before_aw": test_w_before_aw();
       "random_timing": test_random_timing();
       "reread_buffer_writes": test_reread_buffer_writes();
       "copy_engine_r_stall": test_copy_engine_r_stall();
       "streamer_probe_arready": test_streamer_probe_arready();
-      "probe_requesters": test_probe_requesters();
-      "unloaded_read_latency": test_unloaded_read_latency();
-      "forward_fill_gap": test_forward_fill_gap(1);
-      "wr_fetch_delayed_beat": test_forward_fill_gap(0);
-      "war_coalesce_same_cycle": test_war_coalesce_same_cycle();
-      "phy_fault_storm": test_phy_fault_storm();
-
-      "hammer_mode_change": test_hammer_restart(GUARD_MODE_CHANGE, test_name);
-      "hammer_window_change": test_hammer_restart(GUARD_WINDOW_CHANGE, test_name);
-      "hammer_reset_allbank": test_hammer_restart(GUARD_RESET_ALL_BANK, test_name);
-      "hammer_reset_samebank": test_hammer_restart(GUARD_RESET_SAME_BANK, test_name);
-      "hammer_two_resets": test_hammer_restart(GUARD_TWO_RESETS, test_name);
-      "mark_during_reads": test_mark_during_reads();
-      "scrub_uncorrectable_lines": test_scrub_uncorrectable_lines();
-      "refresh_urgent_drain": test_refresh_urgent_drain();
-      "refresh_limit_one_samebank": test_refresh_limit_one_samebank(0);
-      "refresh_limit_one_samebank_short": test_refresh_limit_one_samebank(1);
-      "owed_refresh_reset": test_owed_refresh_reset(0);
-      "owed_refresh_reset_samebank": test_owed_refresh_reset(1);
-      "hammer_mode_to_samebank": test_hammer_restart(GUARD_MODE_TO_SAME_BANK, test_name);
-      "hammer_window_change_samebank": test_hammer_restart(GUARD_WINDOW_CHANGE_SAME_BANK, test_name);
-      "refresh_bound_samebank": test_refresh_bound_samebank(4, test_name);
-      "refresh_bound_samebank_p0": test_refresh_bound_samebank(0, test_name);
-      "refresh_bound_samebank_p1": test_refresh_bound_samebank(1, test_name);
-      "refresh_bound_commit": test_refresh_bound_commit();
-      "regs_limit_check": test_regs_limit_check();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
@@ -1266,35 +1318,132 @@ module oxl_tb;
   initial begin
     wait (dispatch_ready);
     case (test_name)
+      "probe_requesters": test_probe_requesters();
+      "unloaded_read_latency": test_unloaded_read_latency();
+      "forward_fill_gap": test_forward_fill_gap(1);
+      "wr_fetch_delayed_beat": test_forward_fill_gap(0);
+      "war_coalesce_same_cycle": test_war_coalesce_same_cycle();
+      "phy_fault_storm": test_phy_fault_storm();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "hammer_mode_change": test_hammer_restart(GUARD_MODE_CHANGE, test_name);
+      "hammer_window_change": test_hammer_restart(GUARD_WINDOW_CHANGE, test_name);
+      "hammer_reset_allbank": test_hammer_restart(GUARD_RESET_ALL_BANK, test_name);
+      "hammer_reset_samebank": test_hammer_restart(GUARD_RESET_SAME_BANK, test_name);
+      "hammer_two_resets": test_hammer_restart(GUARD_TWO_RESETS, test_name);
+      "mark_during_reads": test_mark_during_reads();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "scrub_uncorrectable_lines": test_scrub_uncorrectable_lines();
+      "refresh_urgent_drain": test_refresh_urgent_drain();
+      "refresh_limit_one_samebank": test_refresh_limit_one_samebank(0);
+      "refresh_limit_one_samebank_short": test_refresh_limit_one_samebank(1);
+      "owed_refresh_reset": test_owed_refresh_reset(0);
+      "owed_refresh_reset_samebank": test_owed_refresh_reset(1);
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "hammer_mode_to_samebank": test_hammer_restart(GUARD_MODE_TO_SAME_BANK, test_name);
+      "hammer_window_change_samebank": test_hammer_restart(GUARD_WINDOW_CHANGE_SAME_BANK, test_name);
+      "refresh_bound_samebank": test_refresh_bound_samebank(4, test_name);
+      "refresh_bound_samebank_p0": test_refresh_bound_samebank(0, test_name);
+      "refresh_bound_samebank_p1": test_refresh_bound_samebank(1, test_name);
+      "refresh_bound_commit": test_refresh_bound_commit();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "regs_limit_check": test_regs_limit_check();
       "reset_recovery": test_reset_recovery();
       "reset_drfm": test_reset_drfm();
       "drain_read_wait": test_drain_read_wait();
       "maint_hit_limit": test_maint_hit_limit();
       "row_hit_limit": test_row_hit_limit();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "act_to_act_miss": test_act_to_act_miss();
       "blacklist_drain": test_blacklist_drain();
       "blacklist_bound": test_blacklist_bound();
       "hammer_double_sided_low": test_hammer_double_sided(1);
       "hammer_many_sided_low": test_hammer_many_sided(1);
       "hammer_wide": test_hammer_wide(0);
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "hammer_wide_low": test_hammer_wide(1);
       "hammer_straddle": test_hammer_straddle(0);
       "hammer_straddle_low": test_hammer_straddle(1);
       "hammer_same_bank": test_hammer_double_sided(0, 1);
       "hammer_same_bank_low": test_hammer_double_sided(1, 1);
       "hammer_drfm_queued_hits": test_hammer_drfm_queued_hits();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "sampler_reset_rate": test_sampler_reset_rate();
       "patrol_interval": test_patrol_interval();
       "drain_write_only": test_drain_write_only();
       "rfm_top": test_rfm_top();
       "reset_raa": test_reset_raa(0);
       "reset_raa_commit": test_reset_raa(1);
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "bucket_leak": test_bucket_leak();
       "bucket_no_automark": test_bucket_no_automark();
       "blacklist_shared_write": test_blacklist_shared_write();
       "wr_lock_sweep": test_wr_lock_sweep();
       "scrub_write_counter_clear": test_scrub_write_counter_clear();
       "blacklist_write_requester": test_blacklist_write_requester();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
       "oldest_first": test_oldest_first();
       "poisoned_forward_data": test_poisoned_forward_data();
       "wr_bank_group_stream": test_wr_bank_group_stream();
