@@ -394,123 +394,67 @@ F = 64 in normal mode.
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed, a feature not yet
+Each item is a test that fails, a target that is missed, a feature not yet
 built or a weakness found by a test, a model, a review or by reasoning. The
 failing tests stay in the suite and are listed in `dv/tests/known_issues.txt`
-with their cases, so they are reported but do not fail `make test`.
+with their cases, so they are reported but do not fail `make test`. This
+tree is not a release.
 
 - Target 1 is missed at the default set (perf_target1, perf_target1_refsb),
   because the 90% target lies above the 66.7% data-bus ceiling, as
-  explained above. At tFAW 64 and tRRD_S 16 nCK with all-bank refresh it is
-  met narrowly or missed depending on the seed (perf_target1_actbound,
-  89.1% on seed 1 and 88.4% on seed 3), against a refresh ceiling of 91.4%. This was the second
-  attempt at that figure. Paying refreshes in batches (design review R70)
-  and placing an ACT ahead of its column command (R98, which missed setup
-  by 81 ps in the issue stage) were both taken out again.
-- In same-bank mode at a tREFI2 below the postponement limit (96 nCK in
-  the hammer-guard stimulus), a request can wait without limit, and the
-  scheduler's a_no_request_lost fires, because the rank stays at two owed
-  refreshes and is closed to ACTs but for a few cycles per interval. The
-  interface specification (Timing commit, Programming limits) now gives
-  that limit, and the commit limit, as rules for software, and the
-  hardware checks neither. The register checker fails a test that commits
-  a set outside the postponement limit (refresh_limit_one_samebank_short,
-  at POSTPONE 0 and tREFI 480 nCK, is such a test and is listed). The
-  hammer and guard tests commit tREFI 160 and 2,000 nCK, outside the commit
-  limit, to reach a row period in simulation time. No commit runs under
-  those sets, and the checker only warns at such a swap.
-- The postponement limit counts the close of one bank alone. The column
-  commands of the other blocked banks of a rank, and of the other rank,
-  share the data bus, so a set inside the limit can still pass the bound
-  under traffic (design review R104, found by review and not
-  tested).
-- The timing commit refuses writes to the shadow set and REF_CFG, and
-  changes of CTRL.REF_SAME_BANK, but HIT_LIMIT.MAINT_HIT, CTRL.REF_ENABLE
-  and CTRL.RFM_ENABLE, which its bound depends on, can still be written
-  while COMMIT reads 1 (R107). A commit written in the recovery wait
-  now ends 348 cycles after the end of recovery, but reset_raa_commit fails
-  its own stimulus check, because no bank reaches RAAMMT after the reset
-  (highest device count 39 against 40), and is listed.
+  explained above.
+- The issue stage breaks a full tie between the two ranks' finalists in
+  favour of rank 0. A rank-1 read whose bank is offered only in cycles in
+  which rank 0 also has a read legal at phase 0 can then lose every tie,
+  so the blacklist bound B of the interface specification does not bound
+  the slots a read loses to the other rank, and the postponement limit's
+  count of one other-rank command per closing command is not promised by
+  the scheduler (design review R129, found by review and by reasoning, not
+  shown by a test). A tie that alternates between ranks is not built yet.
+- The programming limits are conservative. POSTPONE 0 or 1 at tREFI2 is
+  accepted only at MAINT_HIT 0, and the postponement limit at the default
+  set needs 9,316 nCK.
 - The victim bound holds across at most 2P - 1 resets with the DRAM
   initialized between two refreshes of a victim (1,007 at the reset values),
   because each reset clears the guard's pending DRFM (design review R62).
-  While the guard is on, after such a reset or after a change of the refresh
-  mode or window following traffic, every ACT is followed by a DRFM, so the
-  rank reaches only a few percent of the activation bound for one row
-  period (about 32 ms at the default tREFI).
+  While the guard is on, every ACT is followed by a DRFM, so the rank
+  reaches only a few percent of the activation bound for one row period.
 - The blacklist bound's proof is bounded (depth 58 at one rank of two
-  banks) and covers the whole bound only for reads that arrive in the first
-  eight cycles after reset. No unbounded proof was found. Its harness
-  reaches withdrawals at the rank step, but the proof also passes without
-  the withdrawal rules, and both of its banks are in one bank group.
-- A WR withdrawn at the rank step no longer costs a read its slot
-  (wr_withdraw_read). Found by review and not tested: a WR finalist
-  that the issue stage rejects for a W beat in flight is not counted by B,
-  so a writer whose beats keep reaching the lines of chosen WRs can hold a
-  rank's column slot with rejected finalists, and forwarding reads timed to
-  a bank's eligibility sample can have its WR withdrawn at every rank step,
-  which ends the write turns of its bank group each time (design review
-  R101 and R102).
-- wr_withdraw_blacklisted fails on seeds 1 and 2 (listed). Once the
-  blacklisted read has been served, the writer's own WR, whose line takes a
-  beat every 2 to 6 cycles, is the only request queued and is not served
-  within the 24 counted cycles that Scheduling states. The test passed on
-  the tree before the withdrawal rule, which keeps a bank group's WRs out of
-  the tree for one cycle after each withdrawal.
-- The W-beat hold bound is (N + 2) x P + 2 cycles, 3,368 at the reset values
-  with 64 forwarding reads, which is long because one bubble serves one
-  copy. forward_hold_dense and forward_hold_dense_marked now keep the data
-  bus busy in 90.1% to 91.3% of cycles, but no W beat is held FWD_WAIT
-  cycles with the bus busy throughout its hold, so the starvation case of
-  design review R54 is still not reached (both listed). forward_two_copies
-  and forward_copy_behind_held, the scenarios of the model's two-tag
-  counterexamples, reach their timing in no round (both listed), although
-  every read returned its data.
-- The pipeline ordering model has two read tags only without the two-line
-  burst, and with the scrub or the DRAM fault only without the read of
-  another requester. Its WR path from the eligibility sample to the
-  finalist is one cycle, so it cannot show a W beat compared between the
-  bank candidate register and the rank step.
-- A partial write's B response has no stated bound, because its merge read
-  waits in its bank's read queue like any read. reread_buffer_writes sees
-  288 cycles for one behind a REFab and 13 reads of its bank.
-- c_refresh_urgent_in_drain, c_mark_reads_in_flight and
-  c_scrub_uncorrectable have directed tests (refresh_urgent_drain,
-  mark_during_reads, scrub_uncorrectable_lines), whose minimum hit counts
-  were set before they were first run.
-- hammer_window_change_samebank fails in the coverage build of `make
-  coverage` (it passes in `make test`), as on the previous tree, where a REFsb fell in the first cycle of the new window
-  and the test's guard monitor counted it. When the guard starts for a
-  refresh in that cycle is not stated in the specification (design review
-  R116). A monitor that reads it both ways was written but failed
-  hammer_reset_samebank and was taken out, so the test stays listed.
-- `make synth` of the whole controller ran on the tree at the start of this
-  round and met setup (+150.5 ps). The scheduler's withdrawal rule, the
-  register block's refusals and the refresh unit's POSTPONE 0 rule came
-  after it. The scheduler with that rule met setup alone (`make
-  synth-unit-oxl_sched`, 287,198 cells, +73.7 ps).
-- `make pnr` has not passed. oxl_map and oxl_scrub are laid out and signed
-  off on their present RTL, oxl_regs, oxl_timing at reduced size and the
-  ECC encoder on earlier RTL, and oxl_sched, oxl_ecc and oxl_host have not
-  been laid out (see Layout). The layout of oxl_refresh is missed after its
-  second attempt: both stopped in detailed routing, the second with 5,565
-  violations left in its second pass at 13.4 GB. The host is laid out whole
-  at a reorder buffer of 8, a write queue of 4 and burst queues of 4, which
-  is 54,599 cells in synthesis, above the 40,000 cells that the other whole
-  units keep to, because its line-wide buffers and return FIFO do not scale
-  with those sizes. The ECC unit has no size to reduce, because its four
-  lanes are the four codewords of a line, so it is laid out whole at about
-  51,000 cells.
-- The gate-level top test has not passed. `make gate-top-reset` left every
-  control output of the whole-controller netlist known after reset from
-  unknown values in Icarus (606,490 cells, 22 minutes, 6.2 GB), on the
-  netlist of the tree at the start of this round. `make gate-top-test`, its
-  smoke_rw run under the top-level testbench in Verilator, has not run,
-  because verilating the netlist had not ended after 34 minutes at 5.7 GB.
-  `make pnr-gate-top`, the same test with unit netlists, has not passed as
-  a target either.
+  banks). It finds a violation only where the read's arrival cycle and the
+  uncounted cycles before the violation add up to at most nine.
+- The W-beat hold bound is (N + 2) x C + 2 cycles, 3,368 at the reset
+  values with 64 forwarding reads, because one bubble serves one copy. The
+  cutoff can end a hold earlier, but the WR's own wait has no stated bound.
+- The pipeline ordering model leaves out, to stay under five minutes a
+  run, the scrub together with another requester's read, the DRAM fault
+  together with that read, and two read tags with the scrub (see the
+  interface specification, Ordering model). The no-new-forwards rule of a
+  marked slot (design review R125) only bounds a wait, which the model
+  cannot show.
 - A reset loses writes whose WR has not issued (interface specification,
   Reset and recovery).
+- `make pnr` has not passed. oxl_map and oxl_scrub are laid out and signed
+  off on their present RTL, oxl_regs and oxl_timing (reduced) on earlier
+  RTL, the ECC encoder alone, and the ECC unit whole was stopped at the
+  start of detailed routing (see Layout). oxl_refresh missed detailed
+  routing twice with the flow's own macro placement, and its third attempt,
+  with the macros in two edge columns, has not been run. oxl_sched and
+  oxl_host have not been laid out.
+- `make synth` of the whole controller and `make gate-top-reset` have not
+  been run on this tree, and oxl_host and oxl_sched have not been
+  synthesized after its changes. The timing unit meets setup by only
+  +13.9 ps before placement.
+- The gate-level top test has not passed. `make gate-top-test` would need
+  the whole controller at reduced sizes, which oxl_top cannot take as
+  parameters, and the testbench does not compile in Icarus. `make
+  pnr-gate-top` (smoke_rw with unit netlists) has not been run.
+- reset_recovery writes HIT_LIMIT with MAINT_HIT 255, which the register
+  block now refuses, so that part of the test runs at the reset MAINT_HIT
+  (found by reasoning, the test still passes).
+- The hammer and guard tests run at tREFI 685 nCK and MAINT_HIT 0, the
+  shortest row period inside both limits, so each guard run is about 4.3
+  times longer than before (1.40 million cycles in all-bank mode and 2.81
+  million in same-bank mode).
 
 ## Repository
 
