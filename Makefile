@@ -11,6 +11,10 @@ TB_F := dv/tb.f
 RESULTS := $(BUILD)/test/results.txt
 
 TB_BIN := $(BUILD)/tb/Voxl_tb
+# The testbench's generated C++ holds a few very large coroutines, which GCC
+# takes many minutes to compile at Verilator's default -Os, so the top-level
+# testbench builds compile at -O1
+TB_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 TB_SRC := $(filter-out +%,$(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null)) $(wildcard dv/tests/*.svh)
 
 .PHONY: ci lint elab test test-top model clean
@@ -36,7 +40,7 @@ elab:
 # Top-level testbench
 $(TB_BIN): $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F)
 	mkdir -p $(BUILD)/tb
-	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal $(TB_OPT) \
 	  --x-initial unique --x-assign unique \
 	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module oxl_tb \
 	  -Mdir $(BUILD)/tb/obj -o ../Voxl_tb > $(BUILD)/tb/build.log 2>&1 \

@@ -23,7 +23,7 @@ COV_REFRESH_BIN := $(COV_BUILD)/refresh/Voxl_refresh_tb
 
 $(COV_TB_BIN): $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F) $(COV_DEPS)
 	mkdir -p $(COV_BUILD)/tb
-	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal $(TB_OPT) \
 	  --x-initial unique --x-assign unique $(COV_FLAGS) \
 	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module oxl_tb \
 	  -Mdir $(COV_BUILD)/tb/obj -o ../Voxl_tb > $(COV_BUILD)/tb/build.log 2>&1 \

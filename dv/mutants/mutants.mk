@@ -23,7 +23,7 @@ $(MUT_SRC)/oxl.f: $(MUT_TABLE) $(MUT_SCRIPT) $(MUT_RTL)
 
 $(MUT_BIN): $(MUT_SRC)/oxl.f $(filter dv/%,$(TB_SRC)) $(TB_F)
 	mkdir -p $(MUT_BUILD)/tb
-	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal $(TB_OPT) \
 	  --x-initial unique --x-assign unique \
 	  -f $(MUT_SRC)/oxl.f -f $(MUT_SRC)/oxl_chk.f -f $(TB_F) --top-module oxl_tb \
 	  -Mdir $(MUT_BUILD)/tb/obj -o ../Voxl_tb > $(MUT_BUILD)/tb/build.log 2>&1 \
