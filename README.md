@@ -185,34 +185,23 @@ itself. The refresh ceiling of all-bank mode there is 1 - (tRC + tRFC1 -
 tRRD_S) / tREFI, because each REFab costs the rank the close of its last row
 and tRFC1, less the one ACT interval that the last ACT used.
 
-Other figures from `make test`:
+`make test` also checks these bounds in every run. Their figures for this
+tree are printed in the test logs and were not collected here.
 
-| run | result | test |
+| run | what is checked | test |
 | --- | --- | --- |
-| row hammer, victim limit T at or above the lowest figure without saturation (short tREFI) | no victim above T in double-sided, 16-row many-sided, 24-row, window-straddling and same-bank runs (largest count 137 against T = 15,420) | hammer_double_sided, hammer_many_sided, hammer_wide, hammer_straddle, hammer_same_bank |
-| row hammer, low T with the table saturated | no victim above T (for example 30 against 96), saturation posts counted and signalled | the same tests with `_low` |
-| row hammer across a refresh-mode change, a window change and resets with the DRAM initialized, in both modes | no victim above T (largest count 31 against 96), every ACT under the hammer guard followed by the DRFM of its row, the guard over when the specification says | hammer_mode_change, hammer_window_change, hammer_reset_allbank, hammer_reset_samebank, hammer_two_resets, hammer_mode_to_samebank, hammer_window_change_samebank |
-| postponement bound in same-bank mode under random reads and writes over both ranks at tREFI2 4,680 nCK, and across a commit that shortens tREFI from 9,360 to 4,680 nCK while 4 refreshes are owed | at POSTPONE 4, 1 and 0 at most 1 refresh owed (model and STATUS.OWED) over 31 intervals on seeds 1 and 2; COMMIT read 0 300 cycles after its write on seed 1 and 246 on seed 2, against T_commit 1,493 | refresh_bound_samebank, refresh_bound_samebank_p1, refresh_bound_samebank_p0, refresh_bound_commit |
-| owed refresh across a reset at POSTPONE 15 | 25 refreshes before the first ACT of each rank in all-bank mode, 41 in same-bank mode, against the 16 owed | owed_refresh_reset, owed_refresh_reset_samebank |
-| blacklisted requester against seven saturating requesters | every listed read served within the bound B of the interface specification; worst 566 cycles from arrival at BL_AGE_LIMIT 256, 765 at BL_AGE_LIMIT 0, and 516 with a writer that keeps the watched bank's write queue full | blacklist_age_bound, blacklist_age_bound_min, blacklist_age_bound_writer |
-| reads in every bank past the top age bucket, blacklisted reads in the highest banks | no read over B, worst 44 counted cycles against B of at least 510, at most 69 slots lost to other banks and none over the lost-slot term | top_bucket_bound, top_bucket_bound_default |
-| W-beat hold with forwarding reads under read and write streams | longest hold 9 cycles (8 with a marked device) against the stated bound of 155, 28 and 37 column bubbles taken, with the data bus busy in 56% of cycles | forward_hold_bound, forward_hold_bound_marked |
-| unloaded read latency, one read at a time | mean 41.2 cycles from ARVALID, 99th percentile 166, minimum 36, maximum 201; exactly 36 in each of the 478 reads that met no refresh, RFM or DRFM, which is the stage budget | unloaded_read_budget |
-| a WR of another bank group withdrawn at the rank step again and again while reads wait | 169 and 181 withdrawals on seeds 1 and 2, in which a read of another group took 46 and 71 slots; with a blacklisted read and a writer sending a beat every 2 to 6 cycles, at most 253 counted cycles against B = 510 (275 cycles from the AR handshake) on the tree before the withdrawal rule, where the test passed | wr_withdraw_read, wr_withdraw_blacklisted |
-| writes refused while a commit is pending | PSLVERR and no change for every shadow, REF_CFG and REF_SAME_BANK write, and the commit ended 180 cycles after its write under traffic and 357 after the end of recovery, against T_commit 1,097 | commit_refused_writes |
-| back-to-back row misses of one requester to one bank | one ACT per 29.0 cycles, which is tRC | act_to_act_miss |
-| reads under a saturated full-line write stream | worst read latency 148 cycles against the stated bound of 360 | drain_read_wait |
-| single-line probes from four and from eight requesters | 0.615 and 0.614 lines per cycle | probe_requesters |
-| probe ARREADY wait with a streamer at 16 bursts outstanding | 0 cycles | streamer_probe_arready |
+| row hammer at and below the lowest victim limit without saturation, across refresh-mode and window changes and resets with the DRAM initialized | no victim above T, saturation posts counted, every ACT under the hammer guard followed by the DRFM of its row | hammer_*, hammer_*_low |
+| postponement bound under traffic, across a commit and at the sets the programming limits admit | at most POSTPONE + 1 refreshes owed in every cycle, COMMIT within T_commit | refresh_bound_*, refresh_bound_close, refresh_bound_bubbles |
+| blacklisted requester against saturating requesters | every listed read within the bound B | blacklist_age_bound, blacklist_age_bound_min, blacklist_age_bound_writer, top_bucket_bound |
+| W beats around their slot's cutoff | every beat accepted up to the broadcast cycle carried by its WR, in the DRAM model | wr_cutoff_sweep, wr_fill_hold, wq_fetch_merge |
+| reset one to four cycles after a WR | the line holds exactly the data written up to the cutoff | wr_reset_data |
+| writes refused by the register block | PSLVERR, no register change and no change of the PHY command stream | regs_limit_check, refused_write_schedule, commit_refused_writes |
 
-Figures from `make coverage`:
-
-| run | result | target |
-| --- | --- | --- |
-| line points of the RTL over the top-level suite and both unit testbenches | 99.6% (947 of 951) against the 90% target | `make coverage` (in CI) |
-| branch points, likewise | 97.8% (1,268 of 1,296) against the 90% target | `make coverage` (in CI) |
-| the test plan's seven cover points | every one hit (hits in cycles: c_drfm_queued_hits 122,519, c_mark_reads_in_flight 50, c_rd_held_for_write 2,319,492, c_refresh_urgent_in_drain 483, c_sampler_seed_zero 2,111, c_scrub_uncorrectable 18, c_wr_held_for_read 463,998), and the two checker covers of this round, c_refused_write 60 and c_withdrawn_read 403 | `make coverage` (in CI) |
-| planted faults | 30 drawn and 5 carried: 34 killed, 0 equivalent, 1 waived, 0 survived. m33 (the host's read-issue flag without the column slot's valid bit) is waived by reasoning and not by proof, because an idle slot is all zero. m63 (the refresh unit's maintenance selection without its reset) is now killed by drfm_reset_cold on the refresh unit testbench, which holds a DRFM through a reset with phy_init_done low | `make mutants` (in CI) |
+`make coverage` and `make mutants` run in CI on this tree. The coverage
+target is 90% of lines and branches and every cover point of the test plan.
+The mutant table holds 30 drawn and 5 carried planted faults, with m33 (the
+host's read-issue flag without the column slot's valid bit) waived by
+reasoning, because an idle slot is all zero.
 
 Other runs:
 
