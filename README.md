@@ -126,9 +126,8 @@ make ci
 ```
 
 It runs six targets side by side, and the unit testbenches run while the
-top-level testbench builds. A clean run of `.ci/run` with an empty HOME
-on this tree took 29 minutes 35 seconds on 8 cores, coverage and
-mutants included.
+top-level testbench builds. The top-level testbench is compiled at -O1,
+because its largest generated coroutines take GCC many minutes at -Os.
 
 | target | what it runs |
 | --- | --- |
