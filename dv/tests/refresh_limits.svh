@@ -184,7 +184,8 @@ longint unsigned close_longest [RANKS];
 always @(negedge clk) begin
   if (close_monitor && rst_n === 1'b1)
     for (int unsigned r = 0; r < RANKS; r++) begin
-      longint owed = u_dram.owed_refreshes(r);
+      longint owed;
+      owed = u_dram.owed_refreshes(r);
       while (owed > close_owed[r]) begin
         close_due[r].push_back(cycle);
         close_owed[r]++;
