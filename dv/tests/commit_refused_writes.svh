@@ -8,7 +8,7 @@ function automatic int unsigned spec_commit_cycles(timing_t t);
   if (t.rfcsb > maint) maint = t.rfcsb;
   if (t.rfm > maint) maint = t.rfm;
   if (t.drfm > maint) maint = t.drfm;
-  return 80 + (close + t.rp + 2 * maint + 2 * payment + 3) / 4;
+  return 83 + (close + t.rp + 2 * maint + 2 * payment + 3) / 4;
 endfunction
 
 function automatic timing_t refused_slow_timing();

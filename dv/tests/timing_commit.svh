@@ -87,7 +87,7 @@ function automatic int unsigned commit_limit_of(timing_t timing);
   if (timing.rfcsb > maintenance) maintenance = timing.rfcsb;
   if (timing.rfm > maintenance) maintenance = timing.rfm;
   if (timing.drfm > maintenance) maintenance = timing.drfm;
-  return 80 + (close + timing.rp + 2 * maintenance + 2 * payment + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
+  return 83 + (close + timing.rp + 2 * maintenance + 2 * payment + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
 endfunction
 
 // The rule does not say which set's T_commit applies, so we take the longer of the two
