@@ -165,13 +165,14 @@ where the Python on the PATH cannot make one).
 
 Every figure below was measured by the make target named with it, at the
 default DDR5-4800 timing set, on seed 1, from the tree that this README
-describes unless the row says otherwise.
+describes unless the row says otherwise. The top-level figures come from one
+run of the suite on this tree with the testbench compiled at -O1.
 
 | target | requirement | measured | make target (test) |
 | --- | --- | --- | --- |
-| 1. uniform random reads over both ranks | 90% of the activation bound set by tFAW and tRRD_S | at the default set, 60.9% of the bound with all-bank refresh and 63.5% with same-bank refresh at tREFI2, which are 91.4% and 95.3% of the data-bus ceiling 4/(4+tRANK) of 66.7% (60.9% is also the all-bank refresh ceiling there); at tFAW 64 and tRRD_S 16 nCK, 89.1% with all-bank refresh on seed 1 and 88.4% on seed 3 (97.5% and 96.7% of its refresh ceiling of 91.4%), and 95.5% with same-bank refresh | `make test` (perf_target1, perf_target1_refsb, perf_target1_actbound, perf_target1_actbound_refsb) |
-| 2. one streamer and seven random requesters | no random requester's mean latency above 2.0 times its latency alone | 1.78 times at worst (requester 7, 38.4 cycles alone and 68.2 loaded, from ARVALID), with the streamer at 16 bursts of 4 KB outstanding and four reads outstanding per random requester | `make test` (perf_target2) |
-| 3. RFM and DRFM cost under uniform traffic | under 4% of target 1's throughput | 0.00% at the lowest post level without saturation (POST_LEVEL 306, window of 64 refreshes, 0 RFM and 9 DRFM in the run) | `make test` (perf_target3) |
+| 1. uniform random reads over both ranks | 90% of the activation bound set by tFAW and tRRD_S | at the default set, 61.0% of the bound with all-bank refresh and 63.8% with same-bank refresh at tREFI2, which are 91.5% and 95.7% of the data-bus ceiling 4/(4+tRANK) of 66.7%; at tFAW 64 and tRRD_S 16 nCK, 89.5% with all-bank refresh on seed 1 and 88.4% on seed 3 (98.0% and 96.7% of its refresh ceiling of 91.4%), and 96.8% with same-bank refresh | `make test` (perf_target1, perf_target1_refsb, perf_target1_actbound, perf_target1_actbound_refsb) |
+| 2. one streamer and seven random requesters | no random requester's mean latency above 2.0 times its latency alone | 1.64 times at worst, from ARVALID, with the streamer at 16 bursts of 4 KB outstanding and four reads outstanding per random requester | `make test` (perf_target2) |
+| 3. RFM and DRFM cost under uniform traffic | under 4% of target 1's throughput | -0.12% (within run-to-run noise) at the lowest post level without saturation (POST_LEVEL 306, window of 64 refreshes, 0 RFM and 7 DRFM in the run) | `make test` (perf_target3) |
 | 4. 1,000,000 lines with random three-device corruption | fewer than 10 silently miscorrected | 0 with no device marked, 0 with a marked device | `make ecc-target4` (also in `make test`) |
 
 Target 1 cannot be met at the default set by any scheduler. One rank gives
@@ -390,7 +391,19 @@ tree is not a release.
 
 - Target 1 is missed at the default set (perf_target1, perf_target1_refsb),
   because the 90% target lies above the 66.7% data-bus ceiling, as
-  explained above.
+  explained above. At tFAW 64 and tRRD_S 16 nCK with all-bank refresh it is
+  missed too (perf_target1_actbound, 89.5% on seed 1 and 88.4% on seed 3
+  against a refresh ceiling of 91.4%). This was the third attempt at that
+  figure. The issue stage now places the row command first at such a set
+  and meets setup alone (+13.9 ps), and reached 90.3% and 90.5% on its own
+  tree before integration, but the integrated tree does not keep that.
+- The tests listed in `dv/tests/known_issues.txt` fail on this tree, among
+  them new tests of the write cutoff (wr_reset_data, wr_eligible_sample,
+  wr_poll_cancel, wq_fetch_merge), of the limits (refresh_bound_close_short,
+  refused_write_schedule) and the forwarding scenarios, none of them traced
+  yet. The hammer-guard and owed-refresh tests failed at their COMMIT
+  because the testbench counted T_commit with 80 fixed cycles instead of
+  83, which is corrected and not yet run again.
 - The issue stage breaks a full tie between the two ranks' finalists in
   favour of rank 0. A rank-1 read whose bank is offered only in cycles in
   which rank 0 also has a read legal at phase 0 can then lose every tie,
