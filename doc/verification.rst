@@ -1246,8 +1246,8 @@ does not keep, so ``scripts/gate_top.py`` builds the testbench from a copy of
 smoke_rw. A missing netlist, a port mismatch, a failed build, a result that
 cannot be parsed or a test that does not pass fails the target.
 
-The pieces of the target were run on the unit netlists that the layout runs
-of this round synthesized. With our flop model and without specify blocks,
+The pieces of the target were run on unit netlists of earlier RTL, not
+repeated on this tree. With our flop model and without specify blocks,
 the reset runs of oxl_map, oxl_regs, oxl_scrub, oxl_timing (at 2 ranks of 2
 groups of 2 banks) and oxl_refresh left every output known, as the runs of
 ``make pnr`` with the PDK models had. The netlist of one ECC decoder lane
@@ -1264,8 +1264,8 @@ register-file macros) of the whole-controller netlist of ``make synth``
 should take about 6 GB in Verilator itself. The C++ is split into files of
 about 2 MB, each compiled in about 0.6 GB. These figures are estimates.
 
-``make gate-top-reset`` on the whole-controller netlist of ``make synth`` at
-the start of this round (606,490 cells) left every control output known in
+``make gate-top-reset`` on a whole-controller netlist of earlier RTL (606,490
+cells, not repeated on this tree) left every control output known in
 each of the 32 cycles after reset. It took 22 minutes and 6.2 GB, most of it
 in Icarus elaboration. Read data and PHY write data were unknown in the
 first cycles, and so were the R channel's ID, response and RLAST while
