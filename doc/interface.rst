@@ -1076,7 +1076,8 @@ x^11 + x^10 + x^8 + x^7 + x^5 + x^4 + x^2 + x + 1 (B), octal 40020000007 and
 (Appendix A). Each step shifts the state right by one, and bit 31 takes the
 parity of the state bits whose powers appear below x^32. Both LFSRs step in
 every cycle from reset. A write to SEED_A or SEED_B loads that LFSR with the
-written value, so it holds the seed in the cycle after the write. A zero
+written value through a registered strobe, so the LFSR holds the seed in the
+second cycle after the last cycle of the write's access phase. A zero
 seed loads that LFSR's reset value instead and sets STATUS.SEED_A_ZERO or
 SEED_B_ZERO, which stays set until a non-zero seed is loaded into that LFSR.
 Reset loads ``0x6A09E667`` into A and ``0xBB67AE85`` into B, which are dense
