@@ -67,7 +67,8 @@
 /* Timing commit. While COMMIT reads 1, writes to the shadow set, REF_CFG and HIT_LIMIT, and CTRL
  * writes that change REF_ENABLE, REF_SAME_BANK or RFM_ENABLE, get PSLVERR and have no effect.
  * A COMMIT of a shadow set outside the programming limits gets PSLVERR and starts no commit, and
- * so does a REF_CFG, HIT_LIMIT or CTRL write that would take the active set outside them. */
+ * so does a REF_CFG, HIT_LIMIT or CTRL write that would take the active set outside them. The
+ * limits apply only with refresh enabled (interface specification, Programming limits). */
 #define OXL_COMMIT                         0x00Cu
 #define OXL_COMMIT_RESET                   0x00000000u
 #define OXL_COMMIT_COMMIT_SHIFT            0
@@ -282,9 +283,7 @@
 #define OXL_PATROL_LINE_LINE_SHIFT         0
 #define OXL_PATROL_LINE_LINE_MASK          0x1FFFFFFFu
 
-/* Timing sets in nCK: shadow (RW) and active (RO, same layout). A committed set must keep to
- * the programming limits of the interface specification (Timing commit), which the hardware
- * does not check. */
+/* Timing sets in nCK: shadow (RW) and active (RO, same layout) */
 #define OXL_T_SHADOW_BASE                  0x100u
 #define OXL_T_ACTIVE_BASE                  0x140u
 #define OXL_T_ACTIVE(shadow_offset)        ((shadow_offset) + 0x040u)
