@@ -170,7 +170,7 @@ run of the suite on this tree with the testbench compiled at -O1.
 
 | target | requirement | measured | make target (test) |
 | --- | --- | --- | --- |
-| 1. uniform random reads over both ranks | 90% of the activation bound set by tFAW and tRRD_S | at the default set, 61.0% of the bound with all-bank refresh and 63.8% with same-bank refresh at tREFI2, which are 91.5% and 95.7% of the data-bus ceiling 4/(4+tRANK) of 66.7%; at tFAW 64 and tRRD_S 16 nCK, 89.5% with all-bank refresh on seed 1 and 88.4% on seed 3 (98.0% and 96.7% of its refresh ceiling of 91.4%), and 96.8% with same-bank refresh | `make test` (perf_target1, perf_target1_refsb, perf_target1_actbound, perf_target1_actbound_refsb) |
+| 1. uniform random reads over both ranks | 90% of the activation bound set by tFAW and tRRD_S | Single-line reads from eight requesters on random 8-bit IDs, with an AR always waiting, so the 64-line reorder buffer and the AR queues of 16 bursts per requester set the reads outstanding. At the default set, 61.0% of the bound with all-bank refresh and 63.8% with same-bank refresh at tREFI2, which are 91.5% and 95.7% of the data-bus ceiling 4/(4+tRANK) of 66.7%. At tFAW 64 and tRRD_S 16 nCK, 89.5% with all-bank refresh on seed 1 and 88.4% on seed 3 (98.0% and 96.7% of its refresh ceiling of 91.4%), and 96.8% with same-bank refresh. The same-bank figures hold for reads spread over many IDs. With one ID per requester, per-ID R order holds a requester's later lines behind one that waits for its bank set's REFsb, and no make target measures that load. | `make test` (perf_target1, perf_target1_refsb, perf_target1_actbound, perf_target1_actbound_refsb) |
 | 2. one streamer and seven random requesters | no random requester's mean latency above 2.0 times its latency alone | 1.64 times at worst, from ARVALID, with the streamer at 16 bursts of 4 KB outstanding and four reads outstanding per random requester | `make test` (perf_target2) |
 | 3. RFM and DRFM cost under uniform traffic | under 4% of target 1's throughput | -0.12% (within run-to-run noise) at the lowest post level without saturation (POST_LEVEL 306, window of 64 refreshes, 0 RFM and 7 DRFM in the run) | `make test` (perf_target3) |
 | 4. 1,000,000 lines with random three-device corruption | fewer than 10 silently miscorrected | 0 with no device marked, 0 with a marked device | `make ecc-target4` (also in `make test`) |
