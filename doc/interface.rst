@@ -617,7 +617,9 @@ tREFI count with it (see `Reset and recovery`_). In all-bank mode
 mode one owed refresh is paid by four REFsb, one to each bank set, issued in
 set order 0 to 3, so the refreshes owed are those due minus the smallest
 count of REFsb over the four sets. A REFab pays one refresh in either mode,
-but a rank in same-bank mode never shows one.
+but a rank in same-bank mode never shows one. Clearing ``CTRL.REF_ENABLE``
+drops the refreshes owed, so STATUS.OWED_R0 and OWED_R1 read 0 to every
+access after the write.
 Once the recovery refreshes after a reset are paid, a rank owes at most
 ``REF_CFG.POSTPONE`` + 1 refreshes at any time, so no refresh is postponed
 more than ``POSTPONE`` intervals. This holds during write drains, timing
@@ -2692,11 +2694,15 @@ CTRL write that leaves those three bits as they are takes effect as usual,
 so software can still set SCHED_ENABLE during a commit. The shadow set is
 refused because the copy can happen in any cycle of the commit. The other
 fields are live registers that the programming limits or T_commit read. A
-lowered POSTPONE, a mode change or a change of REF_ENABLE would add urgent
-refreshes that T_commit does not count, a higher MAINT_HIT lengthens the
-close of every bank, and RFM_ENABLE decides whether a bank at RAAMMT is
-blocked while the commit holds its RFM back. Software that changes them
-together with a new set writes them before COMMIT. A rank then takes the new mode at its own time (see
+lowered POSTPONE or a mode change would add urgent refreshes that T_commit
+does not count, a higher MAINT_HIT lengthens the close of every bank, and
+RFM_ENABLE decides whether a bank at RAAMMT is blocked while the commit
+holds its RFM back. A COMMIT written while REF_ENABLE is 0 is not checked
+against the limits, and a CTRL write checks the active set, so setting
+REF_ENABLE during the commit would put in force a set that no check has
+seen. Clearing it only drops the refreshes owed, and it is refused by the
+same rule. Software that changes these fields together with a new set
+writes them before COMMIT. A rank then takes the new mode at its own time (see
 `Refresh`_), which may fall into the commit, and tP in T_commit allows for
 either mode. A rank in the new mode runs at the old tREFI until the swap, so
 software that changes the mode and tREFI together passes through the shorter
