@@ -2637,7 +2637,10 @@ Writing COMMIT makes the scheduler stop new activations and column commands,
 finish the commands already chosen, precharge every bank and wait until
 every timing counter has expired. The shadow set then becomes active in one
 cycle, no command issues in the two cycles after it, and scheduling resumes.
-Queued requests are kept.
+Queued requests are kept. A pair of commands across the swap is judged by
+the set in force at the first of them. The old set's times bind every
+command issued before the swap, and the commit does not wait for the new
+set's times.
 
 While COMMIT reads 1, a rank issues the maintenance command it shows when
 the commit starts from the first cycle in which that command is urgent, and
@@ -2658,11 +2661,12 @@ the end of recovery described below::
 
   T_commit = 83 + ceil((max(tRAS, CWL + 4 + tWR) + tRP + 2 x tM + 2 x tP) / 4)
 
-Here tM = max(tRFC, tRFCsb, tRFM,
-tDRFM) is taken once for the maintenance command in progress when the
-commit starts and once for the one shown, and tP = max(tRFC, 4 x tRFCsb)
-is one refresh payment in either mode, because a rank may still be in its
-old mode during a commit that comes with a change of REF_SAME_BANK. The 83
+T_commit is computed from the set active when COMMIT is written. Here
+tM = max(tRFC, tRFCsb, tRFM, tDRFM) is taken once for the maintenance
+command in progress when the commit starts and once for the one shown, and
+tP = max(tRFC, 4 x tRFCsb) is one refresh payment in either mode, because a
+rank may still be in its old mode during a commit that comes with a change
+of REF_SAME_BANK. The 83
 cycles cover the commands already chosen (8), one PRE per bank in the row
 slot (64), the three settle cycles in which every bank is closed and
 nothing is presented, and the swap (8). At most two refresh payments
