@@ -1053,7 +1053,9 @@ refreshes take effect in command order, so an ACT before the emptying
 refresh is emptied with its window. When a rank takes a new refresh mode
 (see `Refresh`_) or the effective WINDOW_LOG2 changes, every table of the
 rank is emptied and its counts restart at 0. A rank takes a new window in
-the cycle after the access phase of the DRFM_CFG write. A refresh on the
+the cycle after the access phase of the DRFM_CFG write. An ACT on the
+broadcast in that cycle is the first ACT of the new window, under the guard
+that the change starts. A refresh on the
 broadcast in the cycle in which the rank takes a new mode or window counts
 before the change, as a refresh in the cycle of a tick counts before the
 tick. It ends the old window, and it is not one of the ``R`` refreshes of
