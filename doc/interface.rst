@@ -629,11 +629,22 @@ that ``POSTPONE`` intervals of T_REFI (one interval at ``POSTPONE`` 0) be
 longer than the time in which every blocked bank of the rank closes plus
 one refresh. After a write that lowers
 POSTPONE, the refreshes owed at or above the new limit are urgent, as after
-a reset, and the bound holds again once they are paid. A rank takes a new value of REF_SAME_BANK in the
-first cycle in which it shows no refresh request and has issued the same
-number of REFsb to every bank set, so a shown REFab never turns into a REFsb
-or back. Reset puts each rank in the mode that REF_SAME_BANK holds during
-the reset, which is all-bank mode at its reset value.
+a reset, and the bound holds again once they are paid.
+
+A rank takes a new value of REF_SAME_BANK in the cycle after the first
+cycle in which the register holds it, the rank shows no refresh request and
+it has issued the same number of REFsb to every bank set, so a shown REFab
+never turns into a REFsb or back. The register holds the value from the
+cycle after the CTRL write's access phase, so the rank takes it two cycles
+after the last cycle of that phase when it meets the condition then, and
+otherwise two cycles after the broadcast of the first REFab or REFsb after
+which it does. An ACT on the broadcast in the cycle the rank takes the mode
+is the first ACT of the new mode's windows, under the guard that the change
+starts, and an ACT one cycle after the write is not. The ACT block of the
+new mode holds from that cycle, but an ACT chosen under the old block can
+still issue in the cycle after it. Reset puts each rank in the mode that
+REF_SAME_BANK holds during the reset, which is all-bank mode at its reset
+value.
 
 No ACT goes to a rank (all-bank mode) or bank set (same-bank mode) whose
 refresh is pending. In all-bank mode a rank's refresh is pending while one
