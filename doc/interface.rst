@@ -647,7 +647,8 @@ REF_SAME_BANK holds during the reset, which is all-bank mode at its reset
 value.
 
 No ACT goes to a rank (all-bank mode) or bank set (same-bank mode) whose
-refresh is pending. In all-bank mode a rank's refresh is pending while one
+refresh is pending, except one chosen before the refresh fell due (see
+`Scheduling`_). In all-bank mode a rank's refresh is pending while one
 is owed. Refreshes that were postponed, after a reset for example, then
 issue back to back about tRFC apart, and the rank closes its rows once for
 them. We tried paying every refresh in batches from the limit down to zero,
@@ -686,9 +687,19 @@ Scheduling
 ----------
 
 No ACT, RD or WR is issued for a request while ``CTRL.SCHED_ENABLE`` is
-clear, and clearing it stops new ones once the commands already chosen have
-issued. Maintenance commands and the PREs that they and recovery need are
+clear. Maintenance commands and the PREs that they and recovery need are
 issued either way.
+
+A command that a stop holds back can still issue up to two cycles after
+the stop if it was chosen before it, and never later. A CTRL write that
+clears SCHED_ENABLE holds back ACT, RD and WR for requests, and a COMMIT
+write that starts a commit holds back the commands that `Timing commit`_
+names, both counted from the last cycle of the write's access phase. The
+refresh of a rank or bank set holds back its ACTs from the cycle in which
+it falls due. For example, after a CTRL write whose access phase ends in
+cycle 10, an RD can still issue in cycle 12 but not in cycle 13. A PRE is
+not held back by SCHED_ENABLE, and one that a request asked for before the
+write can issue up to cycle 14.
 
 Reads are preferred (read mode) until a write drain starts, which happens
 when the write queue holds ``SCHED_WM.WQ_HIGH`` lines or its oldest line has
@@ -2647,13 +2658,13 @@ Timing commit
 ~~~~~~~~~~~~~
 
 Writing COMMIT makes the scheduler stop new activations and column commands,
-finish the commands already chosen, precharge every bank and wait until
-every timing counter has expired. The shadow set then becomes active in one
-cycle, no command issues in the two cycles after it, and scheduling resumes.
-Queued requests are kept. A pair of commands across the swap is judged by
-the set in force at the first of them. The old set's times bind every
-command issued before the swap, and the commit does not wait for the new
-set's times.
+finish the commands already chosen (see `Scheduling`_ for their bound),
+precharge every bank and wait until every timing counter has expired. The
+shadow set then becomes active in one cycle, no command issues in the two
+cycles after it, and scheduling resumes. Queued requests are kept. A pair
+of commands across the swap is judged by the set in force at the first of
+them. The old set's times bind every command issued before the swap, and
+the commit does not wait for the new set's times.
 
 While COMMIT reads 1, a rank issues the maintenance command it shows when
 the commit starts from the first cycle in which that command is urgent, and
