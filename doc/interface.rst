@@ -2923,7 +2923,8 @@ line into a staging register one request ahead of the one offered to the
 host, so a demand line that arrives after a patrol line was taken follows
 it. At most one patrol line is owed at a time, so a patrol that the host holds off for many intervals does not catch
 up with a burst of lines afterwards. A corrected scrub line that is not in
-the mark is written back and counted in CNT_SCRUB_WRITE.
+the mark is written back and counted in CNT_SCRUB_WRITE when its merge
+result lands, also if a host beat coalesces into the slot afterwards.
 
 Each of the twenty devices (ten per rank) has an 8-bit bucket. It rises by
 one for every corrected line with a correction in that device, saturating at
