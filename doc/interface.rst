@@ -2593,13 +2593,19 @@ Interrupt sources (bit of INT_STATUS and INT_ENABLE):
 
 An interrupt status bit is set in the cycle after its event and stays set
 until software writes one to it. ``irq`` is high while any bit of
-INT_STATUS AND INT_ENABLE is set.
+INT_STATUS AND INT_ENABLE is set. The record, the CNT_AXI_ERR count and
+the interrupt status bit of an AXI request error appear in some cycle from
+the AR or AW handshake of its burst up to the first cycle of its B response
+or last R beat, so a W1C or CNT_CLEAR write in that window may find them
+either way.
 
 Error records have the kinds of the ``ev_kind_e`` codes: 1 AXI_SLVERR,
 2 AXI_DECERR, 3 CORRECTED, 4 UNCORR_READ, 5 UNCORR_MERGE, 6 UNCORR_SCRUB,
 7 PHY_STRAY, 8 PHY_LOST, 9 SECOND_DEV, 10 DEV_MARKED. The record FIFO holds
 16 records. Its address is the AXI byte address of the line (the burst start
-address for AXI errors, 0 for PHY_STRAY).
+address for AXI errors, 0 for PHY_STRAY). DEV_MARKED and SECOND_DEV records
+of a device carry the rank and address of the line whose correction made
+the device cross. AXI error and PHY_STRAY records have RANK 0.
 
 Records are written for these events:
 
