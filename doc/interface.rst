@@ -53,7 +53,7 @@ Ports
    * - ``psel``, ``penable``, ``pwrite``, ``paddr`` (12), ``pwdata`` (32), ``pstrb`` (4), ``pprot`` (3)
      - in
      -
-     - APB4 request
+     - APB4 request (``pprot`` is ignored)
    * - ``prdata`` (32), ``pready``, ``pslverr``
      - out
      -
@@ -566,9 +566,10 @@ are the two boundary registers on this path that the units' own stages do
 not already contain. Output registers that oxl_host may add on its R channel
 will add their cycles here.
 
-A line that cannot take the bypass waits in its reorder-buffer slot for the
-R pick. That happens to a forwarded read, to a line decoded while an older
-line of its ARID still waits, and to a line that finds the R queue full.
+The R queue holds two lines. A line that cannot take the bypass waits in
+its reorder-buffer slot for the R pick. That happens to a forwarded read,
+to a line decoded while an older line of its ARID still waits, and to a
+line that finds the R queue full.
 The pick is registered a cycle ahead of the reorder-buffer read, so such a
 line takes the stages below, counted from the cycle ``c`` in which its slot
 is ready and heads its ARID chain. While a pick is taken, the next slot of
