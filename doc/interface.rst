@@ -563,8 +563,7 @@ The unloaded latency is therefore 36 cycles from ARVALID to RVALID. The RD
 candidate is formed while tRCD runs, so the tree adds nothing after the ACT.
 The read request register of oxl_host and the descriptor register of oxl_map
 are the two boundary registers on this path that the units' own stages do
-not already contain. Output registers that oxl_host may add on its R channel
-will add their cycles here.
+not already contain.
 
 The R queue holds two lines. A line that cannot take the bypass waits in
 its reorder-buffer slot for the R pick. That happens to a forwarded read,
@@ -652,11 +651,7 @@ refresh is pending, except one chosen before the refresh fell due (see
 `Scheduling`_). In all-bank mode a rank's refresh is pending while one
 is owed. Refreshes that were postponed, after a reset for example, then
 issue back to back about tRFC apart, and the rank closes its rows once for
-them. We tried paying every refresh in batches from the limit down to zero,
-which closes the rows once per batch, but a rank that starts its batch at
-the limit has no interval left to close its rows in, so a short tREFI pushed
-the owed count past the bound, and the gain at tFAW 64 and tRRD_S 16 nCK was
-below one percent.
+them.
 
 In same-bank mode the refresh of the next bank set (in the order 0 to 3) is
 pending while one refresh is owed, and the refresh of every set is pending
@@ -698,9 +693,10 @@ write that starts a commit holds back the commands that `Timing commit`_
 names, both counted from the last cycle of the write's access phase. The
 refresh of a rank or bank set holds back its ACTs from the cycle in which
 it falls due. For example, after a CTRL write whose access phase ends in
-cycle 10, an RD can still issue in cycle 12 but not in cycle 13. A PRE is
-not held back by SCHED_ENABLE, and one that a request asked for before the
-write can issue up to cycle 14.
+cycle 10, an RD can still issue in cycle 12 but not in cycle 13. A bank
+stops offering the PRE of a request one stage earlier, so such a PRE chosen
+before the write issues by cycle 14 or waits until SCHED_ENABLE is set
+again.
 
 Reads are preferred (read mode) until a write drain starts, which happens
 when the write queue holds ``SCHED_WM.WQ_HIGH`` lines or its oldest line has
@@ -2736,8 +2732,9 @@ holds its RFM back. A COMMIT written while REF_ENABLE is 0 is not checked
 against the limits, and a CTRL write checks the active set, so setting
 REF_ENABLE during the commit would put in force a set that no check has
 seen. Clearing it only drops the refreshes owed, and it is refused by the
-same rule. Software that changes these fields together with a new set
-writes them before COMMIT. A rank then takes the new mode at its own time (see
+same rule. Software that changes POSTPONE, MAINT_HIT or RFM_ENABLE together
+with a new set writes them before COMMIT, and a change of REF_SAME_BANK
+follows the order below. A rank then takes the new mode at its own time (see
 `Refresh`_), which may fall into the commit, and tP in T_commit allows for
 either mode. A rank in the new mode runs at the old tREFI until the swap, so
 software that changes the mode and tREFI together passes through the shorter
