@@ -1567,15 +1567,13 @@ below.
        register checker alike.
      - ``regs_limit_check``, ``timing_commit``
 
-Fourth round of the plan review
--------------------------------
+Review of the register-change and commit passages
+-------------------------------------------------
 
-A code review found that withdrawing a WR at the rank step left two waits
-without a bound (R101, R102), and that software could program a set under
-which a rank stays closed to ACTs (R104, R107). The plan was revised so that
-a WR's eligibility is never taken back and the register block refuses any
-write that breaks a programming limit. One reviewer who had no part in the
-revision worked cases through it and found the five faults below.
+The passages of Refresh, Scheduling, Timing commit, Hammer management and
+Registers that state what a register write does in mid-operation went to a
+reviewer who had only the requirements and those passages. The rows marked
+open are listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -1586,182 +1584,102 @@ revision worked cases through it and found the five faults below.
      - severity
      - fix, or reason for none
      - covering test
-   * - R122
-     - Slot S (line L, full) has its WR issued, and the host sees the
-       broadcast in cycle B. A beat to L compared in B - 1 coalesces, but
-       merge fills of two other slots take the write port in B and B + 1,
-       so the beat reaches the RAM in B + 2. The fetch reads S in B + 1
-       without it, and a later read of L returns the old bytes with OKAY.
-       A beat compared in B itself falls between two rules.
-     - critical
-     - One inclusive cutoff cycle (the broadcast cycle) for beats, reads
-       and the fetch. The fetch merges every beat-buffer entry of its slot
-       under its strobes, in beat order, chosen in the broadcast cycle. A
-       head beat of the slot being read waits one cycle for the write port,
-       because the register-file macro returns unknown data for a read of
-       the word it writes.
-     - ``wr_fill_hold``, ``wr_cutoff_sweep``, ``wq_fetch_merge``,
-       ``a_fetch_takes_buffered``, ``a_eligible_kept``, ``make model``
-   * - R123
-     - A WR issues in cycle I and ``rst_n`` falls in I + 1. The broadcast
-       flop and the fetch delay reset, the fetch never happens, and the PHY
-       sends whatever its data lines hold, which can later read back as a
-       clean codeword of another line.
-     - high
-     - The write-data chain that holds no reset starts at the WR on the
-       broadcast and carries slot, valid and the choice of beat-buffer
-       entries through the fetch, the merge and the encoder.
-     - ``wr_reset_data``, ``reset_under_traffic``, ``a_enc_after_wr``
-   * - R124
-     - Software commits a good set, then writes the largest tRFC into the
-       shadow set while COMMIT reads 1. The check passed at the COMMIT
-       write, and the swap installs the new value.
-     - high
-     - Every shadow write is refused while COMMIT reads 1, and so are
-       REF_CFG, HIT_LIMIT and CTRL writes that change REF_ENABLE,
-       REF_SAME_BANK or RFM_ENABLE, so the set that was checked is the set
-       that is installed.
-     - ``commit_refused_writes``, ``regs_limit_check``, ``refused_write_schedule``
-   * - R125
-     - A patrol scrub's merge of line L comes back clean, so its slot is due
-       to be cancelled, while a requester polls L with reads kept
-       outstanding, each forwarding from the slot. The forward count never
-       reaches zero, 32 such lines fill the write queue, and WREADY stays
-       low.
+   * - R138
+     - At POSTPONE 4 a rank owes five refreshes during recovery when
+       COMMIT is written. Read with the Refresh section alone, recovery
+       lasts until the owed count reaches 0, and T_commit would seem to
+       count from the write.
      - medium
-     - A slot marked for cancel or drop takes no new forwards and no beats,
-       and reads of its line go to DRAM, which holds the same data or
-       poison, so the count only falls.
-     - ``wr_poll_cancel``, ``a_doomed_no_forward``, ``merge_uncorr_forward``
-   * - R126
-     - MAINT_HIT at the largest accepted value, rank 0's REFab pending while
-       its banks drain their hits and rank 1 keeps the bus busy. Forward
-       copies take column bubbles, and a drain that starts while the banks
-       close adds a turnaround. The REFab issues after the owed count
-       passes the limit.
+     - None needed. Timing commit defines the end of recovery for a commit
+       (STATUS.RECOVERY reads 0 and no rank owes more than POSTPONE + 1)
+       and counts T_commit from it.
+     - ``reset_raa_commit``, ``regs_limit_check``
+   * - R139
+     - A rank owes one refresh, REF_ENABLE is cleared and set again ten
+       cycles later. The owed refresh is dropped, and the next one may be
+       postponed POSTPONE intervals on top, so the DRAM goes about
+       POSTPONE + 2 intervals without a refresh and nothing reports it.
      - medium
-     - The postponement limit's t_close counts the whole rank over the
-       shared column slot: 32 x (MAINT_HIT + 1) closing commands in
-       read-write pairs with both turnarounds, one other-rank command and
-       one bubble per closing command, and one other-rank row command per
-       PRE. The register block checks it in 16 wait states and refuses with
-       PSLVERR. Closing banks' commands are never demoted.
-     - ``refresh_bound_bubbles``, ``refresh_bound_close``, ``regs_limit_check``
-
-Review of the cutoff rule and the programming limit check
----------------------------------------------------------
-
-The new text of Ordering contract, Scheduling, Timing commit and
-Programming limits went to one more reviewer, who had only the
-requirements and that text. The findings and what was done about them are
-below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 38 8 34 15
-
-   * - id
-     - failing case
-     - severity
-     - fix, or reason for none
-     - covering test
-   * - R127
-     - Partial write W1 to L takes slot 5, its merge read is uncorrectable
-       and slot 5 is marked for drop. A full write W2 to L then arrives. If
-       a marked slot still took beats, W2 would coalesce into a slot that is
-       never written, and the slot would never be freed because it never
-       issues. A host beat that coalesces into a scrub slot before its merge
-       marks it for cancel would be lost the same way.
-     - critical
-     - A slot marked for cancel or drop takes no beats, so a beat to its
-       line takes a new slot, and it is freed once its forward count is zero
-       and no beat of it is buffered. A scrub slot that a host beat has
-       coalesced into is an ordinary write. Drop is decided from the OR-ed
-       strobes when the merge result lands.
-     - ``wr_poll_cancel``, ``merge_uncorr_full``, ``scrub_coalesce_write``
-   * - R128
-     - Closing hits of a blacklisted requester in a bank whose ACTs are
-       blocked by a refresh are demoted and can lose the column slot for up
-       to BL_AGE_LIMIT cycles each. At tRFC 40, all-bank mode, POSTPONE 1,
-       MAINT_HIT 4 and tREFI 8,649 nCK the limit has 1 nCK of margin, so the
-       rank can owe POSTPONE + 2.
-     - high
-     - A bank head is not demoted while ACTs to its bank are blocked.
-     - ``refresh_bound_close``, ``a_bl_age_bound``
-   * - R129
-     - The text said the other rank's commands never count towards B,
-       because the rank's own finalist is then rejected, while it also said
-       a finalist is rejected only by a timing rule or a bubble. With a
-       fixed tie between ranks, a rank-1 RD that is legal only when rank 0's
-       RD is also legal at phase 0 loses every tie.
-     - high
-     - The issue stage's rank choice is now stated as built (class, then
-       earlier legal phase, then priority, then rank 0). B no longer claims
-       to bound the slots a read loses to the other rank, and a tie rule
-       that alternates between ranks is not built yet, so this stays open
-       and is listed as a known issue.
-     - none yet
-   * - R130
-     - The formal check of B claimed that depth 58 covers the whole bound
-       for a read that arrives in the first eight cycles, but the start
-       state (recovery, SCHED_ENABLE) was not stated, and uncounted cycles
-       shorten what the depth covers.
-     - high
-     - The harness's start state is stated (scheduling enabled, no
-       maintenance, an abstract timing unit), and the text says what depth
-       58 covers and what it does not.
-     - ``make formal-ci`` (scheduler bound)
-   * - R131
-     - In read mode an overdue bank with reads R1 and R2 and an eligible
-       write W: after R1's RD the write turn is due, but a bank offers a WR
-       in read mode only while no read of its rank is queued, so R2 would
-       wait for the write age limit if the turn held it back.
-     - high
-     - A turn holds the read back only while the bank would offer its write
-       head (in a drain, with the head eligible). In read mode the read goes
-       on and the open turn passes to the next drain.
-     - ``blacklist_age_bound_writer``, ``drain_read_wait``
-   * - R132
-     - Lowering POSTPONE while a rank owes more refreshes than the new
-       POSTPONE + 1 makes them all urgent, and a COMMIT written at once can
-       take longer than T_commit (about 1,181 cycles against 1,097 at the
-       default set).
+     - Open. Clearing REF_ENABLE is software's choice to stop refreshing,
+       and the text states that it drops the owed count. Recovery on a
+       0-to-1 write, or a count of dropped refreshes, is not built.
+     - none
+   * - R140
+     - At POSTPONE 0 a refresh due at cycle 0 can issue at cycle 2,339
+       while the owed count never passes 1, so "owes at most POSTPONE + 1"
+       and "postponed at most POSTPONE intervals" give a checker two
+       bounds that differ by one interval.
      - medium
-     - A commit written while a rank owes more than POSTPONE + 1 refreshes,
-       or after a write that lowered POSTPONE, counts T_commit from the end
-       of recovery, when every rank owes at most POSTPONE + 1.
-     - ``regs_limit_check``
-   * - R133
-     - The 24-cycle bound on a lone request of a blacklisted requester
-       listed waits for forwarding reads among a write's reasons to be
-       ineligible, which the revised rule removed.
+     - Open. The checkers and tests use the owed-count form. The interval
+       form is to be stated from it.
+     - ``refresh_bound``, ``refresh_bound_samebank``
+   * - R141
+     - A refresh turns urgent in the settle cycles of a commit. The text
+       says urgent refreshes issue, that nothing is presented in the
+       settle cycles, and that every counter has expired at the swap, so
+       the outcome at the PHY is not given.
      - medium
-     - The text lists only the reasons a write is not yet eligible (its
-       merge read, an older read of its line, a W beat's RAM write).
-     - ``wr_withdraw_blacklisted``
-   * - R134
-     - A rank takes a new refresh mode only when it shows no refresh
-       request, so a POSTPONE write checked against the written
-       REF_SAME_BANK can be accepted while a rank still closes in the other
-       mode (9,360 against 9,856 nCK in the reviewer's case).
+     - Open. The order of the settle, the swap and an urgent refresh is to
+       be stated.
+     - ``timing_commit``, ``refresh_bound_commit``
+   * - R142
+     - A rank takes same-bank mode after 100 REFab. Read literally, the
+       owed count (refreshes due minus the fewest REFsb of a set) restarts
+       with the set counts and counts the REFab paid as owed.
      - medium
-     - Until every rank has taken the written mode, the check uses the
-       larger refresh payment of the two modes.
-     - ``regs_limit_check``
-   * - R135
-     - A copy turn that stops at a reorder-buffer entry whose slot still
-       waits for its merge read wastes every bubble, so a W beat held on
-       another slot waits far past the stated hold bound.
+     - Open for the mode take. Across a tREFI swap the count is defined
+       (the tREFI count runs on, and each interval takes the set in force
+       when it starts).
+     - ``hammer_mode_change``, ``hammer_mode_to_samebank``
+   * - R143
+     - The lag from a stop to the last ACT differs between a refresh
+       falling due (two cycles), a mode take (one cycle) and the next bank
+       set after a REFsb (not stated). If the general two-cycle rule also
+       applied at RAAMMT, a set could take RAAMMT + 1 ACTs.
      - medium
-     - The copy turn passes over copies that cannot start yet, and a
-       bubble's read-port cycle goes to the next copy that can.
-     - ``forward_hold_bound``, ``forward_copy_behind_held``
-   * - R136
-     - The fixed part of T_commit was given as 80 cycles, but its own
-       breakdown adds up to 83, so a set at tREFI 4,392 nCK passes one and
-       fails the other.
+     - Open. One table of ACT blocks with their lags is to be written, with
+       RAAMMT and the DRFM pending register stated as exact.
+     - ``rfm_top``, ``reset_drfm``
+   * - R144
+     - A W1C write meets the setting of its interrupt bit, CNT_CLEAR meets
+       an increment, and REC_POP on a full FIFO meets a new record, all in
+       one cycle. Only the AXI request error has a stated outcome.
      - medium
-     - The fixed part is 83 cycles, and T_commit is 1,100 cycles at the
-       default set, in the formula, the register block's check and the
-       register checker alike.
-     - ``regs_limit_check``, ``timing_commit``
+     - Open. Which side wins in each case is to be stated.
+     - ``apb_regs``
+   * - R145
+     - After a CTRL write that clears SCHED_ENABLE, "a PRE is not held
+       back" and "can issue up to cycle 14" disagree for a PRE whose tRAS
+       ends later.
+     - medium
+     - A bank stops offering a request's PRE one stage earlier than the
+       rank step, so a PRE chosen before the write issues by cycle 14 or
+       waits until SCHED_ENABLE is set again.
+     - none
+   * - R146
+     - The sampler's draw is bits 15:0 of the XOR, which shifts by one bit
+       a cycle, so draws one to eight cycles apart share bits. At PROB
+       0x0100 an ACT in the cycle after a sampled one is sampled with
+       probability 1/2, and two ACTs of one cycle share their draw.
+     - low
+     - Open. Each ACT is still sampled with probability PROB/65,536, so
+       the victim bound, which never relies on the sampler, is not
+       touched. A leap-forward step of 16 bits a cycle is not built.
+     - ``sampler_zero_seed``
+   * - R147
+     - Three passages could not be checked: an R-channel latency that
+       output registers "may" add to, a paragraph about a refresh order
+       that is not built, and an order rule for live fields that the
+       REF_SAME_BANK example contradicts.
+     - low
+     - The first two are removed, and the order rule names the fields it
+       covers (POSTPONE, MAINT_HIT, RFM_ENABLE).
+     - none
+   * - R148
+     - A rank in same-bank mode owes one refresh while it shows an RFM or
+       DRFM and takes all-bank mode. In the cycle after the take it can
+       still issue one ACT to a bank set that the new mode blocks.
+     - low
+     - Open. The text states the one-cycle exception. The postponement
+       limit's close time is not shown to cover it.
+     - none
