@@ -936,6 +936,34 @@ table, so it passes while ``m63`` is listed as killed.
 An unknown verdict, an error or a time-out of ``MUT_EQUIV_TIMEOUT``
 (1,800 s) fails it.
 
+Known issues
+------------
+
+A test that fails stays in ``dv/tests/tests.txt`` and gets a line in
+``dv/tests/known_issues.txt`` for each seed that fails. The line gives the
+test, the seed, the failure and the reason, separated by `` | ``, for
+example::
+
+   reset_recovery 2 | FAIL reset_recovery: | the test fails its own stimulus check
+
+The failure is compared with the first failure line of the run, which is the
+test's ``FAIL`` line or the first ``%Error`` or ``%Fatal`` line of the
+simulator, whichever comes first (an assertion stops the run before the test
+prints its verdict). It is a fixed substring of that line, or a Python
+regular expression when it begins with ``re:``. A run that prints none of
+these lines and exits with an error is matched by ``exit status N with no
+FAIL or error line``.
+
+``scripts/run_tests.py`` and the run rule of the ECC unit testbench report a
+run whose failure matches its line as known, and it does not fail ``make
+test`` or ``make coverage``. Every other outcome of a listed test and seed
+fails them: another failure, a wall-clock time-out, and a pass, which is
+reported as listed but passed. A pass fails the run because a test that has
+passed must keep passing, and its line would otherwise excuse that test if it
+failed again later. The change that makes a listed test pass therefore takes
+its line off the list. A failure of a seed that is not listed fails as usual,
+and so does a line for a seed that the run list does not run for that test.
+
 Coverage
 --------
 
@@ -1021,9 +1049,10 @@ meaning.
 Pass and fail
 ~~~~~~~~~~~~~
 
-The target fails when a build fails, when a test fails that is not a listed
-known issue, when a run leaves no coverage file (a crash, or the 1,200 s
-wall-clock limit of the runner, even for a listed test), when an exclusion
+The target fails when a build fails, when a test fails other than as its
+line in the known-issues list names or a listed test passes, when a run
+leaves no coverage file (a crash, or the 1,200 s wall-clock limit of the
+runner, even for a listed test), when an exclusion
 is stale or has no reason, when a section of the report is missing or one
 of its lines cannot be parsed, when the line or the branch figure is under
 the 90% target, and when a cover point of the plan does not exist or any

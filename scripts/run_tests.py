@@ -7,6 +7,8 @@ import subprocess
 import sys
 import time
 
+import known_issues
+
 
 def read_list(path):
     entries = []
@@ -33,9 +35,11 @@ def run_one(binary, name, seed, log_dir, timeout):
         code = -1
     log.write_text(out)
     elapsed = time.monotonic() - begin
-    passed = code == 0 and f"PASS {name}" in out and f"FAIL {name}" not in out
+    passed = (code == 0 and f"PASS {name}" in out.splitlines() and f"FAIL {name}" not in out
+              and not known_issues.first_failure(out))
+    failure = "" if passed else known_issues.failure_of(out, code)
     lines = [l for l in out.splitlines() if l.startswith(("PASS", "FAIL", "TARGET", "RESULT"))]
-    return name, seed, passed, lines, log, elapsed
+    return name, seed, passed, failure, lines, log, elapsed
 
 
 def main():
@@ -49,36 +53,52 @@ def main():
     parser.add_argument("--results", required=True)
     args = parser.parse_args()
 
-    tests = read_list(args.list)
-    known = {entry[0] for entry in read_list(args.known)}
+    tests = [(name, int(seed)) for name, seed in read_list(args.list)]
+    try:
+        known = known_issues.read(args.known)
+    except (known_issues.ListError, OSError) as exc:
+        print(f"known issues: {exc}")
+        with open(args.results, "a") as results:
+            results.write("fail known-issues-list\n")
+        return 1
     log_dir = pathlib.Path(args.logs)
     log_dir.mkdir(parents=True, exist_ok=True)
 
-    passed = failed = known_failed = 0
+    # A listed seed of a test in this run must be run too
+    counts = {"pass": 0, "fail": 0, "known": 0, "listed-pass": 0}
     results = open(args.results, "a")
+    names = {name for name, _ in tests}
+    for name, seed in sorted(set(known) - set(tests)):
+        if name in names:
+            counts["fail"] += 1
+            print(f"FAIL  {name} seed {seed} (listed in known issues at "
+                  f"{known[(name, seed)].where}, but {args.list} does not run that seed)")
+            results.write(f"fail {name}.{seed}\n")
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run_one, args.binary, name, seed, log_dir, args.timeout)
                 for name, seed in tests]
         for job in jobs:
-            name, seed, ok, lines, log, elapsed = job.result()
+            name, seed, ok, failure, lines, log, elapsed = job.result()
             for line in lines:
                 print(f"  {line}")
-            if ok:
-                passed += 1
-                status = "pass"
+            status, note = known_issues.verdict(known, name, seed, ok, failure)
+            counts[status] += 1
+            if status == "pass":
                 print(f"pass  {name} seed {seed} ({elapsed:.0f} s)")
-            elif name in known:
-                known_failed += 1
-                status = "known"
-                print(f"known {name} seed {seed} ({elapsed:.0f} s, listed in known issues, log {log})")
+            elif status == "known":
+                print(f"known {name} seed {seed} ({elapsed:.0f} s, fails as listed, log {log})")
+            elif status == "listed-pass":
+                print(f"LISTED-PASS {name} seed {seed} ({elapsed:.0f} s, {note}, "
+                      f"so its entry must come off the list)")
             else:
-                failed += 1
-                status = "fail"
                 print(f"FAIL  {name} seed {seed} ({elapsed:.0f} s, log {log})")
+                print(f"  first failure: {note}")
             results.write(f"{status} {name}.{seed}\n")
 
-    print(f"top-level: {passed} passed, {failed} failed, {known_failed} known failing")
-    return 1 if failed else 0
+    print(f"top-level: {counts['pass']} passed, {counts['fail']} failed, "
+          f"{counts['known']} failed as listed, {counts['listed-pass']} listed but passed")
+    return 1 if counts["fail"] or counts["listed-pass"] else 0
 
 
 if __name__ == "__main__":

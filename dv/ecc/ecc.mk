@@ -16,20 +16,24 @@ ECC_SEED ?= 1
 ECC_RESULTS ?= $(RESULTS)
 
 # A test passes only with exit status 0 and its own PASS line. A failing test
-# listed in the known-issues file is reported as known.
+# whose test, seed and failure are listed in the known-issues file is reported
+# as known. A listed test that passes fails the run, so that its entry is taken
+# off the list.
 define ecc_run
 	@mkdir -p $(ECC_BUILD)/logs
 	@status=0; for t in $(1); do \
 	  log=$(ECC_BUILD)/logs/$$t.log; \
 	  $(ECC_BIN) +TEST=$$t +SEED=$(ECC_SEED) +VECTORS=$(ECC_VECTORS) > $$log 2>&1; \
 	  code=$$?; grep -E "^(TARGET|  )" $$log; \
-	  if [ $$code -eq 0 ] && grep -q "^PASS $$t" $$log; then \
-	    grep "^PASS $$t" $$log; result=pass; \
-	  elif grep -q "^$$t[[:space:]]" $(ECC_KNOWN) 2>/dev/null; then \
-	    echo "KNOWN $$t (listed known issue, exit $$code, log $$log)"; result=known; \
-	  else \
-	    echo "FAIL $$t (exit $$code, log $$log)"; result=fail; status=1; \
-	  fi; \
+	  if [ $$code -eq 0 ] && grep -q "^PASS $$t" $$log; then passed=1; else passed=0; fi; \
+	  result=$$(python3 scripts/known_issues.py --known $(ECC_KNOWN) --test $$t --seed $(ECC_SEED) \
+	    --log $$log --code $$code --passed $$passed) || result=fail; \
+	  case $$result in \
+	    pass) grep "^PASS $$t" $$log ;; \
+	    known) echo "KNOWN $$t (fails as listed, exit $$code, log $$log)" ;; \
+	    listed-pass) echo "LISTED-PASS $$t (listed known issue that passed, log $$log)"; status=1 ;; \
+	    *) echo "FAIL $$t (exit $$code, log $$log)"; result=fail; status=1 ;; \
+	  esac; \
 	  if [ -n "$(ECC_RESULTS)" ]; then echo "$$result $$t" >> "$(ECC_RESULTS)"; fi; \
 	done; exit $$status
 endef
