@@ -944,7 +944,7 @@ A test that fails stays in ``dv/tests/tests.txt`` and gets a line in
 test, the seed, the failure and the reason, separated by `` | ``, for
 example::
 
-   reset_recovery 2 | FAIL reset_recovery: | the test fails its own stimulus check
+   wq_fetch_merge 2 | FAIL wq_fetch_merge: no fetch merged a beat of each kind from the beat buffer, stimulus missed | as seed 1; not traced
 
 The failure is compared with the first failure line of the run, which is the
 test's ``FAIL`` line or the first ``%Error`` or ``%Fatal`` line of the
@@ -952,7 +952,10 @@ simulator, whichever comes first (an assertion stops the run before the test
 prints its verdict). It is a fixed substring of that line, or a Python
 regular expression when it begins with ``re:``. A run that prints none of
 these lines and exits with an error is matched by ``exit status N with no
-FAIL or error line``.
+FAIL or error line``. Counts that depend on the run, such as a measured
+percentage or a command number, are left out of the match or written as
+``\d+``, because the coverage build need not start from the same random
+initial state as the build of ``make test``.
 
 ``scripts/run_tests.py`` and the run rule of the ECC unit testbench report a
 run whose failure matches its line as known, and it does not fail ``make
