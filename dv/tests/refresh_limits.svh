@@ -546,6 +546,10 @@ task automatic schedule_run(bit refused, output cmd_entry_t log[$], output reg_s
       u_dram.set_refresh(0, 0, ref_postpone);
       reg_write_taken(REG_REF_CFG, 32'd1, "REF_CFG.POSTPONE 1 with refresh off");
       schedule_refused(refused, REG_CTRL, ctrl, "CTRL.REF_ENABLE 1 at POSTPONE 1");
+
+      // The refresh timer starts again at the write that sets REF_ENABLE, so that write waits
+      // for a slot of its own and comes in the same cycle in both runs
+      schedule_at(base, slot++ * SCHEDULE_SLOT, "refresh on");
       reg_write_taken(REG_REF_CFG, 32'd4, "REF_CFG.POSTPONE 4 with refresh off");
       reg_write_taken(REG_CTRL, ctrl, "CTRL.REF_ENABLE 1 at POSTPONE 4");
       u_dram.set_refresh(1, 0, ref_postpone);
