@@ -31,10 +31,14 @@ task automatic wr_reset_round(int unsigned round, int unsigned after, int unsign
   int unsigned     commands_before;
   int unsigned     beats_before;
 
-  // Old contents, so that a lost WR leaves something to tell apart
-  write_line(8'h41, line, random_data());
+  // Old contents, so that a lost WR leaves something to tell apart. K's bank takes its WR
+  // first, so that it has waited longer than L's and wins their tie (Scheduling), and K's new
+  // write, handed over first, then takes its ACT and WR ahead of L's.
   write_line(8'h41, other, random_data());
   wait_host_idle();
+  write_line(8'h41, line, random_data());
+  wait_host_idle();
+  wait_cycles(cycles_of(timing_active.cwl + 4 + timing_active.wr + timing_active.rp));
   commands_before = wr_commands;
   beats_before = wr_data_beats;
 
@@ -74,8 +78,8 @@ task automatic wr_reset_round(int unsigned round, int unsigned after, int unsign
     fail($sformatf("round %0d: the partial write to L was not accepted well before L's WR (%0d, WR %0d)",
                    round, second_accept, wr));
   if (other_wr == 0 || other_wr > wr)
-    fail($sformatf("round %0d: K's WR (cycle %0d) did not come before L's (cycle %0d)", round,
-                   other_wr, wr));
+    fail($sformatf("round %0d: K's WR (cycle %0d) did not come before L's (cycle %0d), so the stimulus missed its case",
+                   round, other_wr, wr));
   if (wr_data_beats - beats_before != wr_commands - commands_before)
     fail($sformatf("round %0d: %0d WRs and %0d write-data beats around the reset", round,
                    wr_commands - commands_before, wr_data_beats - beats_before));
