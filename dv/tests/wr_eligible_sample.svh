@@ -13,7 +13,9 @@
 //   Q being the RDs of its bank between its AR handshake and its own RD. Reads of X are left
 //   out, because a read that forwards has no RD of its own;
 // - a write of bank 1 accepted 12 or more cycles before the RD of an overdue read of bank 1,
-//   and not yet issued, has its WR before bank 1's next RD;
+//   and not yet issued, has its WR before bank 1's next RD wherever STATUS.DRAIN_MODE reads 1
+//   in every poll from 8 cycles before that RD to the next RD. A turn holds the read back only
+//   in a drain, and in read mode it passes to the next drain (Scheduling);
 // - X's WR issues within WR_ELIGIBLE_WINDOW cycles of X's W handshake. The specification
 //   states no bound in cycles for a WR, so the window is the test's own, twice B at Q = 1;
 // - every read returns the line's data and the DRAM ends with the last writes.
@@ -39,8 +41,11 @@ task automatic test_wr_eligible_sample();
   int unsigned     turns_missed = 0;
   int unsigned     x_reads = 0;
   int unsigned     overdue = 0;
+  int unsigned     turns_read_mode = 0;
   bit              stop = 0;
   string           missed = "";
+  longint unsigned poll_cycles[$];
+  bit              poll_drain[$];
 
   watchdog_limit = 600_000;
   wr_quiet_start();
@@ -55,6 +60,16 @@ task automatic test_wr_eligible_sample();
   u_sb.ar_log = 1;
 
   fork
+    // Drain mode as software sees it, polled back to back
+    begin
+      logic [31:0] status;
+      while (!stop) begin
+        reg_read(REG_STATUS, status);
+        poll_cycles.push_back(cycle);
+        poll_drain.push_back(status[STATUS_DRAIN_MODE]);
+      end
+    end
+
     // Bank 1 reader, two reads queued on changing rows
     begin
       int unsigned next = 0;
@@ -152,6 +167,16 @@ task automatic test_wr_eligible_sample();
       end
       if (waiting && next_rd != 0) begin
         bit taken = 0;
+        bit drained = 1;
+        int unsigned lead_polls = 0;
+        foreach (poll_cycles[p]) begin
+          if (poll_cycles[p] < rd && poll_cycles[p] + 8 >= rd) lead_polls++;
+          if (poll_cycles[p] + 8 >= rd && poll_cycles[p] <= next_rd && !poll_drain[p]) drained = 0;
+        end
+        if (lead_polls == 0 || !drained) begin
+          turns_read_mode++;
+          continue;
+        end
         turns++;
         foreach (u_mon.wr_cycles[other])
         if (wr_in_bank(other, 0, 1))
@@ -164,10 +189,10 @@ task automatic test_wr_eligible_sample();
       end
     end
   end
-  $display("RESULT wr_eligible_sample: %0d reads of X in %0d rounds, X's longest W handshake to WR %0d cycles (window %0d); longest read %0d cycles against %0d; %0d overdue RDs of bank 1, %0d write turns owed, %0d missed%s",
+  $display("RESULT wr_eligible_sample: %0d reads of X in %0d rounds, X's longest W handshake to WR %0d cycles (window %0d); longest read %0d cycles against %0d; %0d overdue RDs of bank 1, %0d write turns owed in a drain, %0d missed%s, %0d owed with read mode in the window",
            x_reads, ROUNDS, x_worst, window, read_worst, read_wall, overdue, turns, turns_missed,
-           missed);
-  if (turns == 0) fail("no write turn was owed after an overdue RD of bank 1, the case was not reached");
+           missed, turns_read_mode);
+  if (turns == 0) fail("no write turn was owed in a drain after an overdue RD of bank 1, the case was not reached");
   if (turns_missed != 0)
     fail($sformatf("bank 1 took its next RD without its write turn after %0d of %0d overdue RDs:%s",
                    turns_missed, turns, missed));
