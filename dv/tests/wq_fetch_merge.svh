@@ -36,6 +36,8 @@ task automatic test_wq_fetch_merge();
   fetch_merge_stalled = 0;
   start();
   wait_recovered();
+  u_sb.clear_w_holds();
+  u_sb.w_hold_log = 1;
 
   for (int unsigned round = 0; round < ROUNDS; round++) begin
     line_t line = make_line(0, round % 32, 700 + round / 32, 2 * (round % 64));
@@ -54,6 +56,29 @@ task automatic test_wq_fetch_merge();
   end
 
   wait_quiet();
+  u_sb.w_hold_log = 0;
+
+  // Second beat of each target against the first WR after its first beat, at the ports
+  begin
+    int unsigned offsets[int];
+    string text = "";
+    foreach (targets[i]) begin
+      longint unsigned accepts[$];
+      longint unsigned wr;
+      foreach (u_sb.w_holds[k]) if (u_sb.w_holds[k].line == targets[i]) accepts.push_back(u_sb.w_holds[k].accept);
+      if (accepts.size() < 2) continue;
+      wr = u_mon.first_wr_after(targets[i], accepts[0]);
+      if (wr == 0) continue;
+      begin
+        int offset = int'(longint'(accepts[1]) - longint'(wr));
+        if (offset < -4) offset = -99;
+        if (offset > 4) offset = 99;
+        offsets[offset] = offsets.exists(offset) ? offsets[offset] + 1 : 1;
+      end
+    end
+    foreach (offsets[o]) text = {text, $sformatf(" %0d:%0d", o, offsets[o])};
+    $display("wq_fetch_merge: second W handshake less the first WR, offset:rounds (-99 and 99 for beyond 4):%s", text);
+  end
   foreach (targets[i]) read_line(8'h30, targets[i]);
   wait_host_idle();
   check_backdoor();
