@@ -202,7 +202,8 @@ always @(negedge clk) begin
         close_owed[r]++;
       end
       while (owed < close_owed[r] && close_due[r].size() != 0) begin
-        longint unsigned waited = cycle - close_due[r].pop_front();
+        longint unsigned waited;
+        waited = cycle - close_due[r].pop_front();
         if (waited > close_longest[r]) close_longest[r] = waited;
         close_owed[r]--;
       end
