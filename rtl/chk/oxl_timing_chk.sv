@@ -189,6 +189,23 @@ module oxl_timing_chk
   nck_t [RANKS_P-1:0][              3:0] faw_q;
   logic [RANKS_P-1:0][              3:0] faw_seen_q;
 
+  // Separations from the set in force at each earlier command. A commit
+  // waits only for the counters of the old set, so a pair of commands
+  // across the swap is judged by the set of its first command.
+  typedef logic [7:0] param_t;
+
+  param_t [BANKS_P-1:0]                    act_rcd_q;
+  param_t [BANKS_P-1:0]                    act_ras_q;
+  param_t [BANKS_P-1:0]                    act_rc_q;
+  param_t [BANKS_P-1:0]                    pre_rp_q;
+  param_t [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_act_rrd_s_q;
+  param_t [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_act_rrd_l_q;
+  param_t [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_rd_ccd_s_q;
+  param_t [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_rd_ccd_l_q;
+  param_t [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_wr_ccd_s_q;
+  param_t [RANKS_P-1:0][BANK_GROUPS_P-1:0] group_wr_ccd_l_q;
+  param_t [RANKS_P-1:0][              3:0] faw_need_q;
+
   function automatic int flat_bank(input logic [RANK_W-1:0] rank, input logic [BANK_W-1:0] bank);
     return int'(rank) * BANKS_PER_RANK_P + int'(bank);
   endfunction
@@ -239,33 +256,38 @@ module oxl_timing_chk
 
     if (slot[0].valid && slot[0].cmd == CMD_ACT) begin
       if (open_q[rb]) state_ok = 1'b0;
-      rp_ok = since(pre_seen_q[rb], pre_time_q[rb], row_at, int'(tim.rp));
-      rc_ok = since(act_seen_q[rb], act_time_q[rb], row_at, int'(tim.rc));
+      rp_ok = since(pre_seen_q[rb], pre_time_q[rb], row_at, int'(pre_rp_q[rb]));
+      rc_ok = since(act_seen_q[rb], act_time_q[rb], row_at, int'(act_rc_q[rb]));
       for (int g = 0; g < BANK_GROUPS_P; g++) begin
-        need = (g == group_of(slot[0].bank)) ? int'(tim.rrd_l) : int'(tim.rrd_s);
+        need = (g == group_of(slot[0].bank)) ? int'(group_act_rrd_l_q[slot[0].rank][g]) :
+            int'(group_act_rrd_s_q[slot[0].rank][g]);
         if (!since(
                 group_act_seen_q[slot[0].rank][g], group_act_q[slot[0].rank][g], row_at, need
             )) begin
           rrd_ok = 1'b0;
         end
       end
-      faw_ok = since(faw_seen_q[slot[0].rank][3], faw_q[slot[0].rank][3], row_at, int'(tim.faw));
+      faw_ok = since(faw_seen_q[slot[0].rank][3], faw_q[slot[0].rank][3], row_at,
+                     int'(faw_need_q[slot[0].rank][3]));
     end
     if (slot[0].valid && slot[0].cmd == CMD_PRE) begin
       if (!open_q[rb]) state_ok = 1'b0;
-      ras_ok = since(act_seen_q[rb], act_time_q[rb], row_at, int'(tim.ras));
+      ras_ok = since(act_seen_q[rb], act_time_q[rb], row_at, int'(act_ras_q[rb]));
     end
     if (slot[1].valid) begin
       if (!open_q[cb] || !known_q[cb] || row_q[cb] != slot[1].row) state_ok = 1'b0;
-      rcd_ok = since(act_seen_q[cb], act_time_q[cb], col_at, int'(tim.rcd));
+      rcd_ok = since(act_seen_q[cb], act_time_q[cb], col_at, int'(act_rcd_q[cb]));
       need   = 0;
       for (int g = 0; g < BANK_GROUPS_P; g++) begin
-        need = (g == group_of(slot[1].bank)) ? int'(tim.ccd_l) : int'(tim.ccd_s);
+        need = (g == group_of(slot[1].bank)) ? int'(group_rd_ccd_l_q[slot[1].rank][g]) :
+            int'(group_rd_ccd_s_q[slot[1].rank][g]);
         if (slot[1].cmd == CMD_RD && !since(
                 group_rd_seen_q[slot[1].rank][g], group_rd_q[slot[1].rank][g], col_at, need
             )) begin
           ccd_ok = 1'b0;
         end
+        need = (g == group_of(slot[1].bank)) ? int'(group_wr_ccd_l_q[slot[1].rank][g]) :
+            int'(group_wr_ccd_s_q[slot[1].rank][g]);
         if (slot[1].cmd == CMD_WR && !since(
                 group_wr_seen_q[slot[1].rank][g], group_wr_q[slot[1].rank][g], col_at, need
             )) begin
@@ -293,6 +315,17 @@ module oxl_timing_chk
       group_wr_seen_q  <= '0;
       faw_q            <= '0;
       faw_seen_q       <= '0;
+      act_rcd_q         <= '0;
+      act_ras_q         <= '0;
+      act_rc_q          <= '0;
+      pre_rp_q          <= '0;
+      group_act_rrd_s_q <= '0;
+      group_act_rrd_l_q <= '0;
+      group_rd_ccd_s_q  <= '0;
+      group_rd_ccd_l_q  <= '0;
+      group_wr_ccd_s_q  <= '0;
+      group_wr_ccd_l_q  <= '0;
+      faw_need_q        <= '0;
     end else begin
       now_q <= now_q + nck_t'(NCK_PER_CYCLE);
       if (slot[0].valid && slot[0].cmd == CMD_ACT) begin
@@ -305,20 +338,31 @@ module oxl_timing_chk
         group_act_seen_q[slot[0].rank][group_of(slot[0].bank)] <= 1'b1;
         faw_q[slot[0].rank] <= {faw_q[slot[0].rank][2:0], now_q + nck_t'(slot[0].phase)};
         faw_seen_q[slot[0].rank] <= {faw_seen_q[slot[0].rank][2:0], 1'b1};
+        act_rcd_q[flat_bank(slot[0].rank, slot[0].bank)] <= tim.rcd;
+        act_ras_q[flat_bank(slot[0].rank, slot[0].bank)] <= tim.ras;
+        act_rc_q[flat_bank(slot[0].rank, slot[0].bank)] <= tim.rc;
+        group_act_rrd_s_q[slot[0].rank][group_of(slot[0].bank)] <= tim.rrd_s;
+        group_act_rrd_l_q[slot[0].rank][group_of(slot[0].bank)] <= tim.rrd_l;
+        faw_need_q[slot[0].rank] <= {faw_need_q[slot[0].rank][2:0], tim.faw};
       end
       if (slot[0].valid && slot[0].cmd == CMD_PRE) begin
         open_q[flat_bank(slot[0].rank, slot[0].bank)] <= 1'b0;
         pre_time_q[flat_bank(slot[0].rank, slot[0].bank)] <= now_q + nck_t'(slot[0].phase);
         pre_seen_q[flat_bank(slot[0].rank, slot[0].bank)] <= 1'b1;
+        pre_rp_q[flat_bank(slot[0].rank, slot[0].bank)] <= tim.rp;
       end
       if (slot[1].valid) begin
         if (slot[1].ap) open_q[flat_bank(slot[1].rank, slot[1].bank)] <= 1'b0;
         if (slot[1].cmd == CMD_RD) begin
           group_rd_q[slot[1].rank][group_of(slot[1].bank)] <= now_q + nck_t'(slot[1].phase);
           group_rd_seen_q[slot[1].rank][group_of(slot[1].bank)] <= 1'b1;
+          group_rd_ccd_s_q[slot[1].rank][group_of(slot[1].bank)] <= tim.ccd_s;
+          group_rd_ccd_l_q[slot[1].rank][group_of(slot[1].bank)] <= tim.ccd_l;
         end else begin
           group_wr_q[slot[1].rank][group_of(slot[1].bank)] <= now_q + nck_t'(slot[1].phase);
           group_wr_seen_q[slot[1].rank][group_of(slot[1].bank)] <= 1'b1;
+          group_wr_ccd_s_q[slot[1].rank][group_of(slot[1].bank)] <= tim.ccd_s;
+          group_wr_ccd_l_q[slot[1].rank][group_of(slot[1].bank)] <= tim.ccd_l;
         end
       end
     end
@@ -357,16 +401,16 @@ module oxl_timing_chk
 
   // PRE readiness is registered from the look-ahead bit of the PRE mask, which
   // allows a PRE in the last phase of the broadcast after next. The shadow
-  // holds every ACT up to the previous broadcast here, so tRAS must be met at
-  // nCK now_q + 2 * NCK_PER_CYCLE - 1. Only tRAS is held by the shadow, and
-  // tRTP and write recovery are left to the DRAM model.
+  // holds every ACT up to the previous broadcast here, so tRAS of the ACT's
+  // set must be met at nCK now_q + 2 * NCK_PER_CYCLE - 1. Only tRAS is held
+  // by the shadow, and tRTP and write recovery are left to the DRAM model.
   for (genvar k = 0; k < BANKS_P; k++) begin : g_pre_ok
     a_pre_ok_tras :
     assert property (@(posedge clk) disable iff (!rst_n)
         pre_ok[k] |-> since(act_seen_q[k], act_time_q[k],
-                            now_q + nck_t'(2 * NCK_PER_CYCLE - 1), int'(tim.ras)))
+                            now_q + nck_t'(2 * NCK_PER_CYCLE - 1), int'(act_ras_q[k])))
     else $error("bank %0d: pre_ok %0d nCK after its ACT, tRAS %0d", k,
-                now_q + nck_t'(2 * NCK_PER_CYCLE - 1) - act_time_q[k], tim.ras);
+                now_q + nck_t'(2 * NCK_PER_CYCLE - 1) - act_time_q[k], act_ras_q[k]);
   end
 
 endmodule
