@@ -451,7 +451,9 @@ module oxl_sched_chk
       quiet && commit_req |-> !slot[0].valid && !slot[1].valid);
 
   // Blacklist
-  // A listed requester must leave the list within one interval. The service
+  // A listed requester must leave the list within one interval. A write of
+  // BL_INTERVAL restarts that count, because the running interval then ends
+  // by the new value, earlier or later than by the old one. The service
   // bound is the one the formal harness proves: a request of a blacklisted
   // requester that is the only request queued takes its column command
   // within BL_SERVE_BOUND cycles. The harness's timing unit takes a legal
@@ -460,13 +462,23 @@ module oxl_sched_chk
   // slot to become eligible, and every cycle with maintenance, recovery, a
   // commit or scheduling disabled.
   logic [REQUESTERS-1:0][16:0] listed_for;
+  logic [REQUESTERS-1:0][16:0] listed_count;
+  logic [          15:0]       bl_interval_q;
+  logic                        interval_moved;
+
+  assign interval_moved = bl_interval != bl_interval_q;
+
+  always_comb begin
+    for (int q = 0; q < REQUESTERS; q++) listed_count[q] = interval_moved ? '0 : listed_for[q];
+  end
 
   always_ff @(posedge clk) begin
+    bl_interval_q <= bl_interval;
     if (!rst_n) begin
       listed_for <= '0;
     end else begin
       for (int q = 0; q < REQUESTERS; q++) begin
-        listed_for[q] <= blacklist[q] ? listed_for[q] + 1'b1 : '0;
+        listed_for[q] <= blacklist[q] ? listed_count[q] + 1'b1 : '0;
       end
     end
   end
@@ -474,8 +486,8 @@ module oxl_sched_chk
   for (genvar q = 0; q < REQUESTERS; q++) begin : g_requester
     a_bl_clears :
     assert property (@(posedge clk) disable iff (!rst_n)
-        listed_for[q] <= {1'b0, bl_interval} + 17'd2)
-    else $error("requester %0d blacklisted past one interval", q);
+        listed_count[q] <= {1'b0, bl_interval} + 17'd2)
+    else $error("requester %0d blacklisted past one interval of %0d cycles", q, bl_interval);
   end
 
   logic [TAG_W-1:0] lone_tag;
@@ -523,16 +535,23 @@ module oxl_sched_chk
   // when that command was chosen, and the bound allows one such cycle per
   // other bank of the rank and command of the bank. The formal harness
   // proves the same property.
+  //
+  // A write of READ_AGE or BL_AGE starts the bound again for every read
+  // that waits, with the read's age at the write in place of its arrival,
+  // so that a read is judged only by limits that were in force while it
+  // waited. The candidates see the write through the head register and
+  // their own register, so the read's new start lies LIMIT_SEEN cycles on.
   localparam int unsigned CMD_CYCLES = 5;
   localparam int unsigned TREE_CYCLES = 3;
+  localparam int unsigned LIMIT_SEEN = 2;
 
-  // B = max(BL_AGE_LIMIT, max(RD_AGE_LIMIT, top) + 2) + (N + 4)(6Q + 7)
-  function automatic int unsigned bl_bound(input int unsigned ahead,
-                                           input logic [AGE_W-1:0] read_age,
-                                           input logic [AGE_W-1:0] demote_age);
+  // B = max(BL_AGE_LIMIT, max(RD_AGE_LIMIT, top) + 2) + (N + 4)(6Q + 7), with
+  // BL_AGE_LIMIT replaced by the start of the counted cycles
+  function automatic int unsigned bl_bound(input int unsigned start, input int unsigned ahead,
+                                           input logic [AGE_W-1:0] read_age);
     int unsigned settled;
     settled = ((32'(read_age) > AGE_TOP_P) ? 32'(read_age) : AGE_TOP_P) + 2;
-    settled = (settled > 32'(demote_age)) ? settled : 32'(demote_age);
+    settled = (settled > start) ? settled : start;
     return settled + (CMD_CYCLES + RANK_BANKS - 1) * (6 * ahead + 7);
   endfunction
 
@@ -602,17 +621,40 @@ module oxl_sched_chk
   logic [WQ_TAG_BASE-1:0] bl_watched;
   logic [WQ_TAG_BASE-1:0][SEQ_W-1:0] bl_ahead;
   logic [WQ_TAG_BASE-1:0][15:0] bl_counted;
+  logic [WQ_TAG_BASE-1:0][31:0] bl_from;
+  logic [WQ_TAG_BASE-1:0][15:0] counted_now;
+  logic [WQ_TAG_BASE-1:0][31:0] from_now;
+  logic [WQ_TAG_BASE-1:0][31:0] bl_start;
+  logic [AGE_W-1:0] rd_age_limit_q;
+  logic [AGE_W-1:0] bl_age_limit_q;
+  logic age_limits_moved;
+
+  assign age_limits_moved = rd_age_limit != rd_age_limit_q || bl_age_limit != bl_age_limit_q;
+
+  // Counted cycles start at BL_AGE_LIMIT, or later after a limit write
+  always_comb begin
+    for (int t = 0; t < int'(WQ_TAG_BASE); t++) begin
+      counted_now[t] = age_limits_moved ? '0 : bl_counted[t];
+      from_now[t] = age_limits_moved ? tag_wait[t] + LIMIT_SEEN : bl_from[t];
+      bl_start[t] = (from_now[t] > 32'(bl_age_limit)) ? from_now[t] : 32'(bl_age_limit);
+    end
+  end
 
   always_ff @(posedge clk) begin
+    rd_age_limit_q <= rd_age_limit;
+    bl_age_limit_q <= bl_age_limit;
     if (!rst_n) begin
       bl_watched <= '0;
       bl_ahead <= '0;
       bl_counted <= '0;
+      bl_from <= '0;
     end else begin
+      bl_from <= from_now;
+      bl_counted <= counted_now;
       for (int t = 0; t < int'(WQ_TAG_BASE); t++) begin
-        if (bl_watched[t] && tag_wait[t] >= 32'(bl_age_limit) &&
-            !bank_excused[int'(tag_queue[t]) % NUM_BANKS] && !(&bl_counted[t])) begin
-          bl_counted[t] <= bl_counted[t] + 16'd1;
+        if (bl_watched[t] && tag_wait[t] >= bl_start[t] &&
+            !bank_excused[int'(tag_queue[t]) % NUM_BANKS] && !(&counted_now[t])) begin
+          bl_counted[t] <= counted_now[t] + 16'd1;
         end
       end
       if (cas_pop && cas_tag < WQ_TAG_BASE) bl_watched[cas_tag] <= 1'b0;
@@ -620,6 +662,7 @@ module oxl_sched_chk
         bl_watched[rd.tag] <= blacklist[rd.requester];
         bl_ahead[rd.tag] <= push_count[rd_queue] - pop_count[rd_queue];
         bl_counted[rd.tag] <= '0;
+        bl_from[rd.tag] <= '0;
       end
     end
   end
@@ -631,8 +674,8 @@ module oxl_sched_chk
     bl_bound_ok = 1'b1;
     bl_late_tag = '0;
     for (int t = 0; t < int'(WQ_TAG_BASE); t++) begin
-      if (bl_watched[t] && 32'(bl_age_limit) + 32'(bl_counted[t]) >
-          bl_bound(32'(bl_ahead[t]), rd_age_limit, bl_age_limit)) begin
+      if (bl_watched[t] && bl_start[t] + 32'(counted_now[t]) >
+          bl_bound(bl_start[t], 32'(bl_ahead[t]), rd_age_limit)) begin
         bl_bound_ok = 1'b0;
         bl_late_tag = TAG_W'(t);
       end
@@ -641,8 +684,42 @@ module oxl_sched_chk
 
   a_bl_age_bound :
   assert property (@(posedge clk) disable iff (!rst_n) bl_bound_ok)
-  else $error("read tag %0d of a blacklisted requester past its bound of %0d cycles",
-              bl_late_tag, bl_bound(32'(bl_ahead[bl_late_tag]), rd_age_limit, bl_age_limit));
+  else $error("read tag %0d of a blacklisted requester past its bound of %0d cycles from age %0d",
+              bl_late_tag, bl_bound(bl_start[bl_late_tag], 32'(bl_ahead[bl_late_tag]),
+                                    rd_age_limit), bl_start[bl_late_tag]);
+
+  // Limits at candidate formation
+  // A column command issues four cycles after its bank candidate was formed,
+  // so it is judged by the read age and hit limits of that cycle. A limit
+  // written while the command is in the tree does not apply to it.
+  localparam int unsigned CAS_FORM = 4;
+
+  logic [CAS_FORM-1:0][AGE_W-1:0] rd_age_history;
+  logic [CAS_FORM-1:0][7:0] maint_hit_history;
+  logic [CAS_FORM-1:0][7:0] row_hit_history;
+  logic [2:0] history_for;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_age_history <= '0;
+      maint_hit_history <= '0;
+      row_hit_history <= '0;
+      history_for <= '0;
+    end else begin
+      rd_age_history <= {rd_age_history[CAS_FORM-2:0], rd_age_limit};
+      maint_hit_history <= {maint_hit_history[CAS_FORM-2:0], maint_hit_limit};
+      row_hit_history <= {row_hit_history[CAS_FORM-2:0], row_hit_limit};
+      if (history_for <= 3'(CAS_FORM)) history_for <= history_for + 3'd1;
+    end
+  end
+
+  logic [AGE_W-1:0] formed_rd_age;
+  logic [7:0] formed_maint_hit;
+  logic [7:0] formed_row_hit;
+
+  assign formed_rd_age = rd_age_history[CAS_FORM-1];
+  assign formed_maint_hit = maint_hit_history[CAS_FORM-1];
+  assign formed_row_hit = row_hit_history[CAS_FORM-1];
 
   // Maintenance hit limit
   // Once ACTs to a bank are blocked, its open row takes at most MAINT_HIT
@@ -650,7 +727,7 @@ module oxl_sched_chk
   logic [NUM_BANKS-1:0][7:0] blocked_cas;
   logic [7:0] blocked_cap;
 
-  assign blocked_cap = (maint_hit_limit == '0) ? 8'd1 : maint_hit_limit;
+  assign blocked_cap = (formed_maint_hit == '0) ? 8'd1 : formed_maint_hit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -666,7 +743,9 @@ module oxl_sched_chk
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_blocked
     a_maint_hits :
-    assert property (@(posedge clk) disable iff (!rst_n) blocked_cas[b] <= blocked_cap)
+    assert property (@(posedge clk) disable iff (!rst_n)
+        history_for > 3'(CAS_FORM) && cas_pop && col_issue_hit[b] &&
+        (maint_pending[b] || act_block[b]) |-> blocked_cas[b] < blocked_cap)
     else $error("bank %0d took more than %0d column commands with ACTs blocked", b, blocked_cap);
   end
 
@@ -678,12 +757,10 @@ module oxl_sched_chk
   logic [NUM_BANKS-1:0][7:0] row_cas;
   logic [NUM_BANKS-1:0] miss_queued;
   logic [NUM_BANKS-1:0][3:0] miss_for;
-  logic [3:0] row_limit_for;
-  logic [7:0] row_hit_limit_last;
   logic [7:0] row_cap;
   logic [NUM_BANKS-1:0] act_hit;
 
-  assign row_cap = (row_hit_limit == '0) ? 8'd1 : row_hit_limit;
+  assign row_cap = (formed_row_hit == '0) ? 8'd1 : formed_row_hit;
 
   always_comb begin
     act_hit = '0;
@@ -707,12 +784,7 @@ module oxl_sched_chk
       act_row <= '0;
       row_cas <= '0;
       miss_for <= '0;
-      row_limit_for <= '0;
-      row_hit_limit_last <= '0;
     end else begin
-      row_hit_limit_last <= row_hit_limit;
-      if (row_hit_limit != row_hit_limit_last) row_limit_for <= '0;
-      else if (!(&row_limit_for)) row_limit_for <= row_limit_for + 4'd1;
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (act_hit[b]) begin
           act_row[b] <= slot[0].row;
@@ -729,7 +801,7 @@ module oxl_sched_chk
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_row_hit
     a_row_hits :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cas_pop && col_issue_hit[b] && miss_for[b] >= 4'(SEEN) && row_limit_for >= 4'(SEEN) |->
+        history_for > 3'(CAS_FORM) && cas_pop && col_issue_hit[b] && miss_for[b] >= 4'(SEEN) |->
         row_cas[b] < row_cap)
     else $error("bank %0d took column command %0d of its row with a miss queued, limit %0d",
                 b, row_cas[b] + 8'd1, row_cap);
@@ -741,9 +813,8 @@ module oxl_sched_chk
   // So a WR formed in read mode needs its rank without a queued read five
   // cycles before the broadcast, and a RD of an AXI read formed in a drain
   // needs every bank without an eligible write at its head then. Merge reads
-  // go in both modes, and so does a read past the read age limit.
-  localparam int unsigned CAS_FORM = 4;
-
+  // go in both modes, and so does a read past the read age limit in force
+  // when its candidate was formed.
   logic [RANKS_P-1:0] rank_read_queued;
   logic eligible_write_head;
 
@@ -767,19 +838,16 @@ module oxl_sched_chk
   logic [CAS_FORM:0][RANKS_P-1:0] read_history;
   logic [CAS_FORM:0] write_history;
   logic [CAS_FORM-1:0] drain_history;
-  logic [2:0] history_for;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_history <= '0;
       write_history <= '0;
       drain_history <= '0;
-      history_for <= '0;
     end else begin
       read_history <= {read_history[CAS_FORM-1:0], rank_read_queued};
       write_history <= {write_history[CAS_FORM-1:0], eligible_write_head};
       drain_history <= {drain_history[CAS_FORM-2:0], drain};
-      if (history_for <= 3'(CAS_FORM)) history_for <= history_for + 3'd1;
     end
   end
 
@@ -793,7 +861,7 @@ module oxl_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       history_for > 3'(CAS_FORM) && cas_pop && slot[1].cmd == CMD_RD &&
       cas_tag < MERGE_TAG_BASE && drain_history[CAS_FORM-1] &&
-      tag_wait[cas_tag] <= 32'(rd_age_limit) |-> !write_history[CAS_FORM])
+      tag_wait[cas_tag] <= 32'(formed_rd_age) |-> !write_history[CAS_FORM])
   else $error("RD tag %0d in a drain while an eligible write waited at its head", cas_tag);
 
   // Scheduling disabled: no request command issues once the chosen ones are out
