@@ -326,21 +326,55 @@ module oxl_host_chk
   // leaving out the cycles in which the request waits for its grant. A
   // bubble still out for an earlier copy can delay the request by up to one
   // read return, hence the larger of the two waits.
+  //
+  // The bubble is asked for in the first cycle in which the count has reached
+  // the FWD_WAIT in force, so the wait is judged by the age at that cycle, and
+  // by the live FWD_WAIT before it. The bound holds only while RD_LATENCY is
+  // not changed, so a wait is not judged if it changes during the wait or in
+  // the RETURN_SPAN cycles before, where an earlier bubble may still be out.
+  localparam logic [6:0] RETURN_SPAN = 7'd72;
+
   logic [9:0] copy_age;
   logic [9:0] copy_first;
   logic [9:0] copy_limit;
+  logic [9:0] copy_asked;
+  logic [9:0] asked_age_q;
+  logic       asked_q;
+  logic [5:0] rd_latency_q;
+  logic [6:0] latency_stable_for;
+  logic       latency_moved_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || copy_done || !copy_waiting) copy_age <= '0;
     else if (!(bubble_req && !bubble) && (copy_age != '1)) copy_age <= copy_age + 1'b1;
   end
 
-  assign copy_first = (10'(fwd_wait) > (10'(rd_latency) + 10'd9)) ? 10'(fwd_wait) :
+  assign copy_asked = asked_q ? asked_age_q : (copy_age > 10'(fwd_wait)) ? copy_age :
+                      10'(fwd_wait);
+
+  always_ff @(posedge clk) begin
+    rd_latency_q <= rd_latency;
+    if (!rst_n || rd_latency != rd_latency_q) latency_stable_for <= '0;
+    else if (latency_stable_for != '1) latency_stable_for <= latency_stable_for + 7'd1;
+    if (!rst_n || copy_done || !copy_waiting) begin
+      asked_q         <= 1'b0;
+      asked_age_q     <= '0;
+      latency_moved_q <= !rst_n || latency_stable_for < RETURN_SPAN;
+    end else begin
+      if (!asked_q && copy_age >= 10'(fwd_wait)) begin
+        asked_q     <= 1'b1;
+        asked_age_q <= copy_asked;
+      end
+      if (rd_latency != rd_latency_q) latency_moved_q <= 1'b1;
+    end
+  end
+
+  assign copy_first = (copy_asked > (10'(rd_latency) + 10'd9)) ? copy_asked :
                       (10'(rd_latency) + 10'd9);
   assign copy_limit = copy_first + 10'(rd_latency) + 10'd10;
 
   a_copy_bound :
-  assert property (copy_age <= copy_limit);
+  assert property (!latency_moved_q && rd_latency == rd_latency_q |-> copy_age <= copy_limit);
 
   // Error events
   a_axi_events_kept :
