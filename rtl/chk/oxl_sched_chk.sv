@@ -537,10 +537,10 @@ module oxl_sched_chk
   // proves the same property.
   //
   // A write of READ_AGE or BL_AGE starts the bound again for every read
-  // that waits, with the read's age at the write in place of its arrival,
-  // so that a read is judged only by limits that were in force while it
-  // waited. The candidates see the write through the head register and
-  // their own register, so the read's new start lies LIMIT_SEEN cycles on.
+  // that waits, so that a read is judged only by limits in force while it
+  // waited. The counted cycles then start LIMIT_SEEN cycles after the write,
+  // or at BL_AGE_LIMIT if that is later, because the registered candidate
+  // shows the new limit a cycle late, as the + 2 of B allows for arrival.
   localparam int unsigned CMD_CYCLES = 5;
   localparam int unsigned TREE_CYCLES = 3;
   localparam int unsigned LIMIT_SEEN = 2;
