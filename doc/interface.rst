@@ -732,7 +732,11 @@ RD has issued. It takes no ACT or WR for a write meanwhile, except for one
 write turn after each such RD (see the blacklist bound below). The WR count
 bounds a drain in commands only, and a bank that takes a WR late in a drain
 needs tWR and tRP before its read can activate, so without this rule the
-read could miss every read window between drains.
+read could miss every read window between drains. A column command is
+chosen from the bank candidate formed four cycles before it issues, and the
+overdue state and the hit limits in force in that cycle decide it, so a
+command already chosen when READ_AGE or HIT_LIMIT is written issues under
+the old value.
 
 A write that is not yet eligible (it waits for its merge read, for an older
 read of its line or for a W beat's RAM write) does not hold reads back.
@@ -784,7 +788,11 @@ bank is then closed with a PRE.
 Among requests that are ready, urgent maintenance goes first, then requests
 that are not demoted, then the oldest. A requester is blacklisted when it
 takes ``BLACKLIST.BL_THRESHOLD`` consecutive column commands, and the list
-is cleared every ``BLACKLIST.BL_INTERVAL`` cycles. A request is demoted
+is cleared every ``BLACKLIST.BL_INTERVAL`` cycles. A write of BL_INTERVAL
+applies to the interval that is running, so the list is cleared in the first
+cycle in which the cycles since the last clear reach the new value, and a
+listed requester leaves the list within BL_INTERVAL + 2 cycles of the later
+of its listing and the write. A request is demoted
 while its requester is blacklisted and it has been in the scheduler fewer
 than ``BL_AGE.BL_AGE_LIMIT`` cycles. From that age on it competes by age like
 any other request, and the same demoted bit decides the drain's read-age
@@ -828,7 +836,9 @@ bank's read queue when it arrives takes its RD within
   ``B = max(BL_AGE_LIMIT, max(RD_AGE_LIMIT, 120) + 2) + (N + 4) x (6Q + 7)``
 
 cycles, plus the maintenance time M below, where N is the number of banks in
-a rank (32). The first BL_AGE_LIMIT cycles after its arrival count in full,
+a rank (32). After a write of READ_AGE or BL_AGE, B holds for each waiting
+read with BL_AGE_LIMIT replaced by the later of its age at the write plus 2
+and BL_AGE_LIMIT. The first BL_AGE_LIMIT cycles after its arrival count in full,
 and from then on only the counted cycles described below. The terms come
 from the rules above:
 
@@ -1359,7 +1369,9 @@ the hold is at most 66 x 51 + 2 = 3,368 cycles. The hold ends earlier if the
 slot's cutoff comes first, but the WR's own wait is not bounded here, so the
 bound in cycles stays that of the copies. It holds while ``RD_LATENCY`` is
 not changed, and it assumes that the issue stage grants the bubble in the
-cycle it first sees the request. A slot that still waits for its merge read
+cycle it first sees the request. If FWD_WAIT is written while a copy waits,
+the first term of ``C`` is the copy's wait in the first cycle in which it
+reaches the FWD_WAIT then in force. A slot that still waits for its merge read
 or for a W beat to reach its RAM starts its copies after that, because a
 copy that read the RAM in that gap would miss the beat.
 
