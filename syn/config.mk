@@ -39,6 +39,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair, with a buffer budget that a unit of flops behind its ports needs
+export PRE_CTS_TCL = $(OXL_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(OXL_ROOT)/syn/hold_repair.tcl
+
 # Floorplan (make pnr)
 #
 # oxl_map is a few hundred cells behind about 490 ports, so its die is sized
