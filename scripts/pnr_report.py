@@ -97,6 +97,66 @@ def read_drc(base, unit):
     return count
 
 
+PATH_HEADERS = ("Startpoint", "Endpoint", "Path Group", "Path Type", "Corner")
+COLUMNS = "Fanout Cap Slew Delay Time Description".split()
+NUMBER = r"-?\d+(?:\.\d+)?"
+ROW = re.compile(rf"^\s*(?:{NUMBER}\s+)*{NUMBER}(?:\s+[\^v])?(?:\s+\S.*)?$")
+SLACK = re.compile(rf"^\s*({NUMBER})\s+slack \((MET|VIOLATED)\)\s*$")
+
+
+def read_paths(path, path_type, corner):
+    """Slacks of a report_checks report, each path of the given type and corner.
+
+    Every line must be a path header, the column header, a rule, a table row
+    or a slack line, and every path must carry all its headers and one slack.
+    """
+    slacks = []
+    headers = {}
+    last = None
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        where = f"{path}:{number}"
+        stripped = line.strip()
+        key, colon, value = stripped.partition(":")
+        slack = SLACK.match(line)
+        previous, last = last, None
+        if not stripped or set(stripped) == {"-"} or stripped.split() == COLUMNS:
+            continue
+        if previous in ("Startpoint", "Endpoint") and re.fullmatch(r"\(.*\)", stripped):
+            # The kind of start or end point, wrapped after a long name
+            continue
+        if colon and key in PATH_HEADERS:
+            last = key
+            if key == "Startpoint":
+                if headers:
+                    raise ReportError(f"{where}: path without a slack line")
+            elif not headers:
+                raise ReportError(f"{where}: '{key}' before a Startpoint")
+            if key in headers:
+                raise ReportError(f"{where}: '{key}' twice in one path")
+            headers[key] = value.strip()
+        elif slack:
+            missing = [name for name in PATH_HEADERS if name not in headers]
+            if missing:
+                raise ReportError(f"{where}: slack of a path without {', '.join(missing)}")
+            if headers["Path Type"] != path_type or headers["Corner"] != corner:
+                raise ReportError(f"{where}: path type {headers['Path Type']} at corner "
+                                  f"{headers['Corner']}, expected {path_type} at {corner}")
+            value = to_float(slack.group(1), where)
+            if value and (value < 0) != (slack.group(2) == "VIOLATED"):
+                raise ReportError(f"{where}: slack {value} reported as {slack.group(2)}")
+            slacks.append(value)
+            headers = {}
+        elif headers and ROW.match(line):
+            continue
+        else:
+            raise ReportError(f"{where}: cannot parse '{stripped}'")
+    if headers:
+        raise ReportError(f"{path}: last path has no slack line")
+    if not slacks:
+        raise ReportError(f"{path}: no timed path")
+    return slacks
+
+
 def read_unit(folder, unit):
     base = Path(folder) / unit
     signoff = base / "signoff"
@@ -107,12 +167,19 @@ def read_unit(folder, unit):
     result["size"] = read_text(base / "size.txt").strip()
     result["setup_check"] = read_text(signoff / "check_setup.rpt").strip()
     gate = read_text(base / "gate_reset.txt").strip().splitlines()
-    result["gate"] = gate[-1] if gate else ""
+    failed = any(line.startswith("FAIL") for line in gate)
+    result["gate"] = gate[-1] if gate and not failed else ""
+
+    # The worst path of each report must be the summary's worst slack, to the
+    # report's one decimal
     for corner in ("wc", "bc"):
-        for check in ("setup", "hold"):
+        for check, path_type in (("setup", "max"), ("hold", "min")):
             report = signoff / f"{check}_{corner}.rpt"
-            if not re.search(r"^\s*-?[\d.]+\s+slack \((MET|VIOLATED)\)", read_text(report), re.M):
-                raise ReportError(f"{report}: no timed path")
+            worst = min(read_paths(report, path_type, corner.upper()))
+            summary = result[f"{check}_{corner}_ps"]
+            if abs(worst - summary) > 0.051:
+                raise ReportError(f"{report}: worst slack {worst} ps, summary says "
+                                  f"{summary:.2f} ps")
     for key in ("instances", "signal_nets"):
         if result[key] < 1:
             raise ReportError(f"{signoff / 'summary.txt'}: {key} is {result[key]:.0f}")
@@ -170,7 +237,7 @@ def main():
             problems.append(f"{unit}: {result['unrouted_nets']:.0f} nets unrouted")
         if result["drc"]:
             problems.append(f"{unit}: {result['drc']} router DRC violations")
-        if not result["gate"].startswith("PASS:"):
+        if not result["gate"].startswith(f"PASS: {unit}:"):
             problems.append(f"{unit}: gate-level reset run did not pass (gate_reset.txt)")
         for key in SLACKS:
             if result[key] < 0:
