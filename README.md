@@ -222,14 +222,32 @@ The formal harnesses, their fixed small timing set and their limits are in
 
 `make pnr` lays out every unit as its own top with the stock OpenROAD flow,
 from `syn/config.mk` and `syn/constraint.sdc`, the same files that `make
-synth` reads, so the clock is 1,667 ps and every port has its 500 ps delay.
-Each unit goes through floorplan, placement, clock tree and detailed
+synth` reads. The clock is 1,667 ps, and every input and output has a
+500 ps setup budget (`-max`) and a 0 ps hold budget (`-min`), so data from a
+neighbour may change right at the clock edge and an output must hold until
+it. Each unit goes through floorplan, placement, clock tree and detailed
 routing. We then extract the routed wires with OpenRCX and time setup and
 hold at the slow (WC) and fast (BC) corners. The target fails on an
 unrouted net, a router DRC violation, a negative slack of either kind at
 either corner, a problem reported by `check_setup`, a stage that stops, a
-unit without its reports, a timing report without a timed path, or a line
-or figure that `scripts/pnr_report.py` cannot parse.
+unit without its reports, a timing report without a timed path, a path
+reported at the wrong corner or check, a worst path that does not match the
+summary, or a line or figure that `scripts/pnr_report.py` cannot parse.
+
+With the 0 ps hold budget, an input that goes straight into a flop misses
+hold by about the clock tree's insertion delay plus the flop's hold time,
+until the flow's hold repair puts buffers in front of it. `repair_timing`
+stops at 20% of the instance count by default, which is too few for a unit
+that is mostly flops behind its ports. `syn/hold_repair.tcl` (the flow's
+`PRE_CTS_TCL` and `PRE_GLOBAL_ROUTE_TCL`) therefore lets the repair at the
+clock tree and at global routing insert up to one buffer per instance. In
+oxl_map, 83 endpoints missed hold after the clock tree, the worst by
+55.6 ps. The default budget stopped the flow after 178 buffers with the
+worst at -27.7 ps, and the raised one met every endpoint with 264. For
+example, the worst hold path of the routed oxl_map at BC runs from an input
+port through two hold buffers, the port's input buffer and an AND gate, and
+reaches the flop at 53.4 ps. The clock reaches the flop at 40.1 ps and the
+hold time is 9.7 ps, which leaves 3.6 ps.
 
 Units under 40,000 cells are laid out whole, oxl_refresh included (see
 below). The scheduler and the timing
@@ -252,34 +270,41 @@ output bit must then be known at each of the next 32 cycles. The run takes
 the netlist before the clock tree, because the zero-delay clock buffers of
 a routed netlist race the flops in Icarus.
 
+Every figure in the table was measured by `make pnr-unit-<unit>
+PNR_CORES=4` on this tree, with the port delays and the hold repair above.
+The cell count is the unit's synthesized netlist, before placement adds
+port, hold and clock buffers.
+
 | unit | size | cells | core area | unrouted nets | router DRC | setup WC | hold WC | setup BC | hold BC | reset run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +922.7 ps | +457.1 ps | +1,045.5 ps | +472.7 ps | every output known |
-| oxl_regs | whole | 4,741 | 1,476 um2 | 0 | 0 | +237.1 ps | +91.0 ps | +468.3 ps | +45.6 ps | every output known |
-| oxl_scrub | whole | 13,472 | 3,830 um2 | 0 | 0 | +101.9 ps | +97.9 ps | +409.3 ps | +47.6 ps | every output known |
+| oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +880.8 ps | +20.8 ps | +1,044.0 ps | +3.6 ps | every output known |
+| oxl_regs | whole | 8,302 | not laid out with the present port delays | | | | | | | not run on this RTL |
+| oxl_scrub | whole | 13,472 | not laid out with the present port delays | | | | | | | every output known |
 | oxl_refresh | whole | 37,859 | not laid out with the macro placement below | | | | | | | every output known |
-| oxl_timing | 2 ranks of 2 groups of 2 banks | 24,617 | 7,069 um2 | 0 | 0 | +158.3 ps | +96.2 ps | +737.0 ps | +45.2 ps | every output known |
-| oxl_ecc_enc | the ECC encoder alone | 6,252 | 2,268 um2 | 0 | 0 | +695.7 ps | +100.4 ps | +937.0 ps | +49.6 ps | every output known |
-| oxl_ecc | whole | 50,161 | stopped at the start of detailed routing | | | | | | | not run |
+| oxl_timing | 2 ranks of 2 groups of 2 banks | | not laid out with the present port delays | | | | | | | not run on this RTL |
+| oxl_sched | 2 ranks of 2 groups of 2 banks | | not laid out | | | | | | | not run |
+| oxl_ecc | whole | 50,161 | not routed to the end | | | | | | | not run |
+| oxl_host | reorder buffer 8, write queue 4, burst queues 4 | 54,599 | not laid out | | | | | | | not run |
 
-The rows of oxl_map, oxl_scrub and the ECC encoder were measured by `make
-pnr-unit-<unit>` on RTL that this tree keeps unchanged. The rows of oxl_regs
-and oxl_timing are of earlier RTL of those units and have not been laid out
-again. The register block has since gained the programming-limit check
-(8,302 cells in `make synth-unit-oxl_regs`), and the timing unit the
-row-first order of its issue stage. The encoder row is of the encoder laid
-out alone. The reset run of oxl_refresh is on an earlier refresh RTL, and
-the reset run of this tree's synthesized refresh unit (`make
-synth-unit-oxl_refresh`, then `scripts/gate_reset.py` with the arguments of
-the reset step) leaves every output known on seed 1.
+The other units have not been laid out with these port delays, so their
+rows carry no layout figures. Their earlier layouts timed hold against the
+500 ps setup budget, which left every port hold check 500 ps to spare, and
+they are no result under the present constraint. The units are laid out
+one after another in the order oxl_map, oxl_regs, oxl_scrub, oxl_timing,
+oxl_sched and oxl_ecc, on a machine shared with the testbench builds.
+Of these, only oxl_map had been laid out to the end when this table was written. oxl_refresh waits for its first layout with the macro columns
+below, and oxl_host has not been laid out. The ECC unit (50,161 cells in
+synthesis) has not been routed to the end with any constraint. Its last
+attempt was stopped at the start of detailed routing after three hours.
 
-The ECC unit is laid out whole (50,161 cells in synthesis). One attempt,
-`make pnr-unit-oxl_ecc PNR_CORES=4` on this tree's ECC RTL, went through
-floorplan, placement at 45% utilization (7,405 um2 of cells), clock tree and
-global routing with no antenna or hold violation reported, at a peak of
-1.5 GB, and was stopped at the start of detailed routing after three hours
-on a machine shared with eight testbench builds, to free it for the CI run.
-It has no sign-off figures. oxl_sched and oxl_host have not been laid out.
+The reset run of oxl_scrub comes from an earlier run of `make
+pnr-unit-oxl_scrub` on RTL that this tree keeps unchanged. It stands,
+because the reset run takes the synthesized netlist and does not depend on
+the port delays. The reset run of oxl_refresh is that of this tree's synthesized
+refresh unit (`make synth-unit-oxl_refresh`, then `scripts/gate_reset.py`
+with the arguments of the reset step), which leaves every output known on
+seed 1. The reset runs of oxl_regs and oxl_timing were of earlier RTL and
+are not repeated here.
 
 `make pnr` lays out the refresh unit whole and places its macros with a
 script. Its frequent-row table is 64 words of 596 bits, which the RAM
@@ -342,10 +367,8 @@ compared the delay and slew tables of the fast library outside the flow,
 and every value of an unconditional arc lies between the values of its two
 conditional arcs, so
 dropping it cannot make a BC setup or hold slack better than the library
-would. The BC figures above therefore stand. This has not yet been checked
-path by path on a routed unit other than oxl_map, where the XOR2x2 A to Y
-arcs were timed from the fast library at BC (18.2 ps against 38.2 ps at
-WC). That check waits for the layouts to end.
+would. The BC figures above therefore stand, although we have not checked
+this path by path on the layouts in the table.
 
 
 ### Frequent-row table sizing
@@ -434,13 +457,13 @@ tree is not a release.
   cannot show.
 - A reset loses writes whose WR has not issued (interface specification,
   Reset and recovery).
-- `make pnr` has not passed. oxl_map and oxl_scrub are laid out and signed
-  off on their present RTL, oxl_regs and oxl_timing (reduced) on earlier
-  RTL, the ECC encoder alone, and the ECC unit whole was stopped at the
-  start of detailed routing (see Layout). oxl_refresh missed detailed
-  routing twice with the flow's own macro placement, and its third attempt,
-  with the macros in two edge columns, has not been run. oxl_sched and
-  oxl_host have not been laid out.
+- `make pnr` has not passed. With the present port delays only oxl_map
+  is laid out and signed off. oxl_scrub, oxl_timing and
+  oxl_sched (reduced) and oxl_ecc have not been laid out with them yet,
+  oxl_refresh has not been laid out with its macro columns, and oxl_host
+  has not been laid out (see Layout). The hold repair works to a 0 ps
+  margin on estimated wires, so a routed unit keeps only a few picoseconds
+  of hold slack at BC (+3.6 ps in oxl_map).
 - `make synth` of the whole controller and `make gate-top-reset` have not
   been run on this tree, and oxl_host and oxl_sched have not been
   synthesized after its changes. The timing unit meets setup by only
