@@ -458,12 +458,12 @@ tree is not a release.
 - A reset loses writes whose WR has not issued (interface specification,
   Reset and recovery).
 - `make pnr` has not passed. With the present port delays only oxl_map
-  is laid out and signed off. oxl_scrub, oxl_timing and
-  oxl_sched (reduced) and oxl_ecc have not been laid out with them yet,
-  oxl_refresh has not been laid out with its macro columns, and oxl_host
-  has not been laid out (see Layout). The hold repair works to a 0 ps
-  margin on estimated wires, so a routed unit keeps only a few picoseconds
-  of hold slack at BC (+3.6 ps in oxl_map).
+  is laid out and signed off. oxl_regs, oxl_scrub, oxl_timing and oxl_sched (both
+  reduced) and oxl_ecc have not been laid out with
+  them, oxl_refresh has not been laid out with its macro columns, and
+  oxl_host has not been laid out (see Layout). The hold repair works to a
+  0 ps margin on estimated wires, so a routed unit can keep only a few
+  picoseconds of hold slack at BC (+3.6 ps in oxl_map).
 - `make synth` of the whole controller and `make gate-top-reset` have not
   been run on this tree, and oxl_host and oxl_sched have not been
   synthesized after its changes. The timing unit meets setup by only
