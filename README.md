@@ -273,12 +273,15 @@ a routed netlist race the flops in Icarus.
 Every figure in the table was measured by `make pnr-unit-<unit>
 PNR_CORES=4` on this tree, with the port delays and the hold repair above.
 The cell count is the unit's synthesized netlist, before placement adds
-port, hold and clock buffers.
+port, hold and clock buffers. In oxl_regs the hold repair met 483 endpoints
+with 393 buffers at the clock tree. Its detailed routing ran out of memory
+once on the shared machine and was run again from the unit's global route,
+with the same flow command at two threads.
 
 | unit | size | cells | core area | unrouted nets | router DRC | setup WC | hold WC | setup BC | hold BC | reset run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +880.8 ps | +20.8 ps | +1,044.0 ps | +3.6 ps | every output known |
-| oxl_regs | whole | 8,302 | not laid out with the present port delays | | | | | | | not run on this RTL |
+| oxl_regs | whole | 8,302 | 2,482 um2 | 0 | 0 | +226.1 ps | +67.6 ps | +431.4 ps | +18.8 ps | every output known |
 | oxl_scrub | whole | 13,472 | not laid out with the present port delays | | | | | | | every output known |
 | oxl_refresh | whole | 37,859 | not laid out with the macro placement below | | | | | | | every output known |
 | oxl_timing | 2 ranks of 2 groups of 2 banks | | not laid out with the present port delays | | | | | | | not run on this RTL |
@@ -290,12 +293,13 @@ The other units have not been laid out with these port delays, so their
 rows carry no layout figures. Their earlier layouts timed hold against the
 500 ps setup budget, which left every port hold check 500 ps to spare, and
 they are no result under the present constraint. The units are laid out
-one after another in the order oxl_map, oxl_regs, oxl_scrub, oxl_timing,
-oxl_sched and oxl_ecc, on a machine shared with the testbench builds.
-Of these, only oxl_map had been laid out to the end when this table was written. oxl_refresh waits for its first layout with the macro columns
-below, and oxl_host has not been laid out. The ECC unit (50,161 cells in
-synthesis) has not been routed to the end with any constraint. Its last
-attempt was stopped at the start of detailed routing after three hours.
+one after another on a machine shared with the testbench builds, in the
+order oxl_map, oxl_regs, oxl_scrub, oxl_timing, oxl_sched and oxl_ecc, and
+the units after oxl_regs have not finished yet. oxl_refresh waits for its
+first layout with the macro columns below, and oxl_host has not been laid
+out. The ECC unit (50,161 cells in synthesis) has not been routed to the
+end with any constraint. Its last attempt was stopped at the start of
+detailed routing after three hours.
 
 The reset run of oxl_scrub comes from an earlier run of `make
 pnr-unit-oxl_scrub` on RTL that this tree keeps unchanged. It stands,
@@ -303,8 +307,8 @@ because the reset run takes the synthesized netlist and does not depend on
 the port delays. The reset run of oxl_refresh is that of this tree's synthesized
 refresh unit (`make synth-unit-oxl_refresh`, then `scripts/gate_reset.py`
 with the arguments of the reset step), which leaves every output known on
-seed 1. The reset runs of oxl_regs and oxl_timing were of earlier RTL and
-are not repeated here.
+seed 1. The reset run of oxl_timing was of earlier RTL and is not repeated
+here.
 
 `make pnr` lays out the refresh unit whole and places its macros with a
 script. Its frequent-row table is 64 words of 596 bits, which the RAM
@@ -458,8 +462,8 @@ tree is not a release.
 - A reset loses writes whose WR has not issued (interface specification,
   Reset and recovery).
 - `make pnr` has not passed. With the present port delays only oxl_map
-  is laid out and signed off. oxl_regs, oxl_scrub, oxl_timing and oxl_sched (both
-  reduced) and oxl_ecc have not been laid out with
+  and oxl_regs are laid out and signed off. oxl_scrub, oxl_timing
+  (reduced), oxl_sched (reduced) and oxl_ecc have not been laid out with
   them, oxl_refresh has not been laid out with its macro columns, and
   oxl_host has not been laid out (see Layout). The hold repair works to a
   0 ps margin on estimated wires, so a routed unit can keep only a few
