@@ -95,6 +95,7 @@ module oxl_host
   logic        [                    1:0]              s1_resp;
   logic                                               fwd_hit;
   logic        [           WQ_PTR_W-1:0]              fwd_slot;
+  logic                                               fwd_poison;
   logic        [                    7:0]              ar_used;
   logic        [        LINE_ADDR_W-1:0]              dec_rob_line;
 
@@ -226,6 +227,7 @@ module oxl_host
       .s1_resp        (s1_resp),
       .s1_fwd         (fwd_hit),
       .s1_fwd_slot    (fwd_slot),
+      .s1_fwd_poison  (fwd_poison),
       .rd_issue       (rd_issue_rob),
       .rd_issue_tag   (col_cmd.tag[ROB_PTR_W-1:0]),
       .war_line       (alloc_line),
@@ -314,6 +316,7 @@ module oxl_host
       .s1_next_line   (s1_next_line),
       .fwd_hit        (fwd_hit),
       .fwd_slot       (fwd_slot),
+      .fwd_poison     (fwd_poison),
       .alloc_line     (alloc_line),
       .war_match      (war_match),
       .rd_issue       (rd_issue_rob),

@@ -36,6 +36,7 @@ module oxl_host_rob
     input logic [            1:0] s1_resp,
     input logic                   s1_fwd,
     input logic [   WQ_PTR_W-1:0] s1_fwd_slot,
+    input logic                   s1_fwd_poison,
 
     input logic                 rd_issue,
     input logic [ROB_PTR_W-1:0] rd_issue_tag,
@@ -136,6 +137,9 @@ module oxl_host_rob
   logic       [      REQ_W-1:0] byp_req;
   r_meta_t                      byp_meta;
 
+  logic                         s1_poison;
+  logic                         s1_ready;
+  logic       [  ROB_DEPTH_P-1:0] fwd_waiting;
   logic       [  ROB_DEPTH_P-1:0] fwd_cand;
   logic       [  ROB_DEPTH_P-1:0] fwd_upper;
   logic       [  ROB_PTR_W-1:0] fwd_ptr;
@@ -302,8 +306,9 @@ module oxl_host_rob
   // the pointer, whatever copies of other slots keep arriving.
   always_comb begin
     for (int t = 0; t < ROB_DEPTH_P; t++) begin
-      fwd_cand[t]  = (state[t] == RS_FWD) && fwd_src_ready[t];
-      fwd_upper[t] = fwd_cand[t] && (ROB_PTR_W'(t) >= fwd_ptr);
+      fwd_waiting[t] = (state[t] == RS_FWD);
+      fwd_cand[t]    = fwd_waiting[t] && fwd_src_ready[t];
+      fwd_upper[t]   = fwd_cand[t] && (ROB_PTR_W'(t) >= fwd_ptr);
     end
   end
   assign fwd_first = (|fwd_upper) ? first_slot(fwd_upper) : first_slot(fwd_cand);
@@ -349,6 +354,11 @@ module oxl_host_rob
       .wr_mask({LINE_W{1'b1}})
   );
 
+  // A read whose forward slot drops its write in the split-stage cycle is
+  // answered at once, as an error read is
+  assign s1_poison = s1_fwd && s1_fwd_poison;
+  assign s1_ready  = (s1_resp != RESP_OKAY) || s1_poison;
+
   // Slot state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -369,14 +379,14 @@ module oxl_host_rob
         slot_id[s1_tag]   <= s1_id;
         slot_line[s1_tag] <= s1_line;
         slot_last[s1_tag] <= s1_last;
-        slot_resp[s1_tag] <= s1_resp;
-        slot_zero[s1_tag] <= (s1_resp != RESP_OKAY);
+        slot_resp[s1_tag] <= s1_poison ? RESP_SLVERR : s1_resp;
+        slot_zero[s1_tag] <= s1_ready;
         fwd_src[s1_tag]   <= s1_fwd_slot;
         linked[s1_tag]    <= 1'b1;
         head[s1_tag]      <= !tail_any;
         prev_slot[s1_tag] <= tail_idx;
         if (tail_any) has_next[tail_idx] <= 1'b1;
-        if (s1_resp != RESP_OKAY) begin
+        if (s1_ready) begin
           state[s1_tag] <= RS_READY;
         end else if (s1_fwd) begin
           state[s1_tag] <= RS_FWD;
@@ -398,7 +408,7 @@ module oxl_host_rob
 
       // reads whose slot dropped its write after an uncorrectable merge
       for (int t = 0; t < ROB_DEPTH_P; t++) begin
-        if ((state[t] == RS_FWD) && src_poison[fwd_src[t]]) begin
+        if (fwd_waiting[t] && src_poison[fwd_src[t]]) begin
           state[t]     <= RS_READY;
           slot_resp[t] <= RESP_SLVERR;
           slot_zero[t] <= 1'b1;

@@ -43,6 +43,7 @@ module oxl_host_wq
     input  logic [LINE_ADDR_W-1:0] s1_next_line,
     output logic                   fwd_hit,
     output logic [   WQ_PTR_W-1:0] fwd_slot,
+    output logic                   fwd_poison,
 
     output logic [LINE_ADDR_W-1:0] alloc_line,
     input  logic [  ROB_DEPTH_P-1:0] war_match,
@@ -358,6 +359,11 @@ module oxl_host_wq
   end
   assign fwd_slot = slot_index(s1_match);
   assign fwd_hit = |s1_match;
+
+  // A read that meets its slot in the cycle the slot's poisoned merge result
+  // lands is not counted, because the count is cleared for the drop. The
+  // reorder buffer poisons that read in its split-stage update instead.
+  assign fwd_poison = |(s1_match & src_poison);
 
   // Merge read requests
   assign merge_first = first_slot(merge_req);
