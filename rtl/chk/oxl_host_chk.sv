@@ -78,6 +78,10 @@ module oxl_host_chk
     input logic                fwd_launch,
     input logic [WQ_PTR_W-1:0] fwd_launch_slot,
     input logic [WQ_DEPTH_P-1:0] src_ready,
+    input logic [WQ_DEPTH_P-1:0] slot_free,
+    input logic [ROB_DEPTH_P-1:0] fwd_waiting,
+    input logic [ROB_DEPTH_P-1:0] fwd_launching,
+    input logic [WQ_PTR_W-1:0] fwd_src [ROB_DEPTH_P],
     input logic [WQ_DEPTH_P-1:0] w_pending,
     input logic [         1:0] wbuf_count,
     input logic [WQ_PTR_W-1:0] wbuf_head_slot,
@@ -218,6 +222,31 @@ module oxl_host_chk
   a_fwd_no_beat_in_flight :
   assert property (fwd_launch |->
       !w_pending[fwd_launch_slot] && !(w_fire && (w_slot == fwd_launch_slot)));
+
+  // Every reorder-buffer slot waiting to forward (RS_FWD) is counted by its
+  // write slot, and that slot is neither cancelled nor freed under it. A
+  // slot may be freed in the cycle its last copy reads the RAM.
+  logic [ROB_PTR_W:0] fwd_readers[WQ_DEPTH_P];
+  always_comb begin
+    for (int s = 0; s < WQ_DEPTH_P; s++) begin
+      fwd_readers[s] = '0;
+      for (int t = 0; t < ROB_DEPTH_P; t++) begin
+        if (fwd_waiting[t] && (fwd_src[t] == WQ_PTR_W'(s))) fwd_readers[s] = fwd_readers[s] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < WQ_DEPTH_P; s++) begin : g_count
+    a_fwd_count_exact :
+    assert property (fwd_count[s] == fwd_readers[s]);
+  end
+
+  for (genvar t = 0; t < ROB_DEPTH_P; t++) begin : g_reader
+    a_fwd_source_kept :
+    assert property (fwd_waiting[t] |->
+        slot_valid[fwd_src[t]] && !cancel[fwd_src[t]] &&
+        !(slot_free[fwd_src[t]] && !fwd_launching[t]));
+  end
 
   // The registered in-flight bits name exactly the slots of the beats in the
   // beat buffer
@@ -421,6 +450,10 @@ bind oxl_host oxl_host_chk #(
     .fwd_launch     (fwd_launch),
     .fwd_launch_slot(fwd_launch_slot),
     .src_ready      (src_ready),
+    .slot_free      (u_wq.free_now),
+    .fwd_waiting    (u_rob.fwd_waiting),
+    .fwd_launching  ({ROB_DEPTH_P{fwd_launch}} & u_rob.fwd_first),
+    .fwd_src        (u_rob.fwd_src),
     .w_pending      (u_wq.w_pending),
     .wbuf_count     (u_wq.wbuf_count),
     .wbuf_head_slot (u_wq.wbuf[u_wq.wbuf_rd_ptr].slot),
