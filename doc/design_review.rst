@@ -1765,3 +1765,17 @@ below.
        default set, in the formula, the register block's check and the
        register checker alike.
      - ``regs_limit_check``, ``timing_commit``
+   * - R137
+     - A read makes its forward decision in the cycle in which its slot's
+       uncorrectable merge result lands (a partial write, a scrub slot, or
+       a merge read whose data the PHY lost). The slot still matches it,
+       so the read waits for a copy, but the slot clears its forward count
+       for the drop without counting the read and is then dropped and
+       freed. The read hangs with every later read of its ARID, or copies
+       the line of the slot's next owner with OKAY.
+     - critical
+     - The read sees the landing result in its split-stage update and is
+       answered SLVERR with data 0 at once, as the slot's earlier readers
+       are. The slot never counts it, so no read waits on a dropped slot.
+     - ``merge_forward_race``, ``a_fwd_count_exact``, ``a_fwd_source_kept``,
+       ``wr_poll_cancel``
