@@ -399,7 +399,7 @@ tree is not a release.
   tree before integration, but the integrated tree does not keep that.
 - The tests listed in `dv/tests/known_issues.txt` fail on this tree, among
   them new tests of the write cutoff (wr_reset_data, wr_eligible_sample,
-  wr_poll_cancel, wq_fetch_merge), of the limits (refresh_bound_close_short,
+  wq_fetch_merge), of the limits (refresh_bound_close_short,
   refused_write_schedule) and the forwarding scenarios, none of them traced
   yet. The hammer-guard and owed-refresh tests failed at their COMMIT
   because the testbench counted T_commit with 80 fixed cycles instead of
