@@ -1113,11 +1113,14 @@ module oxl_tb;
   `include "wr_reset_data.svh"
   `include "wr_poll_cancel.svh"
 
+  // Forward decisions against merge results
+  `include "merge_forward_race.svh"
+
   // Each initial block below dispatches a handful of tests. Verilator inlines
   // the tests into the block's coroutine, and the compile time of one such
   // function grows faster than its size, so many small groups build much
   // faster than a few large ones and can be compiled in parallel.
-  localparam int unsigned DISPATCH_GROUPS = 23;
+  localparam int unsigned DISPATCH_GROUPS = 24;
   bit          dispatch_ready;
   int unsigned dispatch_done;
   int unsigned dispatch_missed;
@@ -1450,6 +1453,21 @@ module oxl_tb;
       "wr_withdraw_read": test_wr_withdraw_read();
       "commit_refused_writes": test_commit_refused_writes();
       "wq_fetch_merge": test_wq_fetch_merge();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "merge_forward_race": test_merge_forward_race(RACE_UNCORRECTABLE);
+      "merge_forward_race_lost": test_merge_forward_race(RACE_LOST);
+      "merge_forward_race_clean": test_merge_forward_race(RACE_CLEAN);
+      "merge_forward_race_correctable": test_merge_forward_race(RACE_CORRECTABLE);
+      "patrol_forward_race": test_patrol_forward_race(RACE_UNCORRECTABLE);
+      "patrol_forward_race_clean": test_patrol_forward_race(RACE_CLEAN);
+      "patrol_forward_race_correctable": test_patrol_forward_race(RACE_CORRECTABLE);
       default: dispatch_missed++;
     endcase
     dispatch_done++;
