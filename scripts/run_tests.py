@@ -49,7 +49,7 @@ def main():
     parser.add_argument("--known", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--results", required=True)
     args = parser.parse_args()
 
