@@ -1054,7 +1054,7 @@ Pass and fail
 
 The target fails when a build fails, when a test fails other than as its
 line in the known-issues list names or a listed test passes, when a run
-leaves no coverage file (a crash, or the 1,200 s wall-clock limit of the
+leaves no coverage file (a crash, or the 3,600 s wall-clock limit of the
 runner, even for a listed test), when an exclusion
 is stale or has no reason, when a section of the report is missing or one
 of its lines cannot be parsed, when the line or the branch figure is under
