@@ -1,5 +1,7 @@
 // Behavioral DDR5 channel and PHY for the top-level testbench. It stores every line per device,
 // returns reads at the programmed latency and checks each slot command against the timing rules.
+// A pair of commands is judged by the timing set in force at the first of them, so a pair across
+// a timing commit is judged by the old set.
 //
 // The model stands for the DRAM and the PHY, which a controller reset does not touch. Its state is
 // set at power-on (construction, or power_on() from a testbench) and rst_n never clears it: open
@@ -67,6 +69,7 @@ module oxl_dram_model
   localparam longint RECOVERY_NCK = 4095;
   localparam longint RECOVERY_MARGIN_NCK = 512;
   localparam int unsigned RESET_OWED_START = 16;
+  localparam int unsigned SWAPS_KEPT = 8;
   localparam int unsigned DEV_WORD_W = BEATS * SYM_W;
   localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
 
@@ -120,6 +123,14 @@ module oxl_dram_model
     longint             t;
   } rec_t;
 
+  typedef struct packed {
+    longint  lo_t;
+    longint  hi_t;
+    timing_t old_set;
+    timing_t new_set;
+    timing_t low_set;
+  } swap_t;
+
   typedef struct packed {int unsigned count;} victim_t;
 
   typedef struct packed {
@@ -171,11 +182,10 @@ module oxl_dram_model
     timing_t tim_next = TIMING_DEFAULT;
     timing_t tim = TIMING_DEFAULT;
     bit timing_changing = 1'b0;
+    longint change_begin_cycle = 0;
 
-    // A refresh issued before a swap is judged by the smaller set, because
-    // the controller let its counters run out under the set it issued with
-    timing_t tim_swapped = TIMING_DEFAULT;
-    longint change_end_t = -1;
+    // Swaps of the set, oldest first, for rules_of()
+    swap_t swaps[$];
     bit reset_seen = 1'b0;
     bit init_seen = 1'b0;
     int unsigned rd_latency = 16;
@@ -302,37 +312,63 @@ module oxl_dram_model
       return m;
     endfunction
 
+    // A set given outright replaces the history, so every earlier command is judged by it too
     function void set_timing(timing_t t);
       longint prior_refi;
       prior_refi = longint'(tim_active.refi);
       tim_active = t;
+      swaps.delete();
       tim = timing_changing ? timing_min(tim_active, tim_next) : tim_active;
       if (timing_changing) retime_refresh(prior_refi, longint'(timing_max(tim_active, tim_next).refi));
       else retime_refresh(prior_refi, longint'(t.refi));
     endfunction
 
-    // Between begin and end every rule takes the smaller of the old and new value, because the
-    // model cannot see the cycle in which the controller swaps its set. Commands before the swap
-    // keep the old rules and commands after it the new ones, so the window checks less, never
-    // falsely.
+    // Between begin and end the current command is judged by the smaller of the old and new
+    // value, because the model cannot see the cycle in which the controller swaps its set, so the
+    // window checks less, never falsely.
     function void begin_timing_change(timing_t t);
       tim_next = t;
       timing_changing = 1'b1;
+      change_begin_cycle = cycle;
       tim = timing_min(tim_active, tim_next);
       retime_refresh(longint'(tim_active.refi), longint'(timing_max(tim_active, tim_next).refi));
     endfunction
 
-    function void end_timing_change();
+    // The swap fell after the commands of cycle swap_after (the bench saw COMMIT at 1 later than
+    // that) and before this call. With swap_after left out it fell after begin_timing_change(),
+    // or at any earlier time when both calls come in one cycle.
+    function void end_timing_change(longint swap_after = -1);
       longint prior_refi;
+      swap_t  swap;
       prior_refi = longint'(tim_active.refi);
       if (timing_changing) begin
-        tim_swapped = timing_min(tim_active, tim_next);
-        change_end_t = longint'(cycle + 1) * NCK_PER_CYCLE;
+        swap.old_set = tim_active;
+        swap.new_set = tim_next;
+        swap.low_set = timing_min(tim_active, tim_next);
+        swap.hi_t   = cycle * NCK_PER_CYCLE;
+        if (swap_after >= 0) swap.lo_t = (swap_after + 1) * NCK_PER_CYCLE;
+        else if (cycle == change_begin_cycle) swap.lo_t = 0;
+        else swap.lo_t = change_begin_cycle * NCK_PER_CYCLE;
+        if (swap.lo_t > swap.hi_t) swap.lo_t = swap.hi_t;
+        swaps.push_back(swap);
+        if (swaps.size() > SWAPS_KEPT) void'(swaps.pop_front());
         tim_active = tim_next;
       end
       timing_changing = 1'b0;
       tim = tim_active;
       retime_refresh(prior_refi, longint'(tim_active.refi));
+    endfunction
+
+    // The set that judges a pair of commands is the one in force at the first of them. A first
+    // command inside a swap window, or after the start of a change still open, takes the smaller
+    // of the two sets.
+    function timing_t rules_of(rec_t prior);
+      if (timing_changing && prior.t >= change_begin_cycle * NCK_PER_CYCLE) return tim;
+      for (int k = swaps.size() - 1; k >= 0; k--) begin
+        if (prior.t >= swaps[k].hi_t) return swaps[k].new_set;
+        if (prior.t >= swaps[k].lo_t) return swaps[k].low_set;
+      end
+      return (swaps.size() != 0) ? swaps[0].old_set : tim_active;
     endfunction
 
     function void set_rd_latency(int unsigned cycles);
@@ -523,10 +559,6 @@ module oxl_dram_model
       flag(rule, $sformatf("%s after %s%s", describe(now), describe(prior), detail));
     endfunction
 
-    function int swap_gap(rec_t prior, int gap, int swapped);
-      return (prior.valid && prior.t < change_end_t && swapped < gap) ? swapped : gap;
-    endfunction
-
     function void need_gap(string rule, rec_t now, rec_t prior, int gap);
       if (prior.valid && (now.t - prior.t < longint'(gap))) begin
         violation(rule, now, prior, $sformatf(", %0d nCK apart, minimum %0d", now.t - prior.t, gap
@@ -672,11 +704,14 @@ module oxl_dram_model
     function void check_pre(rec_t p, string suffix);
       int unsigned r;
       int unsigned b;
+      timing_t after_wr;
       r = 32'(p.rank);
       b = 32'(p.bank);
-      need_gap({"tRAS", suffix}, p, last_act[r][b], int'(tim.ras));
-      need_gap({"tRTP", suffix}, p, last_rd[r][b], int'(tim.rtp));
-      need_gap({"tWR", suffix}, p, last_wr[r][b], int'(tim.cwl) + BURST_NCK + int'(tim.wr));
+      after_wr = rules_of(last_wr[r][b]);
+      need_gap({"tRAS", suffix}, p, last_act[r][b], int'(rules_of(last_act[r][b]).ras));
+      need_gap({"tRTP", suffix}, p, last_rd[r][b], int'(rules_of(last_rd[r][b]).rtp));
+      need_gap({"tWR", suffix}, p, last_wr[r][b],
+               int'(after_wr.cwl) + BURST_NCK + int'(after_wr.wr));
     endfunction
 
     function void do_act(rec_t c);
@@ -690,16 +725,18 @@ module oxl_dram_model
       s = set_of(c.bank);
 
       if (bank_open[r][b]) violation("ACT to open bank", c, last_act[r][b], "");
-      need_gap("tRC", c, last_act[r][b], int'(tim.rc));
-      need_gap("tRP", c, last_pre[r][b], int'(tim.rp));
+      need_gap("tRC", c, last_act[r][b], int'(rules_of(last_act[r][b]).rc));
+      need_gap("tRP", c, last_pre[r][b], int'(rules_of(last_pre[r][b]).rp));
       for (int unsigned other = 0; other < BANK_GROUPS; other++) begin
-        if (other == g) need_gap("tRRD_L", c, group_act[r][other], int'(tim.rrd_l));
-        else need_gap("tRRD_S", c, group_act[r][other], int'(tim.rrd_s));
+        timing_t after_act;
+        after_act = rules_of(group_act[r][other]);
+        if (other == g) need_gap("tRRD_L", c, group_act[r][other], int'(after_act.rrd_l));
+        else need_gap("tRRD_S", c, group_act[r][other], int'(after_act.rrd_s));
       end
-      need_gap("tFAW", c, faw_ring[r][faw_ptr[r]], int'(tim.faw));
-      need_gap("tRFCsb", c, last_refsb[r][s], swap_gap(last_refsb[r][s], int'(tim.rfcsb), int'(tim_swapped.rfcsb)));
-      need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
-      need_gap("tDRFM", c, last_drfm[r][b], int'(tim.drfm));
+      need_gap("tFAW", c, faw_ring[r][faw_ptr[r]], int'(rules_of(faw_ring[r][faw_ptr[r]]).faw));
+      need_gap("tRFCsb", c, last_refsb[r][s], int'(rules_of(last_refsb[r][s]).rfcsb));
+      need_gap("tRFM", c, last_rfm[r][s], int'(rules_of(last_rfm[r][s]).rfm));
+      need_gap("tDRFM", c, last_drfm[r][b], int'(rules_of(last_drfm[r][b]).drfm));
 
       bank_open[r][b] = 1'b1;
       open_row[r][b] = c.row;
@@ -726,29 +763,35 @@ module oxl_dram_model
       if (!bank_open[r][b]) begin
         violation(is_read ? "RD to closed bank" : "WR to closed bank", c, last_pre[r][b], "");
       end
-      need_gap("tRCD", c, last_act[r][b], int'(tim.rcd));
+      need_gap("tRCD", c, last_act[r][b], int'(rules_of(last_act[r][b]).rcd));
       for (int unsigned other = 0; other < BANK_GROUPS; other++) begin
+        timing_t after_rd;
+        timing_t after_wr;
+        after_rd = rules_of(group_rd[r][other]);
+        after_wr = rules_of(group_wr[r][other]);
         if (is_read) begin
           if (other == g) begin
-            need_gap("tCCD_L", c, group_rd[r][other], int'(tim.ccd_l));
-            need_gap("tWTR_L", c, group_wr[r][other], int'(tim.cwl) + BURST_NCK + int'(tim.wtr_l));
+            need_gap("tCCD_L", c, group_rd[r][other], int'(after_rd.ccd_l));
+            need_gap("tWTR_L", c, group_wr[r][other],
+                     int'(after_wr.cwl) + BURST_NCK + int'(after_wr.wtr_l));
           end else begin
-            need_gap("tCCD_S", c, group_rd[r][other], int'(tim.ccd_s));
-            need_gap("tWTR_S", c, group_wr[r][other], int'(tim.cwl) + BURST_NCK + int'(tim.wtr_s));
+            need_gap("tCCD_S", c, group_rd[r][other], int'(after_rd.ccd_s));
+            need_gap("tWTR_S", c, group_wr[r][other],
+                     int'(after_wr.cwl) + BURST_NCK + int'(after_wr.wtr_s));
           end
         end else begin
-          if (other == g) need_gap("tCCD_L", c, group_wr[r][other], int'(tim.ccd_l));
-          else need_gap("tCCD_S", c, group_wr[r][other], int'(tim.ccd_s));
+          if (other == g) need_gap("tCCD_L", c, group_wr[r][other], int'(after_wr.ccd_l));
+          else need_gap("tCCD_S", c, group_wr[r][other], int'(after_wr.ccd_s));
         end
       end
-      if (!is_read) need_gap("tRTW", c, last_rd_any, int'(tim.rtw));
+      if (!is_read) need_gap("tRTW", c, last_rd_any, int'(rules_of(last_rd_any).rtw));
 
       // Data bus
       start  = c.t + (is_read ? longint'(tim.cl) : longint'(tim.cwl));
       finish = start + longint'(BURST_NCK);
       for (int unsigned other = 0; other < RANKS; other++) begin
         longint turn;
-        turn = (other == r) ? 0 : longint'(tim.rank_turn);
+        turn = (other == r) ? 0 : longint'(rules_of(burst_cmd[other]).rank_turn);
         if (burst_cmd[other].valid &&
             !(start >= burst_end[other] + turn || finish + turn <= burst_start[other])) begin
           violation((other == r) ? "data bus overlap" : "tRANK", c, burst_cmd[other], $sformatf(
@@ -777,7 +820,7 @@ module oxl_dram_model
         longint own;
         longint ras;
         own = c.t + (is_read ? longint'(tim.rtp) : longint'(tim.cwl) + longint'(BURST_NCK) + longint'(tim.wr));
-        ras = last_act[r][b].valid ? last_act[r][b].t + longint'(tim.ras) : own;
+        ras = last_act[r][b].valid ? last_act[r][b].t + longint'(rules_of(last_act[r][b]).ras) : own;
         p = c;
         p.implied = 1'b1;
         p.t = (own > ras) ? own : ras;
@@ -833,16 +876,16 @@ module oxl_dram_model
           if (bank_open[r][b]) begin
             violation($sformatf("%s with open bank", cmd_name(c.cmd)), c, last_act[r][b], "");
           end
-          need_gap("tRP", c, last_pre[r][b], int'(tim.rp));
-          need_gap("tDRFM", c, last_drfm[r][b], int'(tim.drfm));
+          need_gap("tRP", c, last_pre[r][b], int'(rules_of(last_pre[r][b]).rp));
+          need_gap("tDRFM", c, last_drfm[r][b], int'(rules_of(last_drfm[r][b]).drfm));
         end
       end
 
       case (c.cmd)
         CMD_REFAB: begin
-          need_gap("tRFCsb", c, last_refsb_any[r], swap_gap(last_refsb_any[r], int'(tim.rfcsb), int'(tim_swapped.rfcsb)));
+          need_gap("tRFCsb", c, last_refsb_any[r], int'(rules_of(last_refsb_any[r]).rfcsb));
           for (int unsigned set = 0; set < BANK_SETS; set++) begin
-            need_gap("tRFM", c, last_rfm[r][set], int'(tim.rfm));
+            need_gap("tRFM", c, last_rfm[r][set], int'(rules_of(last_rfm[r][set]).rfm));
           end
           last_refab[r] = c;
           paid_all[r]++;
@@ -850,8 +893,8 @@ module oxl_dram_model
           for (int unsigned b = 0; b < BANKS_PER_RANK; b++) hammer_periodic(r, b, 1'b0);
         end
         CMD_REFSB: begin
-          need_gap("tRFCsb", c, last_refsb_any[r], swap_gap(last_refsb_any[r], int'(tim.rfcsb), int'(tim_swapped.rfcsb)));
-          need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
+          need_gap("tRFCsb", c, last_refsb_any[r], int'(rules_of(last_refsb_any[r]).rfcsb));
+          need_gap("tRFM", c, last_rfm[r][s], int'(rules_of(last_rfm[r][s]).rfm));
           if (s != refsb_next[r] && !refsb_any_set[r]) begin
             violation("REFsb order", c, last_refsb_any[r], $sformatf(
                       ", set %0d expected", refsb_next[r]));
@@ -866,13 +909,13 @@ module oxl_dram_model
           end
         end
         CMD_RFM: begin
-          need_gap("tRFCsb", c, last_refsb[r][s], swap_gap(last_refsb[r][s], int'(tim.rfcsb), int'(tim_swapped.rfcsb)));
-          need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
+          need_gap("tRFCsb", c, last_refsb[r][s], int'(rules_of(last_refsb[r][s]).rfcsb));
+          need_gap("tRFM", c, last_rfm[r][s], int'(rules_of(last_rfm[r][s]).rfm));
           last_rfm[r][s] = c;
         end
         default: begin
-          need_gap("tRFCsb", c, last_refsb[r][s], swap_gap(last_refsb[r][s], int'(tim.rfcsb), int'(tim_swapped.rfcsb)));
-          need_gap("tRFM", c, last_rfm[r][s], int'(tim.rfm));
+          need_gap("tRFCsb", c, last_refsb[r][s], int'(rules_of(last_refsb[r][s]).rfcsb));
+          need_gap("tRFM", c, last_rfm[r][s], int'(rules_of(last_rfm[r][s]).rfm));
           last_drfm[r][c.bank] = c;
           victim_clear(r * BANKS_PER_RANK + 32'(c.bank), longint'(c.row) - 1);
           victim_clear(r * BANKS_PER_RANK + 32'(c.bank), longint'(c.row) + 1);
@@ -904,7 +947,7 @@ module oxl_dram_model
       // Command bus and all-bank refresh
       need_gap("command bus", c, last_bus, CMD_BUS_NCK);
       last_bus = c;
-      need_gap("tRFC", c, last_refab[c.rank], swap_gap(last_refab[c.rank], int'(tim.rfc), int'(tim_swapped.rfc)));
+      need_gap("tRFC", c, last_refab[c.rank], int'(rules_of(last_refab[c.rank]).rfc));
 
       cnt_commands++;
       case (c.cmd)
@@ -1270,8 +1313,8 @@ module oxl_dram_model
     channel.begin_timing_change(t);
   endfunction
 
-  function automatic void end_timing_change();
-    channel.end_timing_change();
+  function automatic void end_timing_change(longint swap_after = -1);
+    channel.end_timing_change(swap_after);
   endfunction
 
   function automatic void set_rd_latency(int unsigned cycles);

@@ -781,24 +781,31 @@ module oxl_tb;
     logic [31:0] commit;
     logic [31:0] status;
     longint unsigned begin_cycle;
+    longint unsigned read_start;
+    longint unsigned last_busy;
     program_shadow(timing);
     reg_write_taken(REG_COMMIT, 32'h1, "COMMIT");
     begin_cycle = cycle;
+    last_busy = cycle;
     $display("[%0d] COMMIT written", cycle);
     reg_read(REG_STATUS, status);
     commit_busy_seen = status[STATUS_COMMIT_BUSY];
     do begin
+      read_start = cycle;
       reg_read(REG_COMMIT, commit);
+      if (commit[0]) last_busy = read_start;
       if (cycle - begin_cycle > limit)
         fail($sformatf("COMMIT still reads 1 after %0d cycles", limit));
     end while (commit[0]);
     $display("[%0d] COMMIT reads 0", cycle);
 
-    // The old set governs until the switch, which is seen here a few cycles late, and the new
-    // set from then on. A window checked against both sets would flag legal commands of a
-    // faster new set, so the DRAM model moves straight to the new set.
+    // The old set governs until the swap, which is seen here a few cycles late. A read that
+    // starts in cycle N and returns 1 samples COMMIT two cycles later, so every command up to
+    // cycle N - 1 came before the swap. The DRAM model judges pairs whose first command falls
+    // between then and now by the smaller set, and keeps the old set for the current command
+    // until now, so a faster new set may not issue in the cycles before the bench sees it.
     u_dram.begin_timing_change(timing);
-    u_dram.end_timing_change();
+    u_dram.end_timing_change(longint'(last_busy) - 1);
     timing_active = timing;
   endtask
 
