@@ -802,8 +802,8 @@ module oxl_tb;
     // The old set governs until the swap, which is seen here a few cycles late. A read that
     // starts in cycle N and returns 1 samples COMMIT two cycles later, so every command up to
     // cycle N - 1 came before the swap. The DRAM model judges pairs whose first command falls
-    // between then and now by the smaller set, and keeps the old set for the current command
-    // until now, so a faster new set may not issue in the cycles before the bench sees it.
+    // between then and now by the smaller set. It keeps the old set for the current command
+    // until now, so a test must keep a faster new set from issuing before the bench sees it.
     u_dram.begin_timing_change(timing);
     u_dram.end_timing_change(longint'(last_busy) - 1);
     timing_active = timing;
@@ -1120,11 +1120,14 @@ module oxl_tb;
   `include "wr_reset_data.svh"
   `include "wr_poll_cancel.svh"
 
+  // Register writes under traffic
+  `include "register_change.svh"
+
   // Each initial block below dispatches a handful of tests. Verilator inlines
   // the tests into the block's coroutine, and the compile time of one such
   // function grows faster than its size, so many small groups build much
   // faster than a few large ones and can be compiled in parallel.
-  localparam int unsigned DISPATCH_GROUPS = 23;
+  localparam int unsigned DISPATCH_GROUPS = 24;
   bit          dispatch_ready;
   int unsigned dispatch_done;
   int unsigned dispatch_missed;
@@ -1457,6 +1460,17 @@ module oxl_tb;
       "wr_withdraw_read": test_wr_withdraw_read();
       "commit_refused_writes": test_commit_refused_writes();
       "wq_fetch_merge": test_wq_fetch_merge();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "bl_interval_change": test_bl_interval_change();
+      "read_age_change": test_read_age_change();
+      "commit_trc_swap": test_commit_trc_swap();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
