@@ -145,8 +145,8 @@ of 600 seconds), `make model`
 reset), `make synth` (synthesis and timing of the
 whole controller on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, see
 `syn/`) and `make synth-units` (every unit synthesized as its own top from
-the same config and SDC, at 1,667 ps with 500 ps input and output delays on
-every port, reporting cells, flops, macros, area and the worst slow-corner
+the same config and SDC, at 1,667 ps with input and output delays of 500 ps
+for setup and 0 ps for hold on every port, reporting cells, flops, macros, area and the worst slow-corner
 paths of each) and `make pnr` (layout and two-corner sign-off of each unit,
 see Layout below, with `make pnr-unit-<unit>` for one unit, and `make
 pnr-gate-top`, which runs one top-level test with unit netlists in place of
@@ -412,9 +412,11 @@ F = 64 in normal mode.
 
 Each item is a test that fails, a target that is missed, a feature not yet
 built or a weakness found by a test, a model, a review or by reasoning. The
-failing tests stay in the suite and are listed in `dv/tests/known_issues.txt`
-with their cases, so they are reported but do not fail `make test`. This
-tree is not a release.
+failing tests stay in the suite and are listed in `dv/tests/known_issues.txt`,
+one line per test and seed with the failure it shows and the reason. A listed
+run that fails with exactly that failure is reported as known and does not
+fail `make test`, while any other failure, or a listed test that passes,
+does. This tree is not a release.
 
 - Target 1 is missed at the default set (perf_target1, perf_target1_refsb),
   because the 90% target lies above the 66.7% data-bus ceiling, as
@@ -424,13 +426,16 @@ tree is not a release.
   figure. The issue stage now places the row command first at such a set
   and meets setup alone (+13.9 ps), and reached 90.3% and 90.5% on its own
   tree before integration, but the integrated tree does not keep that.
-- The tests listed in `dv/tests/known_issues.txt` fail on this tree, among
-  them new tests of the write cutoff (wr_reset_data, wr_eligible_sample,
-  wq_fetch_merge), of the limits (refresh_bound_close_short,
-  refused_write_schedule) and the forwarding scenarios, none of them traced
-  yet. The hammer-guard and owed-refresh tests failed at their COMMIT
-  because the testbench counted T_commit with 80 fixed cycles instead of
-  83, which is corrected and not yet run again.
+- The tests listed in `dv/tests/known_issues.txt` fail on this tree, each
+  with its reason there.
+- The interface specification leaves open what a checker needs in seven
+  places that a review found (design review R139 to R144, R146 and R148):
+  refreshes dropped by a clear and set of REF_ENABLE, the two forms of the
+  postponement bound, an urgent refresh in the settle cycles of a commit,
+  the owed count at a refresh-mode take, the lag of each ACT block, writes
+  that race an interrupt, counter or record in one cycle, the correlation of
+  sampler draws one to eight cycles apart, and one ACT after a take of
+  all-bank mode.
 - The issue stage breaks a full tie between the two ranks' finalists in
   favour of rank 0. A rank-1 read whose bank is offered only in cycles in
   which rank 0 also has a read legal at phase 0 can then lose every tie,
@@ -480,9 +485,9 @@ tree is not a release.
   block now refuses, so that part of the test runs at the reset MAINT_HIT
   (found by reasoning, the test still passes).
 - The hammer and guard tests run at tREFI 685 nCK and MAINT_HIT 0, the
-  shortest row period inside both limits, so each guard run is about 4.3
-  times longer than before (1.40 million cycles in all-bank mode and 2.81
-  million in same-bank mode).
+  shortest row period inside both limits, so a guard run takes 1.43
+  million cycles in all-bank mode and 2.86 million in same-bank mode (up to
+  about 17 minutes of wall-clock time each on a loaded machine).
 
 ## Repository
 
