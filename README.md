@@ -428,7 +428,7 @@ does. This tree is not a release.
   tree before integration, but the integrated tree does not keep that.
 - The tests listed in `dv/tests/known_issues.txt` fail on this tree, each
   with its reason there.
-- The interface specification leaves open what a checker needs in seven
+- The interface specification leaves open what a checker needs in eight
   places that a review found (design review R139 to R144, R146 and R148):
   refreshes dropped by a clear and set of REF_ENABLE, the two forms of the
   postponement bound, an urgent refresh in the settle cycles of a commit,
