@@ -164,7 +164,7 @@ task automatic test_merge_forward_race(race_variant_e variant);
   int unsigned     forwarded = 0;
   int unsigned     slverr_total = 0;
   int unsigned     okay_total = 0;
-  string           name = "merge_forward_race";
+  string           name = test_name;
   string           hole_list = "";
 
   watchdog_limit = 200_000;
@@ -296,15 +296,32 @@ task automatic test_merge_forward_race(race_variant_e variant);
   check_backdoor();
 endtask
 
+// AR offsets reached so far over the swept lines, each from its line's first RD
+function automatic void race_patrol_coverage(line_t swept[$], longint unsigned from,
+                                             ref int unsigned covered[int]);
+  covered.delete();
+  foreach (swept[i]) begin
+    int offsets[$];
+    longint unsigned c = u_mon.first_rd_after(swept[i], from);
+    if (c == 0) continue;
+    race_offsets(swept[i], from, c, offsets);
+    foreach (offsets[j]) covered[offsets[j]] = covered.exists(offsets[j]) ? covered[offsets[j]] + 1 : 1;
+  end
+endfunction
+
 // Case B. Every even line of 0 to 79 is made uncorrectable, and the patrol scrubs one line every
 // PATROL_INTERVAL (20) cycles. The patrol RD of the odd line before an even line gives the even
 // line's patrol RD in cycle c, 20 cycles later, and the even line gets one-line reads at
 // c + d, c + d + 6 and c + d + 12, with d stepping from 0 to 29 from one even line to the next.
-// The offsets are measured against the even line's own patrol RD afterwards. Each read either
+// The offsets are measured against the even line's own patrol RD afterwards. Reads that go to
+// DRAM share the bank with the patrol and move its RDs by a few cycles, so a second pass over
+// lines 80 to 159 aims each even line's three reads at the offsets reached least so far. Each
+// read either
 // forwards from the scrub slot and takes the merge's status, or goes to DRAM, and is poisoned
 // either way. The clean and correctable lines return their data.
 task automatic test_patrol_forward_race(race_variant_e variant);
-  localparam int unsigned LINES = 80;
+  localparam int unsigned FIRST_PASS = 80;
+  localparam int unsigned LINES = 160;
   localparam int unsigned INTERVAL = 20;
   localparam int unsigned D_STEPS = 30;
   localparam int WINDOW_FIRST = 0;
@@ -320,7 +337,7 @@ task automatic test_patrol_forward_race(race_variant_e variant);
   int unsigned     okay_total = 0;
   int unsigned     next_id = 0;
   longint unsigned enable_cycle;
-  string           name = "patrol_forward_race";
+  string           name = test_name;
   string           hole_list = "";
   bit              planned = 0;
   bit              drained;
@@ -372,9 +389,29 @@ task automatic test_patrol_forward_race(race_variant_e variant);
           fail($sformatf("%s: no patrol RD of line %0d", name, n));
           break;
         end
-        for (int unsigned s = 0; s < 3; s++) begin
-          race_plan_add(c + longint'(INTERVAL + d + 6 * s), line_t'(n + 1), 8'h10 + 8'(next_id));
-          next_id++;
+        if (n + 1 < FIRST_PASS) begin
+          for (int unsigned s = 0; s < 3; s++) begin
+            race_plan_add(c + longint'(INTERVAL + d + 6 * s), line_t'(n + 1), 8'(next_id));
+            next_id++;
+          end
+        end else begin
+          int unsigned reached[int];
+          int          aims   [$];
+          race_patrol_coverage(swept, enable_cycle, reached);
+          for (int unsigned s = 0; s < 3; s++) begin
+            int aim = WINDOW_FIRST;
+            for (int o = WINDOW_FIRST; o <= WINDOW_LAST; o++) begin
+              int unsigned hits = reached.exists(o) ? reached[o] : 0;
+              int unsigned best = reached.exists(aim) ? reached[aim] : 0;
+              bit          taken = 0;
+              foreach (aims[a]) if (aims[a] == o) taken = 1;
+              foreach (aims[a]) if (aims[a] == aim) best = '1;
+              if (!taken && hits < best) aim = o;
+            end
+            aims.push_back(aim);
+            race_plan_add(c + longint'(INTERVAL) + longint'(aim), line_t'(n + 1), 8'(next_id));
+            next_id++;
+          end
         end
         swept.push_back(line_t'(n + 1));
       end
