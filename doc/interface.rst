@@ -1316,10 +1316,13 @@ splitter.
 
 A merge result marks a slot for cancel when the slot is still a scrub
 slot and needs no write-back, and for drop when its merge read was
-uncorrectable and its OR-ed strobes are not all set. A host beat that
+uncorrectable or lost and its OR-ed strobes are not all set. A host beat that
 coalesced before the result lands makes a scrub slot an ordinary write, so
 it is written and not cancelled. A marked slot takes no beats and no new
-forwards. A beat to its line takes a new slot, and a read of its line
+forwards. A beat to its line takes a new slot. A read of its line that
+makes its forward decision in the cycle in which the result lands still
+forwards from the slot and takes the result, so after a drop it returns
+SLVERR with data 0 at once, and the slot does not wait for it. A read
 tagged after the mark goes to DRAM, which holds the same data or the same
 poison. The slot's forward count therefore only falls, so a line that is
 polled cannot keep the slot, and the slot is cancelled or dropped, and
@@ -2132,7 +2135,8 @@ failed read burst ``len + 1`` R beats return with data 0 and the error.
 A poisoned read returns data 0 with RRESP SLVERR, whichever way it was
 served, so uncorrected data never reaches a master. This covers a line read
 from the DRAM that the decoder poisons (uncorrectable or lost) and a read
-that forwards from a write-queue slot whose merge read was uncorrectable.
+that forwards from a write-queue slot whose merge read was uncorrectable
+or lost.
 
 Error correction
 ----------------
