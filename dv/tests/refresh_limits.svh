@@ -181,17 +181,6 @@ longint          close_owed [RANKS];
 longint unsigned close_due  [RANKS][$];
 longint unsigned close_longest [RANKS];
 
-// Column commands per rank while the close traffic runs
-int unsigned     close_columns [RANKS];
-longint unsigned close_cycles;
-
-always @(negedge clk)
-  if (close_monitor && !bound_stop && rst_n === 1'b1) begin
-    close_cycles++;
-    if (phy_cmd1_valid === 1'b1 && cmd_e'(phy_cmd1_cmd) inside {CMD_RD, CMD_WR})
-      close_columns[phy_cmd1_rank]++;
-  end
-
 always @(negedge clk) begin
   if (close_monitor && rst_n === 1'b1)
     for (int unsigned r = 0; r < RANKS; r++) begin
@@ -217,9 +206,7 @@ function automatic void close_monitor_start();
     close_due[r].delete();
     for (longint i = 0; i < close_owed[r]; i++) close_due[r].push_back(cycle);
     close_longest[r] = 0;
-    close_columns[r] = 0;
   end
-  close_cycles = 0;
   close_monitor = 1;
 endfunction
 
@@ -297,12 +284,11 @@ task automatic close_run(string name, int unsigned traffic_rank, bit forwards,
 endtask
 
 function automatic string close_result(int unsigned refi);
-  return $sformatf("most owed %0d and %0d (model), STATUS.OWED at most %0d and %0d in %0d reads, longest tick to refresh %0d and %0d nCK, %0d ticks of %0d nCK, %0d and %0d ACT, %0d and %0d REFab, %0d and %0d column commands in %0d cycles",
+  return $sformatf("most owed %0d and %0d (model), STATUS.OWED at most %0d and %0d in %0d reads, longest tick to refresh %0d and %0d nCK, %0d ticks of %0d nCK, %0d and %0d ACT, %0d and %0d REFab",
                    bound_most[0], bound_most[1], bound_status_most[0], bound_status_most[1],
                    bound_status_reads, close_longest[0] * NCK_PER_CYCLE,
                    close_longest[1] * NCK_PER_CYCLE, bound_ticks, refi, bound_acts[0],
-                   bound_acts[1], bound_refab[0], bound_refab[1], close_columns[0],
-                   close_columns[1], close_cycles);
+                   bound_acts[1], bound_refab[0], bound_refab[1]);
 endfunction
 
 // Design review R104. The set of the review row lies outside the postponement limit. We run
@@ -343,16 +329,9 @@ task automatic test_refresh_bound_close(bit keep_hits, string name);
            name, rank, limit_text(timing, ref_postpone, maint_hit, 0),
            limit_t_close(timing, maint_hit) + limit_t_ref(timing, 0), close_result(timing.refi));
   bound_check_most(name);
-
-  // The hit rank reopens its rows after every refresh. The other rank takes 16-line bursts,
-  // which need one ACT per burst, so at tREFI 700 nCK it cannot reach that ACT count, and it
-  // is judged by the column slots it takes instead.
-  if (bound_acts[rank] < 20 * CLOSE_INTERVALS)
-    fail($sformatf("%s: only %0d ACT to rank %0d, so the traffic missed its purpose", name,
-                   bound_acts[rank], rank));
-  if (4 * close_columns[RANKS-1-rank] < close_cycles)
-    fail($sformatf("%s: only %0d column commands to rank %0d in %0d cycles, under a quarter of the column slots, so the traffic missed its purpose",
-                   name, close_columns[RANKS-1-rank], RANKS - 1 - rank, close_cycles));
+  for (int unsigned r = 0; r < RANKS; r++)
+    if (bound_acts[r] < 20 * CLOSE_INTERVALS)
+      fail($sformatf("%s: only %0d ACT to rank %0d, so the traffic missed its purpose", name, bound_acts[r], r));
   wait_host_idle();
   check_backdoor();
 
