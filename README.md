@@ -282,7 +282,7 @@ with the same flow command at two threads.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +880.8 ps | +20.8 ps | +1,044.0 ps | +3.6 ps | every output known |
 | oxl_regs | whole | 8,302 | 2,482 um2 | 0 | 0 | +226.1 ps | +67.6 ps | +431.4 ps | +18.8 ps | every output known |
-| oxl_scrub | whole | 13,472 | not laid out with the present port delays | | | | | | | every output known |
+| oxl_scrub | whole | 13,472 | 3,830 um2 | 0 | 0 | +32.5 ps | +71.9 ps | +371.3 ps | +16.7 ps | every output known |
 | oxl_refresh | whole | 37,859 | not laid out with the macro placement below | | | | | | | every output known |
 | oxl_timing | 2 ranks of 2 groups of 2 banks | | not laid out with the present port delays | | | | | | | not run on this RTL |
 | oxl_sched | 2 ranks of 2 groups of 2 banks | | not laid out | | | | | | | not run |
@@ -295,7 +295,7 @@ rows carry no layout figures. Their earlier layouts timed hold against the
 they are no result under the present constraint. The units are laid out
 one after another on a machine shared with the testbench builds, in the
 order oxl_map, oxl_regs, oxl_scrub, oxl_timing, oxl_sched and oxl_ecc, and
-the units after oxl_regs have not finished yet. oxl_refresh waits for its
+the units after oxl_scrub have not finished yet. oxl_refresh waits for its
 first layout with the macro columns below, and oxl_host has not been laid
 out. The ECC unit (50,161 cells in synthesis) has not been routed to the
 end with any constraint. Its last attempt was stopped at the start of
@@ -466,8 +466,8 @@ does. This tree is not a release.
   cannot show.
 - A reset loses writes whose WR has not issued (interface specification,
   Reset and recovery).
-- `make pnr` has not passed. With the present port delays only oxl_map
-  and oxl_regs are laid out and signed off. oxl_scrub, oxl_timing
+- `make pnr` has not passed. With the present port delays only oxl_map,
+  oxl_regs and oxl_scrub are laid out and signed off. oxl_timing
   (reduced), oxl_sched (reduced) and oxl_ecc have not been laid out with
   them, oxl_refresh has not been laid out with its macro columns, and
   oxl_host has not been laid out (see Layout). The hold repair works to a
