@@ -434,9 +434,7 @@ asks only for what the stimulus controls: R listed throughout in at least
 half of the trials, beats of X accepted while R waits in at least half, and
 at least one drain.
 
-The test is a listed known issue, for ``a_bl_served`` firing on X's own WR
-once R has been served. That listing rests on a run that has not been
-repeated on this tree, so no wait figures are given here.
+The test passes on seeds 1 and 2.
 
 ``reset_r_channel`` checks that RID and RRESP are known after reset. Our
 simulator has no unknown value, so the test compares values instead. It
@@ -446,11 +444,8 @@ backpressure, resets the controller with the DRAM kept, and reads them again
 up to the next AR. Storage that the reads never reach keeps its initial value
 through both resets, so the test then runs a second copy of the testbench
 binary from another random initial state and hands it the first values,
-which it must see after its own power-up reset. On this tree the test fails
-on seeds 1 and 2 and is a listed known issue. Seed 1 reads RID 0x3c RRESP 1
-after both of its resets, although the reads between them carried RID 0xc3,
-and its second copy reads RID 0x23 RRESP 2. Seed 2 reads RID 0x9a RRESP 2,
-and its copy RID 0x98 RRESP 1.
+which it must see after its own power-up reset. The test passes on seeds 1
+and 2.
 
 
 ``wr_choice_sweep`` presents a second write W2 to the line of a full write
@@ -460,8 +455,11 @@ ahead of W1 with row-miss writes to the other rank, and a third phase lets
 the merge result of a partial write P to another line land around W1's
 WR, with a full write to a third line just ahead of W2 in every second
 trial. Every line must read back W2 over W1, and the DRAM must hold W2 at
-the end. The test has not been run on this tree, so the offsets that its
-phases reach are not known.
+the end. The first phase reaches every offset with a partial and a full
+W2. The two later phases find no W2 held from 6 or 5 cycles before W1's WR
+until after it, because under the cutoff rule such a beat coalesces into the
+unissued slot, so the test fails its reach check and is a listed known
+issue. The scoreboard and the DRAM model report no error in any phase.
 
 ``forward_hold_dense`` keeps seven requesters (every one but the target
 requester) at eight outstanding read bursts of eight lines each, with a
@@ -469,8 +467,9 @@ reorder-buffer cap of 9 and no write stream. Each requester walks bank 0
 and bank 3 of every bank group of both ranks in its own order, so
 consecutive bursts change rank and bank group. The test sets
 HOST_CFG.FWD_WAIT to 1, so that a hold of one cycle on a busy bus makes the
-copy ask for its bubble. It has not been run with that setting and is a
-listed known issue until it has been shown to reach its case. By the
+copy ask for its bubble. It passes, with the data bus in use in 90.3% of
+its 20,000 cycles and 125 held beats that waited FWD_WAIT or longer with the
+bus busy throughout, the longest for 2 cycles. By the
 Ordering contract a copy ends in a cycle in which no decoded line writes
 the reorder buffer and no WR fetch reads the write queue, or through a
 bubble, whose empty column slot leaves one bus cycle without data. On read
@@ -876,8 +875,7 @@ tests written for ``m62`` and ``m65`` stay in the suite as tests of their
 own.
 
 Every unit has its share in the run, and no unit's share is still to come.
-The refresh testbench's merge test and the top-level rfm_top are listed
-known issues, and no fault runs against either.
+rfm_top is a listed known issue on seed 1, and no fault runs against it.
 
 Equivalence across reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
