@@ -1117,13 +1117,11 @@ is reached in two cycles of the whole suite.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` with ``JOBS=3`` from an
-empty build folder, before the present scheduler, host and timing unit.
-``make coverage`` has not been run on this tree, so they do not describe
-its RTL. Every test passed or failed as listed (99
-top-level tests passed and 5 failed as known issues, and the refresh unit's
-merge test failed as listed), no coverage file was missing, and the target
-passed. Verilator counts a line point for each block of procedural
+The figures below were measured by ``make coverage`` within ``make ci`` on
+a clean clone of this tree. Every test passed or failed as listed (194
+top-level tests passed and 22 failed as known issues), no coverage file was
+missing, and the target passed with 7 of 7 cover points of the test plan
+hit. Verilator counts a line point for each block of procedural
 statements, so continuous assignments carry none, and a branch
 point for each arm of an ``if``, ``case`` or ``?:`` in those blocks. Points
 are kept per instance path, so a line of ``oxl_refresh`` or ``oxl_ecc`` has
@@ -1137,20 +1135,20 @@ each counts as uncovered until its own testbench reaches it.
      - line points
      - branch points
    * - oxl_host
-     - 100.0% (135/135)
-     - 99.6% (245/246)
+     - 100.0% (154/154)
+     - 99.3% (288/290)
    * - oxl_map
-     - 100.0% (1/1)
-     - none
+     - 100.0% (2/2)
+     - 100.0% (2/2)
    * - oxl_sched
-     - 100.0% (127/127)
-     - 100.0% (224/224)
+     - 100.0% (144/144)
+     - 98.2% (218/222)
    * - oxl_timing
-     - 100.0% (136/136)
-     - 100.0% (140/140)
+     - 100.0% (148/148)
+     - 100.0% (166/166)
    * - oxl_refresh
-     - 98.4% (185/188)
-     - 93.4% (269/288)
+     - 98.5% (193/196)
+     - 95.7% (314/328)
    * - oxl_ecc
      - 100.0% (141/141)
      - 95.7% (111/116)
@@ -1158,38 +1156,20 @@ each counts as uncovered until its own testbench reaches it.
      - 98.6% (68/69)
      - 96.8% (91/94)
    * - oxl_regs
-     - 100.0% (91/91)
-     - 100.0% (58/58)
+     - 100.0% (112/112)
+     - 96.4% (108/112)
    * - top, RAM wrapper, interfaces
      - 100.0% (8/8)
      - 100.0% (16/16)
    * - total
-     - 99.6% (892/896)
-     - 97.6% (1154/1182)
+     - 99.6% (970/974)
+     - 97.6% (1314/1346)
 
-Per source line, verilator_coverage found every point covered on 2,803 of
-2,834 annotated lines (98.0%). The uncovered points have not been reviewed
-one by one.
+The per-line figures of verilator_coverage and the uncovered points have
+not been reviewed for this run.
 
-The machine was shared with other builds and synthesis runs, at a load
-average of 25 to 40 on 8 cores, so the times below are upper figures.
-
-.. list-table::
-   :header-rows: 1
-
-   * - step
-     - wall-clock time
-     - CPU time
-   * - ECC and refresh unit builds
-     - 85 s and 101 s
-     - not measured
-   * - top-level build
-     - 4,342 s
-     - 58 s of verilation and 1,774 s of C++ compile, without the link
-   * - runs, merge and report
-     - 990 s
-     - at most 2,941 s for the top-level tests (the sum of their wall-clock
-       times), the longest 210 s (hammer_many_sided_low)
+The whole ``make ci`` of that clone, coverage included, took 51 minutes of
+wall-clock time on 8 cores.
 
 Note that Verilator concatenates the generated C++ into as many units as
 its build jobs (``-j``), so at ``JOBS=3`` the top-level testbench compiles as
