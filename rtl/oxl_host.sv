@@ -461,8 +461,11 @@ module oxl_host
       bubble_count     <= '0;
     end else begin
       evq_drop <= (drop_add != '0);
+
+      // A drop in the clear's own cycle is counted, because a dropped event
+      // leaves no other trace.
       if (cfg.pulse.cnt_clear) begin
-        evq_drop_count   <= '0;
+        evq_drop_count   <= 16'(drop_add);
         post_reset_count <= '0;
         bubble_count     <= '0;
       end else begin
