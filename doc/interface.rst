@@ -641,19 +641,23 @@ otherwise two cycles after the broadcast of the first REFab or REFsb after
 which it does. An ACT on the broadcast in the cycle the rank takes the mode
 is the first ACT of the new mode's windows, under the guard that the change
 starts, and an ACT one cycle after the write is not. The ACT block of the
-new mode holds from that cycle. A rank also closes all of its banks to ACTs
-early, with act_block set for all 32 of them, in every cycle in which it is
-in same-bank mode, it owes a refresh and REF_SAME_BANK holds 0. The case
-this covers is a rank
-that owes one refresh and takes all-bank mode while it shows an RFM or DRFM.
-Its per-set block leaves sets 1 to 3 open up to the take, and without the
-early close an ACT chosen under it could still go to one of them in the
-cycle after the take. With it, an ACT on the broadcast in the cycle after
-the take was chosen in the cycle before the take, under the early close, so
-no ACT goes to a bank that the new mode blocks after the take cycle. The one
-exception is a refresh that falls due in the cycle before the take. Its ACT
-block starts with the take and lets through an ACT chosen before it, as
-every refresh that falls due does (see `Scheduling`_). Reset puts each rank
+new mode is in act_block from the take cycle on. A rank also closes all of
+its banks to ACTs early, with act_block set for all 32 of them, in every
+cycle in which it is in same-bank mode, it owes a refresh and REF_SAME_BANK
+holds 0. The case this covers is a rank that owes one refresh and takes
+all-bank mode while it shows an RFM or DRFM. Its per-set block leaves sets 1
+to 3 open up to the take, and an ACT chosen under that block in the cycle
+before the take would otherwise reach the broadcast in the cycle after it.
+The early close is in act_block from the cycle before the take at the
+latest, so an ACT on the broadcast in the take cycle can still go to a bank
+that the new mode blocks, and no later ACT can. For example, after a CTRL
+write with REF_SAME_BANK 0 whose access phase ends in cycle 10, the early
+close holds from cycle 11 and the rank takes all-bank mode in cycle 12. An
+ACT chosen in cycle 10 can still reach set 2 in cycle 12, but no ACT of the
+rank is on the broadcast in cycle 13. The one exception is a refresh that
+falls due in the cycle before the take. Its ACT block starts with the take
+and lets through an ACT chosen before it, as every refresh that falls due
+does (see `Scheduling`_). Reset puts each rank
 in the mode that REF_SAME_BANK holds during the reset, which is all-bank mode
 at its reset value.
 
@@ -1119,33 +1123,45 @@ x^11 + x^10 + x^8 + x^7 + x^5 + x^4 + x^2 + x + 1 (B), octal 40020000007 and
 40460216667 in Table A-1 of the pseudorandom code generation thesis
 (Appendix A). One step shifts the state right by one, and bit 31 takes the
 parity of the state bits whose powers appear below x^32. Each LFSR takes 16
-steps in every cycle from reset (a leap-forward LFSR), so an LFSR that holds
-state ``S`` in cycle ``c`` holds ``S`` advanced by ``16 k`` steps in cycle
+steps in every cycle (a leap-forward LFSR), so an LFSR that holds state
+``S`` in cycle ``c`` holds ``S`` advanced by ``16 k`` steps in cycle
 ``c + k`` until its next load. Bits 15:0 of the state in cycle ``c + 1`` are
-bits 31:16 of the state in cycle ``c``, so between two loads every element
-of the m-sequence passes through bits 15:0 in exactly one cycle of each
-period. Because 2^32 - 1 is odd, each
-LFSR still visits all 2^32 - 1 non-zero states, once in every 2^32 - 1
-cycles. A write to SEED_A or SEED_B loads that LFSR with the written value
-through a registered strobe, so the LFSR holds the seed in the second cycle
-after the last cycle of the write's access phase, and steps on from it in
-the cycle after. A zero seed loads that LFSR's reset value instead and sets
-STATUS.SEED_A_ZERO or SEED_B_ZERO, which stays set until a non-zero seed is
-loaded into that LFSR. Reset loads ``0x6A09E667`` into A and ``0xBB67AE85``
-into B, which are dense enough that the low bits of the XOR are uniform from
-the first cycle.
+bits 31:16 of the state in cycle ``c``. Between two loads the draws of
+consecutive cycles are therefore consecutive, non-overlapping blocks of 16
+elements of the m-sequence, and each element passes through bits 15:0 once
+in every 2^32 - 1 steps. Because 2^32 - 1 is odd, each LFSR still visits all
+2^32 - 1 non-zero states, once in every 2^32 - 1 cycles.
+
+Every controller reset, with ``phy_init_done`` high or low, loads
+``0x6A09E667`` into A and ``0xBB67AE85`` into B and clears
+STATUS.SEED_A_ZERO and SEED_B_ZERO. The LFSRs hold these values in the first
+cycle after reset is released and step from the next cycle. A write to
+SEED_A or SEED_B loads that LFSR with the written value through a registered
+strobe, so the LFSR holds the seed in the second cycle after the last cycle
+of the write's access phase and steps from the cycle after. A zero seed
+loads that LFSR's reset value instead and sets STATUS.SEED_A_ZERO or
+SEED_B_ZERO, which stays set until a non-zero seed is loaded into that LFSR
+or a reset clears it. SEED_A and SEED_B read back the last value written,
+so 0 after a zero seed.
 
 An ACT is sampled when ``CTRL.SAMPLER_ENABLE`` is set and bits 15:0 of the
 XOR of the two states in its broadcast cycle are below
 ``SAMPLER_PROB.PROB``. The draw of an ACT is therefore bits 15:0 of A and
 bits 15:0 of B in its broadcast cycle. Only slot 0 carries ACTs, so a cycle
-holds at most one ACT and one draw, and two ACTs less than 2^32 - 1 cycles
-apart with no load of an LFSR between them draw disjoint parts of its
-m-sequence. At PROB 0x0100, for example, an ACT in the cycle after a sampled
-ACT is sampled with probability 1/256, as every other ACT is. A sampled ACT
-posts a DRFM of its row when DRFM_ENABLE is set, unless the table posts for
-the same ACT. A sampler post is handled like a table post, and the row's
-entry is written back at the spillover count in the same way.
+holds at most one ACT and one draw. Two ACTs less than 2^28 - 1 cycles apart
+with no load of an LFSR between them draw disjoint elements of its
+m-sequence. Further apart they can overlap, because 16 x 2^28 steps are one
+step more than a period. An ACT 2^28 cycles after another draws the first
+one's elements shifted by one position, for example. At PROB 0x0100 an ACT
+in the cycle after a sampled ACT is sampled with probability 1/256, as every
+other ACT is.
+
+A sampled ACT posts a DRFM of its row when DRFM_ENABLE is set, unless the
+table posts for the same ACT. A sampler post is handled like a table post.
+When the row holds an entry or takes one by the rules above, the entry is
+written back at the spillover count in the same way. When it does neither,
+the spillover count rises by one, as for any ACT of such a row, and no entry
+changes.
 
 Each rank shows one maintenance request at a time. A free rank takes, in
 this order, an urgent refresh, an urgent RFM, a DRFM of its lowest-numbered
