@@ -1,7 +1,8 @@
 // DRFM sampler: two 32-bit maximal-length LFSRs XOR-ed Gold-style
 //
-// Both registers step once every cycle as Fibonacci LFSRs (bit 0 leaves,
-// the parity of the tapped bits enters at bit 31). An ACT on the broadcast is
+// Both registers are Fibonacci LFSRs (bit 0 leaves, the parity of the tapped
+// bits enters at bit 31) that take PROB_W steps every cycle, so the low bits
+// of one cycle are never drawn again in a nearby cycle. An ACT on the broadcast is
 // sampled when the low half of the XOR of the two states is below the
 // programmed probability. A seed write loads its register in the cycle of the
 // pulse, and a zero seed is replaced by that register's reset value so that
@@ -37,14 +38,42 @@ module oxl_refresh_sampler #(
 
   localparam logic [LFSR_W-1:0] TAPS_A = POLY_A[LFSR_W-1:0];
   localparam logic [LFSR_W-1:0] TAPS_B = POLY_B[LFSR_W-1:0];
+  localparam int unsigned STEPS = PROB_W;
+
+  typedef logic [LFSR_W-1:0][LFSR_W-1:0] leap_t;
+
+  // Leap-forward masks. Bit i of the state STEPS steps on is the parity of
+  // the present state under mask i, which keeps each next-state bit one flat
+  // XOR instead of a chain of STEPS feedback stages.
+  function automatic leap_t leap_masks(input logic [LFSR_W-1:0] taps);
+    leap_t             masks;
+    logic [LFSR_W-1:0] feedback;
+    for (int i = 0; i < LFSR_W; i++) masks[i] = LFSR_W'(1) << i;
+    for (int step = 0; step < STEPS; step++) begin
+      feedback = '0;
+      for (int i = 0; i < LFSR_W; i++) begin
+        if (taps[i]) feedback ^= masks[i];
+      end
+      for (int i = 0; i < LFSR_W - 1; i++) masks[i] = masks[i+1];
+      masks[LFSR_W-1] = feedback;
+    end
+    return masks;
+  endfunction
+
+  localparam leap_t LEAP_A = leap_masks(TAPS_A);
+  localparam leap_t LEAP_B = leap_masks(TAPS_B);
 
   logic [LFSR_W-1:0] lfsr_a_q;
   logic [LFSR_W-1:0] lfsr_b_q;
-  logic              feedback_a;
-  logic              feedback_b;
+  logic [LFSR_W-1:0] leap_a;
+  logic [LFSR_W-1:0] leap_b;
 
-  assign feedback_a = ^(lfsr_a_q & TAPS_A);
-  assign feedback_b = ^(lfsr_b_q & TAPS_B);
+  always_comb begin
+    for (int i = 0; i < LFSR_W; i++) begin
+      leap_a[i] = ^(lfsr_a_q & LEAP_A[i]);
+      leap_b[i] = ^(lfsr_b_q & LEAP_B[i]);
+    end
+  end
 
   // Step or load
   always_ff @(posedge clk) begin
@@ -55,7 +84,7 @@ module oxl_refresh_sampler #(
       lfsr_a_q    <= (seed_a == '0) ? SEED_A_RESET : seed_a;
       seed_a_zero <= (seed_a == '0);
     end else begin
-      lfsr_a_q <= {feedback_a, lfsr_a_q[LFSR_W-1:1]};
+      lfsr_a_q <= leap_a;
     end
   end
 
@@ -67,7 +96,7 @@ module oxl_refresh_sampler #(
       lfsr_b_q    <= (seed_b == '0) ? SEED_B_RESET : seed_b;
       seed_b_zero <= (seed_b == '0);
     end else begin
-      lfsr_b_q <= {feedback_b, lfsr_b_q[LFSR_W-1:1]};
+      lfsr_b_q <= leap_b;
     end
   end
 

@@ -1,6 +1,9 @@
 // Checks for the DRFM sampler
 module oxl_refresh_sampler_chk #(
-    parameter int unsigned LFSR_W = 32
+    parameter int unsigned          LFSR_W = 32,
+    parameter int unsigned          STEPS  = 16,
+    parameter logic        [LFSR_W:0] POLY_A = '0,
+    parameter logic        [LFSR_W:0] POLY_B = '0
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -13,6 +16,27 @@ module oxl_refresh_sampler_chk #(
     input logic              seed_a_zero,
     input logic              seed_b_zero
 );
+
+  // Reference step, one position at a time
+  function automatic logic [LFSR_W-1:0] advance(input logic [LFSR_W-1:0] state,
+                                                input logic [LFSR_W-1:0] taps);
+    logic [LFSR_W-1:0] next;
+    next = state;
+    for (int step = 0; step < STEPS; step++) begin
+      next = {^(next & taps), next[LFSR_W-1:1]};
+    end
+    return next;
+  endfunction
+
+  a_a_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seed_a_load |=> lfsr_a == advance($past(lfsr_a), POLY_A[LFSR_W-1:0]))
+  else $error("sampler LFSR A did not advance by %0d steps", STEPS);
+
+  a_b_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !seed_b_load |=> lfsr_b == advance($past(lfsr_b), POLY_B[LFSR_W-1:0]))
+  else $error("sampler LFSR B did not advance by %0d steps", STEPS);
 
   a_a_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) lfsr_a != '0)
@@ -49,7 +73,10 @@ module oxl_refresh_sampler_chk #(
 endmodule
 
 bind oxl_refresh_sampler oxl_refresh_sampler_chk #(
-    .LFSR_W(LFSR_W)
+    .LFSR_W(LFSR_W),
+    .STEPS (PROB_W),
+    .POLY_A(POLY_A),
+    .POLY_B(POLY_B)
 ) u_sampler_chk (
     .clk        (clk),
     .rst_n      (rst_n),
