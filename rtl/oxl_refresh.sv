@@ -192,8 +192,10 @@ module oxl_refresh
   logic [NUM_BANKS-1:0] raa_block;
   logic [NUM_BANKS-1:0] rfm_block;
   logic [NUM_BANKS-1:0] ref_block;
+  logic [NUM_BANKS-1:0] take_block;
 
-  assign maint.act_block = raa_block | rfm_block | ref_block | drfm_pending | in_flight;
+  assign maint.act_block = raa_block | rfm_block | ref_block | take_block | drfm_pending |
+      in_flight;
 
   // Per-rank request sources and the choice among them
   maint_t [RANKS_P-1:0]             ref_req;
@@ -317,6 +319,13 @@ module oxl_refresh
 
     assign ref_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P] = ref_block_q;
     assign ref_active[r] = active_q;
+
+    // Early close before a take of all-bank mode. The registered block only
+    // moves with the take, and an ACT chosen in the cycle before it would
+    // still reach a set that the new mode closes, so the whole rank closes
+    // as soon as the register asks for all-bank mode while a refresh is owed.
+    assign take_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P] =
+        {BANKS_PER_RANK_P{same_bank_q && !cfg.cfg.ref_same_bank && active_q}};
 
     always_comb begin
       ref_req[r].cmd  = same_bank_q ? CMD_REFSB : CMD_REFAB;
