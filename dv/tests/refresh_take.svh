@@ -5,9 +5,9 @@ localparam int unsigned ADJACENT_PAIRS = 64;
 localparam int unsigned ADJACENT_MAX_READS = 80_000;
 localparam int unsigned ADJACENT_MAX_GAP = 2;
 
-localparam int unsigned TAKE_TRIALS = 120;
+localparam int unsigned TAKE_TRIALS = 400;
 localparam int unsigned TAKE_POSTPONE = 4;
-localparam int unsigned TAKE_HITS = 40;
+localparam int unsigned TAKE_HITS = 24;
 
 // Slot-0 log of the sampler test. With the table kept from posting, every DRFM on the pins was
 // posted by the sampler for the last ACT of its bank, because the bank takes no ACT between the
