@@ -14,6 +14,7 @@ module oxl_refresh_chk
     input logic                                 clk,
     input logic                                 rst_n,
     input logic                                 ref_enable,
+    input logic                                 ref_same_bank,
     input logic   [          3:0]               ref_postpone,
     input logic   [  RANKS_P-1:0][  OWED_W-1:0] owed,
     input maint_t [  RANKS_P-1:0]               req,
@@ -99,6 +100,15 @@ module oxl_refresh_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         refresh_covers || rfm_covers || drfm_pending[b] |-> act_block[b])
     else $error("pending maintenance leaves bank %0d open to ACTs", b);
+  end
+
+  // Early close before a take of all-bank mode
+  for (genvar r = 0; r < RANKS_P; r++) begin : g_early_close
+    a_early_close :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        same_bank[r] && !ref_same_bank && owed[r] != '0
+        |-> &act_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P])
+    else $error("rank %0d asked for all-bank mode owing a refresh but left a bank open", r);
   end
 
   // Every post lands in its bank's register, which is never already set,
@@ -374,6 +384,7 @@ bind oxl_refresh oxl_refresh_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .ref_enable  (cfg.cfg.ref_enable),
+    .ref_same_bank(cfg.cfg.ref_same_bank),
     .ref_postpone(cfg.cfg.ref_postpone),
     .owed        (owed_q),
     .req         (maint.req),
