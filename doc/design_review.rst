@@ -1676,10 +1676,10 @@ open are listed in the README's known issues.
        0x0100 an ACT in the cycle after a sampled one is sampled with
        probability 1/2, and two ACTs of one cycle share their draw.
      - low
-     - Open. Each ACT is still sampled with probability PROB/65,536, so
-       the victim bound, which never relies on the sampler, is not
-       touched. A leap-forward step of 16 bits a cycle is not built.
-     - ``sampler_zero_seed``
+     - Each LFSR takes 16 steps a cycle (leap-forward), so draws less than
+       2^28 - 1 cycles apart use disjoint parts of each m-sequence. Only
+       slot 0 carries ACTs, so no two ACTs share a cycle's draw.
+     - ``sampler_adjacent_draws``
    * - R147
      - Three passages could not be checked: an R-channel latency that
        output registers "may" add to, a paragraph about a refresh order
@@ -1694,6 +1694,7 @@ open are listed in the README's known issues.
        DRFM and takes all-bank mode. In the cycle after the take it can
        still issue one ACT to a bank set that the new mode blocks.
      - low
-     - Open. The text states the one-cycle exception. The postponement
-       limit's close time is not shown to cover it.
-     - none
+     - The whole rank is closed to ACTs in every cycle in which it is in
+       same-bank mode, owes a refresh and REF_SAME_BANK holds 0, so the
+       cycle before the take is closed already.
+     - ``mode_take_act_block``

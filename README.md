@@ -428,14 +428,12 @@ does. This tree is not a release.
   tree before integration, but the integrated tree does not keep that.
 - The tests listed in `dv/tests/known_issues.txt` fail on this tree, each
   with its reason there.
-- The interface specification leaves open what a checker needs in eight
-  places that a review found (design review R139 to R144, R146 and R148):
-  refreshes dropped by a clear and set of REF_ENABLE, the two forms of the
+- The interface specification leaves open what a checker needs in six
+  places that a review found (design review R139 to R144): refreshes
+  dropped by a clear and set of REF_ENABLE, the two forms of the
   postponement bound, an urgent refresh in the settle cycles of a commit,
-  the owed count at a refresh-mode take, the lag of each ACT block, writes
-  that race an interrupt, counter or record in one cycle, the correlation of
-  sampler draws one to eight cycles apart, and one ACT after a take of
-  all-bank mode.
+  the owed count at a refresh-mode take, the lag of each ACT block, and
+  writes that race an interrupt, counter or record in one cycle.
 - The issue stage breaks a full tie between the two ranks' finalists in
   favour of rank 0. A rank-1 read whose bank is offered only in cycles in
   which rank 0 also has a read legal at phase 0 can then lose every tie,
