@@ -875,7 +875,7 @@ tests written for ``m62`` and ``m65`` stay in the suite as tests of their
 own.
 
 Every unit has its share in the run, and no unit's share is still to come.
-rfm_top is a listed known issue on seed 1, and no fault runs against it.
+No fault runs against rfm_top.
 
 Equivalence across reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
