@@ -551,8 +551,10 @@ module oxl_refresh
       refsb_count_q <= '0;
       rfm_count_q   <= '0;
       drfm_count_q  <= '0;
-      sat_count_q   <= '0;
-      sat_q         <= 1'b0;
+      // A saturation in the clear's own cycle is kept, because the table
+      // has lost a count and nothing else reports it.
+      sat_count_q   <= (rst_n && sat_event) ? COUNT_W'(1) : '0;
+      sat_q         <= rst_n && sat_event;
     end else begin
       if (|refab_seen && refab_count_q != '1) refab_count_q <= refab_count_q + COUNT_W'(1);
       if (|refsb_seen && refsb_count_q != '1) refsb_count_q <= refsb_count_q + COUNT_W'(1);
