@@ -7,28 +7,26 @@
 // kinds of W2 or the trials run out. Every line must read back W2 over W1, and the DRAM must
 // hold it at the end.
 //
-// A W2 that is accepted where it is first presented cannot sit 5 or 6 cycles before the WR.
-// From 5 cycles before the WR reaches the PHY the WR is chosen and a beat to its line is held,
-// and a beat compared 6 cycles before clears the eligibility that the WR would be chosen from,
-// so it coalesces and the WR moves one cycle later. The drift correction of the first phase
-// also steps over -5 after such a trial. A second phase therefore aims W2 from 9 to 2 cycles
-// before a WR at a fixed delay, with row-miss writes to one bank of the other rank filling
-// every write-queue slot ahead of W1. It reaches -5 with W2 held until W1's WR has freed its
-// slot. It cannot reach -6, because a beat that coalesces is accepted there although every
-// slot is in use.
+// The first phase leaves write-queue slots free. The second phase fills every slot ahead of
+// W1 with row-miss writes to one bank of the other rank and aims W2 from 9 to 2 cycles before
+// a WR at a fixed delay. At 6 and 5 cycles before the WR, W2 finds every slot in use, and it
+// must still be accepted in the cycle it is first presented and be carried by W1's WR, because
+// a beat to a line with an unissued slot coalesces and needs no free slot. The queue counts as
+// full where W1 and the fillers whose WR is later than W2's first cycle hold every slot.
 //
-// A third phase holds W2 at -6 with the landing of a merge result of another line. A partial
-// write P to an idle bank of rank 1 goes first, and W1 follows it by a delay that is swept, so
-// that the merge fill of P's slot falls on some cycle around W1's choice while W2 is aimed at
-// -6. In every second trial a full write Z to a third line is presented just ahead of W2, so
-// that Z's RAM write can wait behind the fill while W2 is on the channel. W2 counts there when
-// it is first presented at -6 or -5 and accepted after W1's WR.
+// A third phase lets the merge result of another line land near W2. A partial write P to an
+// idle bank of rank 1 goes first, and W1 follows it by a delay that is swept, so that the merge
+// fill of P's slot falls on some cycle around W1's choice while W2 is aimed at -6. In every
+// second trial a full write Z to a third line is presented just ahead of W2, so that Z's RAM
+// write can wait behind the fill while W2 is on the channel. W2 counts there when it is first
+// presented at -6 or -5, held for at least one cycle, and still carried by W1's WR.
 localparam int WR_CHOICE_EARLY = 10;
 localparam int WR_CHOICE_LATE = 6;
 localparam int WR_CHOICE_FULL_FIRST = -6;
 localparam int WR_CHOICE_FULL_LAST = -5;
 localparam int WR_CHOICE_MERGE_FIRST = 6;
 localparam int WR_CHOICE_MERGE_SPAN = 24;
+localparam int unsigned WR_CHOICE_QUEUE_LINES = 32;
 
 task automatic test_wr_choice_sweep();
   localparam int unsigned CALIBRATION = 4;
@@ -140,7 +138,9 @@ task automatic test_wr_choice_sweep();
     bit          full = 1'(n % 2);
     line_t       line = make_line(0, (3 * n + 1) % 16, 2000 + n, (5 * n) % 128);
     int unsigned from;
-    int unsigned free_slots;
+    int unsigned unissued;
+    line_t       trial_fillers[$];
+    longint unsigned start;
     int          wait_for;
     int          offset;
     longint unsigned accept;
@@ -152,10 +152,12 @@ task automatic test_wr_choice_sweep();
         full_hits[1][0] != 0 && full_hits[1][1] != 0)
       break;
     lines.push_back(line);
+    start = cycle;
     for (int unsigned f = 0; f < full_fillers; f++) begin
       line_t filler = make_line(1, 21, 3000 + 2 * n * full_fillers + f, f % 128);
       lines.push_back(filler);
       fillers.push_back(filler);
+      trial_fillers.push_back(filler);
       write_line(8'h04, filler, random_data());
     end
     write_line(8'h01, line, random_data());
@@ -181,16 +183,28 @@ task automatic test_wr_choice_sweep();
     offset = int'(present) - int'(wr);
     if (n < FULL_CALIBRATION) full_delay = int'(wr - accept);
     full_trials++;
-    $display("wr_choice_sweep: full queue, %s W2 aimed at %0d, W1 accepted %0d, W2 presented %0d and accepted %0d, WR %0d, offset %0d, %0d WRs of the line",
+    unissued = 0;
+    foreach (trial_fillers[f]) begin
+      longint unsigned filler_wr = u_mon.first_wr_after(trial_fillers[f], start);
+      if (filler_wr == 0 || filler_wr > present) unissued++;
+    end
+    $display("wr_choice_sweep: full queue, %s W2 aimed at %0d, W1 accepted %0d, W2 presented %0d and accepted %0d, WR %0d, offset %0d, %0d fillers unissued at W2, %0d WRs of the line",
              full ? "full" : "partial", target, accept, present, second_accept, wr, offset,
-             u_mon.writes_of(line));
+             unissued, u_mon.writes_of(line));
 
-    // W2 counts only when it was held from its first cycle to W1's WR, so the queue was full
-    // and its compares did not move the WR
-    if (offset >= WR_CHOICE_FULL_FIRST && offset <= WR_CHOICE_FULL_LAST && second_accept > wr)
-      full_hits[offset-WR_CHOICE_FULL_FIRST][full]++;
-    else if (offset >= WR_CHOICE_FULL_FIRST && offset <= WR_CHOICE_FULL_LAST)
-      full_early++;
+    // W2 counts where every slot was in use when it was presented, it was accepted at once
+    // and W1's WR carried it. A W2 accepted two or more cycles before that WR is past no
+    // cutoff, so a second WR of the line breaks the Ordering contract.
+    if (second_accept + 2 <= wr && u_mon.writes_of(line) != 1)
+      fail($sformatf("line 0x%07h: W2 accepted %0d cycles before W1's WR took a WR of its own",
+                     line, wr - second_accept));
+    if (offset >= WR_CHOICE_FULL_FIRST && offset <= WR_CHOICE_FULL_LAST) begin
+      if (second_accept == present && u_mon.writes_of(line) == 1 &&
+          unissued + 1 >= WR_CHOICE_QUEUE_LINES)
+        full_hits[offset-WR_CHOICE_FULL_FIRST][full]++;
+      else
+        full_early++;
+    end
     if (u_mon.writes_of(line) < 1 || u_mon.writes_of(line) > 2)
       fail($sformatf("line 0x%07h took %0d WRs for two writes", line, u_mon.writes_of(line)));
   end
@@ -266,8 +280,10 @@ task automatic test_wr_choice_sweep();
     offset = int'(present) - int'(wr);
     merge_trials++;
     merge_aims = {merge_aims, $sformatf(" %0d:%0d%s%s", int'(wr) - int'(merge_rd), offset,
-                                        (second_accept > wr) ? "h" : "", lead_beat ? "z" : "")};
-    if (offset >= WR_CHOICE_FULL_FIRST && offset <= WR_CHOICE_FULL_LAST && second_accept > wr)
+                                        (second_accept > present) ? $sformatf("h%0d", second_accept - present) : "",
+                                        lead_beat ? "z" : "")};
+    if (offset >= WR_CHOICE_FULL_FIRST && offset <= WR_CHOICE_FULL_LAST &&
+        second_accept > present && second_accept <= wr && u_mon.writes_of(line) == 1)
       merge_hits[offset-WR_CHOICE_FULL_FIRST][full]++;
     else if (offset >= WR_CHOICE_FULL_FIRST && offset <= WR_CHOICE_FULL_LAST)
       merge_early++;
@@ -303,16 +319,16 @@ task automatic test_wr_choice_sweep();
     $display("RESULT wr_choice_sweep: W2 first presented less W1's WR cycle, partial W2 (offset:trials):%s",
              partial_list);
     $display("RESULT wr_choice_sweep: the same, full W2:%s", full_list);
-    $display("RESULT wr_choice_sweep: full write queue, %0d trials, W2 held from 6 or 5 cycles before W1's WR until after it (offset:partial/full):%s, %0d more W2 presented there but accepted before the WR",
+    $display("RESULT wr_choice_sweep: full write queue, %0d trials, W2 presented 6 or 5 cycles before W1's WR with every slot in use, accepted at once and carried by the WR (offset:partial/full):%s, %0d more W2 presented there with a slot free or a hold",
              full_trials, full_list_queue, full_early);
     begin
       string merge_list = "";
       for (int o = WR_CHOICE_FULL_FIRST; o <= WR_CHOICE_FULL_LAST; o++)
         merge_list = {merge_list, $sformatf(" %0d:%0d/%0d", o,
                       merge_hits[o-WR_CHOICE_FULL_FIRST][0], merge_hits[o-WR_CHOICE_FULL_FIRST][1])};
-      $display("RESULT wr_choice_sweep: merge fill of another line, %0d trials (P handshake to merge RD %0d cycles, W1 handshake to WR %0d), W2 held from 6 or 5 cycles before W1's WR until after it (offset:partial/full):%s, %0d more W2 presented there but accepted before the WR",
+      $display("RESULT wr_choice_sweep: merge fill of another line, %0d trials (P handshake to merge RD %0d cycles, W1 handshake to WR %0d), W2 presented 6 or 5 cycles before W1's WR, held and still carried by the WR (offset:partial/full):%s, %0d more W2 presented there and not held",
                merge_trials, merge_fill, merge_delay, merge_list, merge_early);
-      $display("RESULT wr_choice_sweep: merge fill trials as W1's WR less P's merge RD, then W2's offset, h where W2 was accepted after the WR, z where Z went ahead of W2:%s",
+      $display("RESULT wr_choice_sweep: merge fill trials as W1's WR less P's merge RD, then W2's offset, h and its hold where W2 was held, z where Z went ahead of W2:%s",
                merge_aims);
     end
     if (unhit != 0)
