@@ -2030,8 +2030,11 @@ testbench turns each into a test of the same name. ``L`` is one line,
 weakened copies. A bubble cannot be told apart at the PHY from any other
 empty slot 1, so both tests read CNT_BUBBLE back to back while row-hit read
 bursts keep the reorder-buffer write port busy, and they place each bubble
-only to within one poll. They run with refresh off, a rank turnaround of 0
-and ``FWD_WAIT`` at 1. A second copy can wait in the copy buffer behind the
+only to within one poll. They run with refresh off, a rank turnaround of 0,
+tCCD_S and tCCD_L at 4 nCK and ``FWD_WAIT`` at 1. At the default tCCD_S of
+8 nCK a rank takes a RD only every other cycle, so each slot that the other
+rank misses leaves a cycle without a read return, and a waiting copy takes
+that cycle instead of its bubble. A second copy can wait in the copy buffer behind the
 held one, so only the decoded lines after the first bubble's empty entry
 keep it from the port, and a WR in a column slot would leave that port free
 one read latency later. The stream of full writes is therefore off unless

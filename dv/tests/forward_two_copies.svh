@@ -4,10 +4,12 @@ localparam int unsigned COPY_FWD_WAIT = 1;
 localparam int unsigned COPY_ROUNDS = 96;
 localparam int unsigned COPY_REQ_FIRST = 6;
 localparam int unsigned COPY_REQ_SECOND = 7;
+localparam int unsigned COPY_TCCD = 4;
 
 // Stimulus knobs, with plusargs of the same names
 int unsigned copy_fwd_wait = COPY_FWD_WAIT;
 int unsigned copy_depth = 3;
+int unsigned copy_tccd = COPY_TCCD;
 bit copy_writes = 0;
 bit copy_refresh = 0;
 
@@ -91,6 +93,25 @@ task automatic copy_poll_bubbles();
   end
 endtask
 
+// Cycles without a read return from the AR of the first read, for the log
+function automatic string copy_gaps(longint unsigned from, longint unsigned upto,
+                                    ref longint unsigned returns[$], input int unsigned limit);
+  bit          busy[longint unsigned];
+  string       text = "";
+  int unsigned shown = 0;
+  int unsigned total = 0;
+  foreach (returns[i]) busy[returns[i]] = 1;
+  for (longint unsigned c = from; c <= upto; c++) begin
+    if (busy.exists(c)) continue;
+    total++;
+    if (shown < limit) begin
+      text = {text, $sformatf(" %0d", c - from)};
+      shown++;
+    end
+  end
+  return $sformatf("%0d at%s%s", total, text, (total > shown) ? " ..." : "");
+endfunction
+
 // Offsets from the AR of the first read, for the log
 function automatic string copy_offsets(longint unsigned from, longint unsigned upto,
                                        ref longint unsigned cycles[$], input int unsigned limit);
@@ -123,6 +144,8 @@ task automatic test_forward_two_copies(bit behind_held);
   if (copy_depth == 0 || copy_depth > 16) copy_depth = 3;
   void'($value$plusargs("COPY_WRITES=%d", copy_writes));
   void'($value$plusargs("COPY_REFRESH=%d", copy_refresh));
+  void'($value$plusargs("COPY_TCCD=%d", copy_tccd));
+  if (copy_tccd < 4 || copy_tccd > 255) copy_tccd = COPY_TCCD;
 
   // Refresh is off by default, because a REFab leaves one rank to fill every second column
   // slot, and a gap in the read returns lets the second copy go without its bubble
@@ -131,6 +154,12 @@ task automatic test_forward_two_copies(bit behind_held);
   wait_recovered();
   if (!copy_refresh) set_refresh(0, 0, ref_postpone);
   dense.rank_turn = 8'd0;
+
+  // At the default tCCD_S of 8 nCK a rank takes a RD only every other cycle, so one lost slot
+  // of the other rank leaves a gap in the read returns, and a waiting copy takes it without
+  // its bubble. At 4 nCK, one burst, either rank can fill every column slot.
+  dense.ccd_s = 8'(copy_tccd);
+  dense.ccd_l = 8'(copy_tccd);
   commit_timing(dense);
 
   // The shortest wait, so a copy asks for its bubble after one blocked cycle as in the model
@@ -232,10 +261,11 @@ task automatic test_forward_two_copies(bit behind_held);
 
     verdict = !is_forwarded ? "went to DRAM" : is_reached ? "reached" : "forwarded";
     $display(
-        "%s: round %0d, AR at %0d, R beats at +%0d and +%0d, bubbles %s, WR fetches %s, read returns %s, %s",
+        "%s: round %0d, AR at %0d, R beats at +%0d and +%0d, bubbles %s, WR fetches %s, read returns %s, cycles without a return %s, %s",
         name, i, ar_cycle, copy_r_cycle[0] - ar_cycle, copy_r_cycle[1] - ar_cycle,
         copy_offsets(ar_cycle, last_r + copy_poll_period + 2, bubble, 4), copy_offsets(ar_cycle, last_r, copy_wr_cycles, 6),
-        copy_offsets(ar_cycle, last_r, copy_rd_valids, 0), verdict);
+        copy_offsets(ar_cycle, last_r, copy_rd_valids, 0), copy_gaps(ar_cycle, last_r, copy_rd_valids, 8),
+        verdict);
     copy_wr_cycles.delete();
     copy_rd_valids.delete();
     wait_cycles(40 + i % 7);
@@ -255,9 +285,9 @@ task automatic test_forward_two_copies(bit behind_held);
                      name, copy_bubbles[n-1], copy_bubbles[n]));
 
   $display(
-      "RESULT %s: %0d of %0d rounds reached the timing, %0d forwarded both reads, %0d with two bubbles, %0d bubbles in all, CNT_BUBBLE polled every %0d cycles at most, FWD_WAIT %0d",
+      "RESULT %s: %0d of %0d rounds reached the timing, %0d forwarded both reads, %0d with two bubbles, %0d bubbles in all, CNT_BUBBLE polled every %0d cycles at most, FWD_WAIT %0d, tCCD %0d nCK",
       name, reached, COPY_ROUNDS, forwarded, two_bubbles, copy_bubbles.size(), copy_poll_period,
-      copy_fwd_wait);
+      copy_fwd_wait, copy_tccd);
   if (reached == 0) fail($sformatf("%s: no round reached the scenario's timing", name));
   check_backdoor();
 endtask
