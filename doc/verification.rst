@@ -455,11 +455,45 @@ ahead of W1 with row-miss writes to the other rank, and a third phase lets
 the merge result of a partial write P to another line land around W1's
 WR, with a full write to a third line just ahead of W2 in every second
 trial. Every line must read back W2 over W1, and the DRAM must hold W2 at
-the end. The first phase reaches every offset with a partial and a full
-W2. The two later phases find no W2 held from 6 or 5 cycles before W1's WR
-until after it, because under the cutoff rule such a beat coalesces into the
-unissued slot, so the test fails its reach check and is a listed known
-issue. The scoreboard and the DRAM model report no error in any phase.
+the end. At 6 and 5 cycles before the WR the second phase asks for a W2
+that finds every slot in use, is accepted in the cycle it is first
+presented and is carried by W1's WR, because by the Ordering contract a
+beat to a line with an unissued slot coalesces and needs no free slot. The
+queue counts as full there when W1 and the fillers whose WR comes after W2's
+first cycle hold all 32 slots. A W2 accepted two or more cycles before W1's
+WR that takes a WR of its own fails the test. The third phase counts a W2
+at those offsets that the fill holds for a cycle and that W1's WR still
+carries, and either phase can meet the reach check. On seed 1 the first
+phase reaches every offset with a partial and a full W2, the second phase
+reaches both offsets with both kinds in 8 trials, every one with the queue
+full, and the third phase holds no W2 at all in 96 trials. The scoreboard
+and the DRAM model report no error, and the test passes.
+
+``wq_fetch_merge`` checks the WR data fetch against the beat buffer. Its
+random rounds seldom put the second beat next to the first write's WR (6
+and 12 of 240 rounds within 4 cycles of it on seeds 1 and 2), so an aimed
+phase follows. A partial
+write P to an idle bank of rank 1 comes first, then a full write W1 to an
+idle bank of rank 0 timed so that W1's WR lands 15 to 25 cycles after P's
+merge RD, and a second write W2 to W1's line from 3 cycles before the WR to
+2 cycles after it. A W2 accepted in the WR's cycle is merged from the beat
+buffer in every trial. A W2 accepted one cycle before the WR is merged from
+the buffer only where the WR comes 18 cycles after P's merge RD, which is
+where P's merge fill keeps the RAM write port from W2's beat. The test
+passes on seeds 1 and 2.
+
+``forward_two_copies`` and ``forward_copy_behind_held`` set tCCD_S and
+tCCD_L to 4 nCK (see the Scenarios of the interface specification). At the
+default set no round of either test reached its timing. In each of the 96
+rounds some cycle between the AR and the later R beat had no read return,
+and the first R beat came too early for its bubble to have served it, so
+the copy had taken that cycle. At 4 nCK, 49 rounds of ``forward_two_copies``
+and 44 of ``forward_copy_behind_held`` have no more such cycles than
+bubbles, and the tests reach their timing in 40 and 3 rounds, on seeds 1
+and 2 alike. Both tests pass.
+
+These figures come from the testbench that ``make build/tb/Voxl_tb``
+builds, run one test at a time.
 
 ``forward_hold_dense`` keeps seven requesters (every one but the target
 requester) at eight outstanding read bursts of eight lines each, with a
@@ -942,7 +976,7 @@ A test that fails stays in ``dv/tests/tests.txt`` and gets a line in
 test, the seed, the failure and the reason, separated by `` | ``, for
 example::
 
-   wq_fetch_merge 2 | FAIL wq_fetch_merge: no fetch merged a beat of each kind from the beat buffer, stimulus missed | as seed 1; not traced
+   reset_raa_commit 2 | FAIL reset_raa_commit: no bank reached RAAMMT after the reset, so the stimulus missed its purpose | the stimulus misses its case on this seed, because no bank reaches RAAMMT after the reset (seed 1 passes); not traced
 
 The failure is compared with the first failure line of the run, which is the
 test's ``FAIL`` line or the first ``%Error`` or ``%Fatal`` line of the
