@@ -296,50 +296,109 @@ task automatic test_merge_forward_race(race_variant_e variant);
   check_backdoor();
 endtask
 
-// AR offsets reached so far over the swept lines, each from its line's first RD
-function automatic void race_patrol_coverage(line_t swept[$], longint unsigned from,
-                                             ref int unsigned covered[int]);
-  covered.delete();
-  foreach (swept[i]) begin
-    int offsets[$];
-    longint unsigned c = u_mon.first_rd_after(swept[i], from);
-    if (c == 0) continue;
-    race_offsets(swept[i], from, c, offsets);
-    foreach (offsets[j]) covered[offsets[j]] = covered.exists(offsets[j]) ? covered[offsets[j]] + 1 : 1;
-  end
+// Line of the RD on the command port in this cycle, read at a falling edge before the monitor
+// logs it at the next rising edge
+function automatic bit race_port_rd(output line_t line);
+  dram_loc_t loc;
+  loc.rank = phy_cmd1_rank;
+  loc.bank = phy_cmd1_bank;
+  loc.row = phy_cmd1_row;
+  loc.col = phy_cmd1_col;
+  line = loc_to_line(loc);
+  return phy_cmd1_valid && phy_cmd1_cmd == CMD_RD;
 endfunction
 
-// Case B. Every even line of 0 to 79 is made uncorrectable, and the patrol scrubs one line every
-// PATROL_INTERVAL (20) cycles. The patrol RD of the odd line before an even line gives the even
-// line's patrol RD in cycle c, 20 cycles later, and the even line gets one-line reads at
-// c + d, c + d + 6 and c + d + 12, with d stepping from 0 to 29 from one even line to the next.
-// The offsets are measured against the even line's own patrol RD afterwards. Reads that go to
-// DRAM share the bank with the patrol and move its RDs by a few cycles, so a second pass over
-// lines 80 to 159 aims each even line's three reads at the offsets reached least so far. Each
-// read either
-// forwards from the scrub slot and takes the merge's status, or goes to DRAM, and is poisoned
-// either way. The clean and correctable lines return their data.
+// AR offsets of a swept line from its first RD. A line whose first RD follows one of its own ARs
+// gives none, because that RD may belong to the read and not to the patrol.
+function automatic void race_patrol_offsets(line_t line, longint unsigned from,
+                                            ref int offsets[$]);
+  longint unsigned c = u_mon.first_rd_after(line, from);
+  offsets.delete();
+  if (c == 0) return;
+  race_offsets(line, from, c, offsets);
+  foreach (offsets[i])
+    if (offsets[i] < 0) begin
+      offsets.delete();
+      return;
+    end
+endfunction
+
+// Offsets for a swept line's reads, those reached least so far first. Offsets already chosen
+// for lines whose RD has not been seen, and reads planned but not yet handed over, count as
+// reached. Ties go round the window from a start that moves with the line.
+function automatic void race_patrol_aims(line_t line, int unsigned reads, int first, int last,
+                                         longint unsigned from, ref line_t swept[$],
+                                         ref longint unsigned seen_rd[line_t],
+                                         ref int aims[line_t][$]);
+  int unsigned score[int];
+  int          chosen[$];
+  foreach (swept[i]) begin
+    int offsets[$];
+    race_patrol_offsets(swept[i], from, offsets);
+    foreach (offsets[j]) score[offsets[j]] = score.exists(offsets[j]) ? score[offsets[j]] + 1 : 1;
+    if (aims.exists(swept[i]) && !seen_rd.exists(swept[i]))
+      foreach (aims[swept[i]][j])
+        score[aims[swept[i]][j]] = score.exists(aims[swept[i]][j]) ? score[aims[swept[i]][j]] + 1 : 1;
+  end
+  foreach (race_plan[i])
+    if (seen_rd.exists(race_plan[i].line)) begin
+      int offset = int'(race_plan[i].at - seen_rd[race_plan[i].line]);
+      score[offset] = score.exists(offset) ? score[offset] + 1 : 1;
+    end
+  for (int unsigned s = 0; s < reads; s++) begin
+    int          aim = first - 1;
+    int unsigned best = '1;
+    for (int step = 0; step <= last - first; step++) begin
+      int          offset = first + (step + int'(line / 2)) % (last - first + 1);
+      int unsigned hits = score.exists(offset) ? score[offset] : 0;
+      bit          taken = 0;
+      foreach (chosen[a]) if (chosen[a] == offset) taken = 1;
+      if (!taken && hits < best) begin
+        aim = offset;
+        best = hits;
+      end
+    end
+    chosen.push_back(aim);
+  end
+  aims[line] = chosen;
+endfunction
+
+// Case B. Every even line of 0 to 159 is made uncorrectable, and the patrol scrubs one line every
+// PATROL_INTERVAL (20) cycles. Each even line gets three one-line reads at offsets from 0 to 41
+// cycles after its patrol RD, chosen among the offsets reached least so far. Lines 0 to 127 all map
+// to bank 0 of rank 0, so the patrol RDs follow tRC and row hits there and not the interval, and an
+// AR aimed 20 cycles after the RD of the line before often lands 10 or more cycles off. We see the
+// RD on the command port at the falling edge of its cycle, so an offset of 1 or more is placed from
+// that cycle and lands exactly. An AR in the cycle of the RD must be handed over a cycle earlier,
+// so offset 0 is aimed from the patrol RD of the odd line before, at the gap between the two RDs
+// seen most often. A read that lands before the RD forwards from the scrub slot if the slot is
+// already there, but one that is tagged before the scrub request takes its slot goes to DRAM and
+// its RD can come first. A line with an AR before its first RD is therefore left out of the reach
+// count. Each read either forwards from the scrub slot and takes the merge's status, or goes to
+// DRAM, and is poisoned either way. The clean and correctable lines return their data.
 task automatic test_patrol_forward_race(race_variant_e variant);
-  localparam int unsigned FIRST_PASS = 80;
   localparam int unsigned LINES = 160;
   localparam int unsigned INTERVAL = 20;
-  localparam int unsigned D_STEPS = 30;
+  localparam int unsigned READS = 3;
   localparam int WINDOW_FIRST = 0;
   localparam int WINDOW_LAST = 41;
   localparam longint unsigned SWEEP_LIMIT = 5000;
   int unsigned     covered        [int];
+  int unsigned     gaps           [int];
+  int              aims           [line_t] [$];
+  longint unsigned seen_rd        [line_t];
   line_t           swept          [$];
   longint unsigned patrol_rd      [$];
   int unsigned     in_window = 0;
   int unsigned     race_reads = 0;
   int unsigned     holes = 0;
+  int unsigned     left_out = 0;
   int unsigned     slverr_total = 0;
   int unsigned     okay_total = 0;
   int unsigned     next_id = 0;
   longint unsigned enable_cycle;
   string           name = test_name;
   string           hole_list = "";
-  bit              planned = 0;
   bit              drained;
 
   watchdog_limit = 200_000;
@@ -368,6 +427,7 @@ task automatic test_patrol_forward_race(race_variant_e variant);
       end
       default: ;
     endcase
+    if (n != 0) swept.push_back(line_t'(n));
   end
   u_sb.ar_log = 1;
   race_capture = 1;
@@ -376,61 +436,58 @@ task automatic test_patrol_forward_race(race_variant_e variant);
   enable_cycle = cycle;
   race_from = enable_cycle;
   set_ctrl_bit(CTRL_PATROL_ENABLE, 1);
-  fork
-    begin
-      for (int unsigned n = 1; n + 1 < LINES && !verdict_given; n += 2) begin
-        longint unsigned c = 0;
-        int unsigned d = ((n + 1) / 2 - 1) % D_STEPS;
-        while (c == 0 && cycle - enable_cycle < 100_000) begin
-          @(negedge clk);
-          c = u_mon.first_rd_after(line_t'(n), enable_cycle);
-        end
-        if (c == 0) begin
-          fail($sformatf("%s: no patrol RD of line %0d", name, n));
-          break;
-        end
-        if (n + 1 < FIRST_PASS) begin
-          for (int unsigned s = 0; s < 3; s++) begin
-            race_plan_add(c + longint'(INTERVAL + d + 6 * s), line_t'(n + 1), 8'(next_id));
-            next_id++;
-          end
-        end else begin
-          int unsigned reached[int];
-          int          aims   [$];
-          race_patrol_coverage(swept, enable_cycle, reached);
-          for (int unsigned s = 0; s < 3; s++) begin
-            int aim = WINDOW_FIRST;
-            for (int o = WINDOW_FIRST; o <= WINDOW_LAST; o++) begin
-              int unsigned hits = reached.exists(o) ? reached[o] : 0;
-              int unsigned best = reached.exists(aim) ? reached[aim] : 0;
-              bit          taken = 0;
-              foreach (aims[a]) if (aims[a] == o) taken = 1;
-              foreach (aims[a]) if (aims[a] == aim) best = '1;
-              if (!taken && hits < best) aim = o;
-            end
-            aims.push_back(aim);
-            race_plan_add(c + longint'(INTERVAL) + longint'(aim), line_t'(n + 1), 8'(next_id));
-            next_id++;
-          end
-        end
-        swept.push_back(line_t'(n + 1));
+
+  // Reads placed from the RDs on the command port
+  while ((seen_rd.size() < LINES - 1 || race_plan.size() != 0) && !verdict_given) begin
+    line_t line;
+    @(negedge clk);
+    if (cycle - enable_cycle > 100_000) begin
+      fail($sformatf("%s: %0d of %0d patrol RDs seen within 100000 cycles", name, seen_rd.size(),
+                     LINES - 1));
+      break;
+    end
+    if (race_port_rd(line) && line != 0 && line < LINES && !seen_rd.exists(line)) begin
+      seen_rd[line] = cycle;
+      if (line % 2 == 0 && seen_rd.exists(line - 1)) begin
+        int gap = int'(cycle - seen_rd[line - 1]);
+        gaps[gap] = gaps.exists(gap) ? gaps[gap] + 1 : 1;
       end
-      planned = 1;
+
+      // Offset 0 from the odd line's RD
+      if (line % 2 == 1 && line + 1 < LINES && !seen_rd.exists(line + 1)) begin
+        int gap = INTERVAL;
+        race_patrol_aims(line + 1, READS, WINDOW_FIRST, WINDOW_LAST, enable_cycle, swept, seen_rd,
+                         aims);
+        foreach (gaps[g]) if (gaps[g] > (gaps.exists(gap) ? gaps[gap] : 0)) gap = g;
+        foreach (aims[line + 1][a])
+          if (aims[line + 1][a] == 0) begin
+            race_plan_add(cycle + longint'(gap), line + 1, 8'(next_id));
+            next_id++;
+          end
+      end
+
+      // Offsets from 1 on from the even line's own RD
+      if (line % 2 == 0) begin
+        if (!aims.exists(line))
+          race_patrol_aims(line, READS, 1, WINDOW_LAST, enable_cycle, swept, seen_rd, aims);
+        foreach (aims[line][a])
+          if (aims[line][a] != 0) begin
+            race_plan_add(cycle + longint'(aims[line][a]), line, 8'(next_id));
+            next_id++;
+          end
+      end
     end
-    while ((!planned || race_plan.size() != 0) && !verdict_given) begin
-      @(negedge clk);
-      race_issue_due();
-    end
-  join
+    race_issue_due();
+  end
   race_drain(SWEEP_LIMIT, drained);
   set_ctrl_bit(CTRL_PATROL_ENABLE, 0);
 
   // Offsets from each even line's own patrol RD
   foreach (swept[i]) begin
     int offsets[$];
-    longint unsigned c = u_mon.first_rd_after(swept[i], enable_cycle);
-    patrol_rd.push_back(c);
-    race_offsets(swept[i], enable_cycle, c, offsets);
+    patrol_rd.push_back(u_mon.first_rd_after(swept[i], enable_cycle));
+    race_patrol_offsets(swept[i], enable_cycle, offsets);
+    if (offsets.size() == 0) left_out++;
     foreach (offsets[j]) begin
       covered[offsets[j]] = covered.exists(offsets[j]) ? covered[offsets[j]] + 1 : 1;
       if (offsets[j] >= WINDOW_FIRST && offsets[j] <= WINDOW_LAST) in_window++;
@@ -455,9 +512,9 @@ task automatic test_patrol_forward_race(race_variant_e variant);
       holes++;
       hole_list = {hole_list, $sformatf(" %0d", o)};
     end
-  $display("RESULT %s (%s): %0d even lines swept, %0d ARs at offsets %0d to %0d from the patrol RD, %0d of %0d offsets hit, %0d from the merge return to 12 cycles after it, %0d SLVERR and %0d OKAY beats, %0d beats naming another line",
+  $display("RESULT %s (%s): %0d even lines swept, %0d ARs at offsets %0d to %0d from the patrol RD, %0d of %0d offsets hit, %0d lines left out for an AR before their first RD, %0d from the merge return to 12 cycles after it, %0d SLVERR and %0d OKAY beats, %0d beats naming another line",
            name, race_variant_name(variant), swept.size(), in_window, WINDOW_FIRST, WINDOW_LAST,
-           WINDOW_LAST - WINDOW_FIRST + 1 - holes, WINDOW_LAST - WINDOW_FIRST + 1, race_reads,
+           WINDOW_LAST - WINDOW_FIRST + 1 - holes, WINDOW_LAST - WINDOW_FIRST + 1, left_out, race_reads,
            slverr_total, okay_total, race_foreign);
   if (holes != 0)
     fail($sformatf("%s: no AR at offsets%s from the patrol RD, so the sweep missed its window",
