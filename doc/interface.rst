@@ -879,35 +879,42 @@ from the rules above:
 
 A cycle is not counted while ``CTRL.SCHED_ENABLE`` is clear, in recovery or
 in a timing commit, nor while the bank's candidate waits for a DRAM timing
-rule (it is not ready, or its finalist is rejected), nor while the command
-slot that the candidate needs carries a rejected finalist. A finalist is
+rule (it is not ready, or its finalist is rejected), nor while a finalist
+for the command slot that the candidate needs is rejected. A finalist is
 rejected when a DRAM timing rule forbids it, in a cycle granted to a column
 bubble (column slot only), or when the issue stage gives the slot to a
-finalist of the other rank. Between the two ranks' column finalists the
-issue stage takes the one of the higher class (urgent, then not demoted),
-then the one that can go at the earlier phase (see `PHY command slots`_),
-then the one of higher priority. Two finalists that are equal in all three
-are a full tie. A full tie goes to the rank that did not win the last full
-tie from which a column command issued, and the first full tie after reset
-goes to rank 0. A full tie from which no column command issues does not
-change the next winner. That happens only at an activation-bound set, where
-the row slot chooses first and a PRE to the winner's bank keeps the column
-slot empty. A cycle in which the slot that the candidate needs carries a
-command of another bank of its rank is counted when the candidate was ready
-in the tree for that slot three cycles earlier, when the tree chose the
-command, and it is one of the lost slots of the last term. Otherwise the
-cycle is not counted, because the candidate was not there to be chosen.
-Commands of the other rank never count, because the rank's own finalist for
-the slot is then rejected, so B does not bound the slots that a read loses
-to the other rank, whether by class, phase, priority or a full tie. The
-alternation only keeps a run of full ties from going to one rank. For
-example, rank 0 can issue a RD at phase 0 every other cycle, which tCCD_S
-allows, and a bank of rank 1 whose RD has no auto-precharge is masked in the
-cycle after each offer. Its RD is then offered only in the cycles in which
-rank 0's RD is also legal at phase 0, and with equal priority (both in the
-top bucket) each offer is a full tie. When rank 1 has no other column
-finalist, no other full tie issues between two of these offers, so the RD
-loses at most the first and issues at the first or second offer.
+finalist of the other rank. Between the two ranks' column finalists that can
+go in the cycle, the issue stage takes the one of the higher class (urgent
+before not urgent, then not demoted before demoted), then the one that can
+go at the earlier phase (see `PHY command slots`_), then the one of higher
+priority. Two such finalists that are equal in all three are a full tie. A
+full tie goes to the rank that did not win the last full tie from which a
+column command issued, and the first full tie after a controller reset goes
+to rank 0. A cycle granted to a column bubble holds no full tie, because no
+column finalist can go in it. A full tie from which no column command issues
+does not change the next winner. That happens only at an activation-bound
+set, where the row slot chooses first and a PRE to the winner's bank keeps
+the column slot empty. A cycle in which the slot that the candidate needs
+carries a command of another bank of its rank is counted when the candidate
+was ready in the tree for that slot three cycles earlier, when the tree
+chose the command, and it is one of the lost slots of the last term.
+Otherwise the cycle is not counted, because the candidate was not there to
+be chosen. Commands of the other rank never count, because the rank's own
+finalist for the slot is then rejected, so B does not bound the slots that a
+read loses to the other rank, whether by class, phase, priority or a full
+tie. The alternation only keeps a run of full ties from going to one rank.
+For example, take a set that is not activation-bound, with 4 + tRANK no
+larger than tCCD_S (6 and 8 nCK at the default set). Rank 0 can issue a RD
+at phase 0 every other cycle, and a bank of rank 1 whose RD has no
+auto-precharge is masked in the cycle after each offer. Its RD is then
+offered only in the cycles in which rank 0's RD is also legal at phase 0,
+and it is legal at phase 0 too, so with equal priority (both in the top
+bucket) each offer is a full tie. When rank 1 has no other column finalist,
+no other full tie issues between two of these offers, so of the offers in
+cycles not granted to a bubble the RD loses at most the first and issues at
+the next. When 4 + tRANK is larger than tCCD_S, the RD of rank 1 is legal in
+those cycles only at a later phase than rank 0's, so it loses on phase and
+waits for as long as rank 0 keeps the pattern.
 
 Lost slots depend on the tie rule only. A bank whose finalist wins a tie
 and is then rejected keeps its place, so it can take the slot more than
