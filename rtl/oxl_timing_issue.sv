@@ -247,15 +247,21 @@ module oxl_timing_issue
     end
   end
 
-  // Priority order, independent of legality so it settles early
+  // Priority order, independent of legality so it settles early. A full
+  // tie between the ranks goes to the rank that lost the last one. The turn
+  // is a register (set while the higher rank has it), so it adds nothing to
+  // the compare.
+  logic                                        tie_turn_q;
   logic [      RANKS_P-1:0][      RANKS_P-1:0] col_beats;
+  logic [      RANKS_P-1:0][      RANKS_P-1:0] col_same;
   logic [ROW_FINALISTS-1:0][ROW_FINALISTS-1:0] row_beats;
 
   always_comb begin
     for (int c = 0; c < RANKS_P; c++) begin
       for (int d = 0; d < RANKS_P; d++) begin
-        col_beats[c][d] = (c < d) ? col_cand[c].prio >= col_cand[d].prio :
-            col_cand[c].prio > col_cand[d].prio;
+        col_same[c][d]  = col_cand[c].prio == col_cand[d].prio;
+        col_beats[c][d] = col_cand[c].prio > col_cand[d].prio ||
+            (col_same[c][d] && ((c < d) != tie_turn_q));
       end
     end
     for (int i = 0; i < ROW_FINALISTS; i++) begin
@@ -282,6 +288,7 @@ module oxl_timing_issue
 
   phases_t [COL_OPTIONS-1:0][     RANKS_P-1:0] col_fit;
   logic    [COL_OPTIONS-1:0][     RANKS_P-1:0] col_pick;
+  logic    [COL_OPTIONS-1:0]                   col_tie;
   logic    [    RANKS_P-1:0][PRIO_CLASS_W-1:0] col_class;
 
   always_comb begin
@@ -295,8 +302,14 @@ module oxl_timing_issue
         col_fit[o][c] = (o < PHASES) ? col_ok[c] & clear_of(o) : col_ok[c];
         first[c] = first_phase(col_fit[o][c]);
       end
+      col_tie[o] = 1'b0;
       for (int c = 0; c < RANKS_P; c++) begin
         col_pick[o][c] = |col_fit[o][c];
+        for (int d = c + 1; d < RANKS_P; d++) begin
+          if (|col_fit[o][c] && |col_fit[o][d] && first[c] == first[d] && col_same[c][d]) begin
+            col_tie[o] = 1'b1;
+          end
+        end
         for (int d = 0; d < RANKS_P; d++) begin
           if (d != c && |col_fit[o][d] && !(col_class[c] > col_class[d] ||
               (col_class[c] == col_class[d] && (first[c] < first[d] ||
@@ -478,6 +491,13 @@ module oxl_timing_issue
     slot_d[1].phase = col_phase;
   end
 
+  // Turn of the full tie, passed on only by a tie that issues its column
+  // command. At an activation-bound set a PRE to the winner's bank in the
+  // row slot can leave the column slot empty.
+  logic tie_issued;
+
+  assign tie_issued = row_first ? |(lead_option & col_tie) && |follow_sel : col_tie[PHASES];
+
   // Finalist ranks come from their position, and row commands carry no column
   logic unused;
   assign unused = ^{row_cand, col_cand};
@@ -489,8 +509,10 @@ module oxl_timing_issue
       bubble_q   <= 1'b0;
       issued_q   <= '0;
       rejected_q <= '0;
+      tie_turn_q <= 1'b0;
     end else begin
       slot_q   <= slot_d;
+      if (tie_issued) tie_turn_q <= !tie_turn_q;
       bubble_q <= bubble_grant;
       issued_q <= issued_d;
       for (int r = 0; r < RANKS_P; r++) begin
