@@ -20,7 +20,9 @@ module oxl_timing_chk
     input logic                                                   bubble,
     input timing_t                                                tim,
     input logic    [RANKS_P-1:0][BANKS_PER_RANK_P-1:0][SLOTS-1:0] bank_hit,
-    input logic    [         BANKS_P-1:0]                         pre_ok
+    input logic    [         BANKS_P-1:0]                         pre_ok,
+    input logic                                                   row_first,
+    input logic    [RANKS_P-1:0][   NCK_PER_CYCLE-1:0]            col_legal
 );
 
   localparam int unsigned TIME_W = 32;
@@ -109,6 +111,90 @@ module oxl_timing_chk
   a_bubble_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
       started_q |-> bubble == (bubble_req_q && !bubble_q));
+
+  // Rank choice of the column slot. The legal phases are the issue stage's
+  // own, and the choice among them is judged here: class, then the earlier
+  // phase that the slot can use, then priority, and a full tie goes to the
+  // rank that did not win the last full tie that issued.
+  localparam int unsigned CLASS_W = 2;
+
+  logic [RANKS_P-1:0][NCK_PER_CYCLE-1:0] col_legal_q;
+  logic                                  row_first_q;
+  logic                                  tie_turn_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_legal_q <= '0;
+      row_first_q <= 1'b0;
+    end else begin
+      col_legal_q <= col_legal;
+      row_first_q <= row_first;
+    end
+  end
+
+  function automatic int first_of(input logic [NCK_PER_CYCLE-1:0] m);
+    for (int q = 0; q < NCK_PER_CYCLE; q++) begin
+      if (m[q]) return q;
+    end
+    return NCK_PER_CYCLE;
+  endfunction
+
+  if (RANKS_P == 2) begin : g_rank_choice
+    logic [1:0][NCK_PER_CYCLE-1:0] usable;
+    logic                          full_tie;
+    logic                          any_usable;
+    int unsigned                   winner;
+
+    always_comb begin
+      logic [CLASS_W-1:0] class0;
+      logic [CLASS_W-1:0] class1;
+      int                 first0;
+      int                 first1;
+      for (int c = 0; c < 2; c++) begin
+        usable[c] = col_legal_q[c];
+        if (row_first_q && slot[0].valid) begin
+          for (int q = 0; q < NCK_PER_CYCLE; q++) begin
+            if (q - int'(slot[0].phase) < int'(CMD_BUS_NCK) &&
+                int'(slot[0].phase) - q < int'(CMD_BUS_NCK)) begin
+              usable[c][q] = 1'b0;
+            end
+          end
+        end
+      end
+      class0 = fin_q[0][FIN_COL].prio[PRIO_W-1-:CLASS_W];
+      class1 = fin_q[1][FIN_COL].prio[PRIO_W-1-:CLASS_W];
+      first0 = first_of(usable[0]);
+      first1 = first_of(usable[1]);
+      any_usable = |usable[0] || |usable[1];
+      full_tie = |usable[0] && |usable[1] && first0 == first1 &&
+          fin_q[0][FIN_COL].prio == fin_q[1][FIN_COL].prio;
+      if (!(|usable[1])) winner = 0;
+      else if (!(|usable[0])) winner = 1;
+      else if (class0 != class1) winner = (class0 > class1) ? 0 : 1;
+      else if (first0 != first1) winner = (first0 < first1) ? 0 : 1;
+      else if (fin_q[0][FIN_COL].prio != fin_q[1][FIN_COL].prio)
+        winner = (fin_q[0][FIN_COL].prio > fin_q[1][FIN_COL].prio) ? 0 : 1;
+      else winner = int'(tie_turn_q);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) tie_turn_q <= 1'b0;
+      else if (full_tie && slot[1].valid) tie_turn_q <= !tie_turn_q;
+    end
+
+    a_col_rank_choice :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        started_q && slot[1].valid |-> 32'(slot[1].rank) == winner)
+    else $error("column slot to rank %0d, expected rank %0d (full tie %0b, turn %0b)",
+                slot[1].rank, winner, full_tie, tie_turn_q);
+
+    // Only a PRE beside the winner at an activation-bound set empties the slot
+    a_col_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        started_q && any_usable && !row_first_q |-> slot[1].valid);
+  end else begin : g_no_rank_choice
+    assign tie_turn_q = 1'b0;
+  end
 
   // Slot contents
   a_row_slot :
@@ -432,5 +518,7 @@ bind oxl_timing oxl_timing_chk #(
     .bubble       (issue.bubble),
     .tim          (t),
     .bank_hit     (bank_hit),
-    .pre_ok       (bank.pre_ok)
+    .pre_ok       (bank.pre_ok),
+    .row_first    (act_first_q),
+    .col_legal    (u_issue.col_ok)
 );
