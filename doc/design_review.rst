@@ -1496,12 +1496,14 @@ below.
        fixed tie between ranks, a rank-1 RD that is legal only when rank 0's
        RD is also legal at phase 0 loses every tie.
      - high
-     - The issue stage's rank choice is now stated as built (class, then
-       earlier legal phase, then priority, then rank 0). B no longer claims
-       to bound the slots a read loses to the other rank, and a tie rule
-       that alternates between ranks is not built yet, so this stays open
-       and is listed as a known issue.
-     - none yet
+     - A full tie between the ranks' column finalists (equal class, phase
+       and priority) goes to the rank that did not win the last full tie
+       that issued, from a one-bit turn in the issue stage, so the read in
+       this case issues at its first or second offer. B still leaves out
+       every slot lost to the other rank, and the text says so. A read can
+       still lose on phase without bound when 4 + tRANK exceeds tCCD_S,
+       which is listed as a known issue.
+     - ``rank_tie_alternate``, ``a_col_rank_choice``
    * - R130
      - The formal check of B claimed that depth 58 covers the whole bound
        for a read that arrives in the first eight cycles, but the start

@@ -312,6 +312,16 @@ comes from a sample of its slot taken eligible and not cancelled four
 cycles earlier, and ``a_cancel_never_eligible`` that a slot is cancelled
 only before the scheduler has seen it eligible.
 
+The timing checker also judges the issue stage's choice between the two
+ranks' column finalists. It takes the legal phases of each finalist from
+the issue stage, removes the phases next to the row command at an
+activation-bound set, and requires the column command to come from the
+rank that the Scheduling section names (``a_col_rank_choice``). It keeps
+its own turn for full ties, passed on by every full tie that issues a
+column command, and outside an activation-bound set a cycle with a column
+finalist that can go must issue one (``a_col_taken``). The formal harness
+has one rank, so this choice is checked in simulation only.
+
 The arbiter checker holds two rules of the rank step at full size. In
 ``a_slot_not_lost`` the column finalist is never empty while the slot is
 allowed, not held, and some group offers an entry whose bank is neither

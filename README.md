@@ -210,7 +210,7 @@ Other runs:
 | ordering models, at one and two read tags with every boundary register, the WR cutoff, the fetch merge, the column bubble and the copy buffer | message model 540,506 states in 34 s; pipeline model 588,265 states in 289 s without the DRAM fault or another requester's read, 416,691 in 156 s without scrub, 563,707 in 225 s with merge fills of another line, and at two read tags 468,724 in 178 s with the fills and 197,515 in 75 s without fills, scrub or fault; all 23 deliberately weakened copies are caught, among them the fetch one cycle early and the slot freed before its last copy | `make model` (outside CI) |
 | timing unit at one rank of two banks, both issue orders | every rule assertion and the column-bubble hold proved unbounded in 529 s, every cover reached in 37 s | `make formal-ci` (in CI) |
 | scheduler at one rank of two banks | bounded proof at depth 17 in 19 s, every cover reached in 31 s, and the blacklist bound by bounded model checking to depth 58 in 59 s (what that depth covers is in the interface specification, Scheduling) | `make formal-ci` (in CI) |
-| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_timing 85,583 cells, 9,070 flops, worst slack +13.9 ps (port cand.fin into the issue stage's slot register), 23 minutes; oxl_regs 8,302 cells, 1,158 flops, +362.9 ps. On RTL that this tree keeps unchanged: oxl_refresh 37,859 cells, +169.5 ps (its RTL has since gained one line for the refresh mode shown to the register block), oxl_map +471 ps, oxl_ecc +663 ps, oxl_scrub +160 ps. oxl_host and oxl_sched were not synthesized after this tree's changes | `make synth-unit-<unit>` (outside CI) |
+| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_timing 86,203 cells, 9,071 flops, worst slack +2.9 ps (port cand.fin into the issue stage's slot register), 13 minutes; oxl_regs 8,302 cells, 1,158 flops, +362.9 ps. On RTL that this tree keeps unchanged: oxl_refresh 37,859 cells, +169.5 ps (its RTL has since gained one line for the refresh mode shown to the register block), oxl_map +471 ps, oxl_ecc +663 ps, oxl_scrub +160 ps. oxl_host and oxl_sched were not synthesized after this tree's changes | `make synth-unit-<unit>` (outside CI) |
 
 `make synth` of the whole controller and `make gate-top-reset` have not been
 run on this tree.
@@ -421,11 +421,13 @@ does. This tree is not a release.
 - Target 1 is missed at the default set (perf_target1, perf_target1_refsb),
   because the 90% target lies above the 66.7% data-bus ceiling, as
   explained above. At tFAW 64 and tRRD_S 16 nCK with all-bank refresh it is
-  missed too (perf_target1_actbound, 89.5% on seed 1 and 88.4% on seed 3
-  against a refresh ceiling of 91.4%). This was the third attempt at that
-  figure. The issue stage now places the row command first at such a set
-  and meets setup alone (+13.9 ps), and reached 90.3% and 90.5% on its own
-  tree before integration, but the integrated tree does not keep that.
+  missed too (perf_target1_actbound, 89.5% on seed 1 and 89.2% on seed 3
+  against a refresh ceiling of 91.4%, `make test`). The issue stage places
+  the row command first at such a set. The test's ACT-slot accounting
+  finds most lost ACT slots in the refresh of each rank (its tRFC and the
+  ACT block before each REFab), the rest in cycles without a closed ready
+  bank and behind the other rank's row command, and none taken by a column
+  command or a bubble.
 - The tests listed in `dv/tests/known_issues.txt` fail on this tree, each
   with its reason there.
 - The interface specification leaves open what a checker needs in eight
@@ -436,14 +438,21 @@ does. This tree is not a release.
   that race an interrupt, counter or record in one cycle, the correlation of
   sampler draws one to eight cycles apart, and one ACT after a take of
   all-bank mode.
-- The issue stage breaks a full tie between the two ranks' finalists in
-  favour of rank 0. A rank-1 read whose bank is offered only in cycles in
-  which rank 0 also has a read legal at phase 0 can then lose every tie,
-  so the blacklist bound B of the interface specification does not bound
-  the slots a read loses to the other rank, and the postponement limit's
-  count of one other-rank command per closing command is not promised by
-  the scheduler (design review R129, found by review and by reasoning, not
-  shown by a test). A tie that alternates between ranks is not built yet.
+- The blacklist bound B of the interface specification does not bound the
+  slots a read loses to the other rank. Full ties between the ranks' column
+  finalists alternate, but a rank-1 read whose bank is offered only in the
+  cycles of a rank-0 RD stream loses on phase every time when 4 + tRANK
+  exceeds tCCD_S, for as long as the stream lasts (found by review and by
+  reasoning, not shown by a test). The postponement limit's count of one
+  other-rank command per closing command is not promised by the scheduler
+  either, because a closing command of lower priority can lose the slot to
+  the other rank more than once.
+- The row slot still breaks a priority tie between the ranks' row
+  finalists in favour of rank 0 and does not look at phase. Row finalists
+  are never masked, so the offer pattern of the column slot does not arise
+  there, but a rank-1 row command can wait for as long as rank 0 has a
+  legal row command of equal priority in every cycle, which needs explicit
+  PREs between rank 0's ACTs (found by reasoning, not shown by a test).
 - The programming limits are conservative. POSTPONE 0 or 1 at tREFI2 is
   accepted only at MAINT_HIT 0, and the postponement limit at the default
   set needs 9,316 nCK.
@@ -476,7 +485,7 @@ does. This tree is not a release.
 - `make synth` of the whole controller and `make gate-top-reset` have not
   been run on this tree, and oxl_host and oxl_sched have not been
   synthesized after its changes. The timing unit meets setup by only
-  +13.9 ps before placement.
+  +2.9 ps before placement.
 - The gate-level top test has not passed. `make gate-top-test` would need
   the whole controller at reduced sizes, which oxl_top cannot take as
   parameters, and the testbench does not compile in Icarus. `make
