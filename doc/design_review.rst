@@ -1699,3 +1699,26 @@ open are listed in the README's known issues.
      - Open. The text states the one-cycle exception. The postponement
        limit's close time is not shown to cover it.
      - none
+   * - R149
+     - With 4 + tRANK above tCCD_S (tRANK 6, say), rank 0 issues a RD at
+       phase 0 in every even cycle and a rank-1 RD without auto-precharge
+       is offered in the even cycles only. It is legal there from phase 2,
+       so it loses on phase every time, no offer is a full tie, and the
+       alternation never acts.
+     - high
+     - Open. The text states the case and keeps the slots lost to the other
+       rank outside B. A rule that favours a finalist after it lost the
+       slot to the other rank would also undo the earlier-phase choice that
+       keeps the data bus busy, and it is not built.
+     - none
+   * - R150
+     - The alternation text said that only a PRE at an activation-bound set
+       leaves a full tie without a column command, but a cycle granted to
+       a bubble rejects every column finalist, and the example needed RD
+       of rank 1 legal at phase 0 as well.
+     - medium
+     - A full tie is defined over finalists that can go in the cycle, so a
+       bubble cycle holds none. The example states its set (not
+       activation-bound, 4 + tRANK at most tCCD_S) and counts offers
+       outside bubble cycles.
+     - ``a_col_rank_choice``
