@@ -1496,12 +1496,14 @@ below.
        fixed tie between ranks, a rank-1 RD that is legal only when rank 0's
        RD is also legal at phase 0 loses every tie.
      - high
-     - The issue stage's rank choice is now stated as built (class, then
-       earlier legal phase, then priority, then rank 0). B no longer claims
-       to bound the slots a read loses to the other rank, and a tie rule
-       that alternates between ranks is not built yet, so this stays open
-       and is listed as a known issue.
-     - none yet
+     - A full tie between the ranks' column finalists (equal class, phase
+       and priority) goes to the rank that did not win the last full tie
+       that issued, from a one-bit turn in the issue stage, so the read in
+       this case issues at its first or second offer. B still leaves out
+       every slot lost to the other rank, and the text says so. A read can
+       still lose on phase without bound when 4 + tRANK exceeds tCCD_S,
+       which is listed as a known issue.
+     - ``rank_tie_alternate``, ``a_col_rank_choice``
    * - R130
      - The formal check of B claimed that depth 58 covers the whole bound
        for a read that arrives in the first eight cycles, but the start
@@ -1698,3 +1700,26 @@ open are listed in the README's known issues.
        same-bank mode, owes a refresh and REF_SAME_BANK holds 0, so the
        cycle before the take is closed already.
      - ``mode_take_act_block``
+   * - R149
+     - With 4 + tRANK above tCCD_S (tRANK 6, say), rank 0 issues a RD at
+       phase 0 in every even cycle and a rank-1 RD without auto-precharge
+       is offered in the even cycles only. It is legal there from phase 2,
+       so it loses on phase every time, no offer is a full tie, and the
+       alternation never acts.
+     - high
+     - Open. The text states the case and keeps the slots lost to the other
+       rank outside B. A rule that favours a finalist after it lost the
+       slot to the other rank would also undo the earlier-phase choice that
+       keeps the data bus busy, and it is not built.
+     - none
+   * - R150
+     - The alternation text said that only a PRE at an activation-bound set
+       leaves a full tie without a column command, but a cycle granted to
+       a bubble rejects every column finalist, and the example needed RD
+       of rank 1 legal at phase 0 as well.
+     - medium
+     - A full tie is defined over finalists that can go in the cycle, so a
+       bubble cycle holds none. The example states its set (not
+       activation-bound, 4 + tRANK at most tCCD_S) and counts offers
+       outside bubble cycles.
+     - ``a_col_rank_choice``

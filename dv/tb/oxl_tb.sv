@@ -1128,6 +1128,8 @@ module oxl_tb;
 
   // Sampler draws and refresh-mode takes
   `include "refresh_take.svh"
+  // Full ties between the ranks' column finalists
+  `include "rank_tie.svh"
 
   // Each initial block below dispatches a handful of tests. Verilator inlines
   // the tests into the block's coroutine, and the compile time of one such
@@ -1502,6 +1504,7 @@ module oxl_tb;
     case (test_name)
       "sampler_adjacent_draws": test_sampler_adjacent_draws();
       "mode_take_act_block": test_mode_take_act_block();
+      "rank_tie_alternate": test_rank_tie_alternate();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
