@@ -609,27 +609,68 @@ Refresh
 -------
 
 Each rank owes one refresh per tREFI, counted from the rise of
-``phy_init_done``. The first refresh falls due tREFI after the rise, and a
-refresh command issued in the cycle in which a refresh falls due counts
-before it. A controller reset restarts the count at 16 or at 0, and the
-tREFI count with it (see `Reset and recovery`_). In all-bank mode
-(``CTRL.REF_SAME_BANK`` = 0) one REFab pays one owed refresh. In same-bank
-mode one owed refresh is paid by four REFsb, one to each bank set, issued in
-set order 0 to 3, so the refreshes owed are those due minus the smallest
-count of REFsb over the four sets. A REFab pays one refresh in either mode,
-but a rank in same-bank mode never shows one. Clearing ``CTRL.REF_ENABLE``
-drops the refreshes owed, so STATUS.OWED_R0 and OWED_R1 read 0 to every
-access after the write.
+``phy_init_done``. A refresh falls due in the cycle in which the refresh
+timer expires, and the owed count is one higher from the next cycle. The
+first refresh falls due tREFI after the rise. A controller reset restarts
+the count at 16 or at 0, and the tREFI count with it (see `Reset and
+recovery`_). STATUS.OWED_R0 and OWED_R1 show the count.
+
+The owed count is the refreshes due less the refreshes paid, and
+refreshes are paid oldest first. In all-bank mode (``CTRL.REF_SAME_BANK`` =
+0) each REFab pays one. In same-bank mode the REFsb go to the bank sets in
+the order 0 to 3, and the REFsb of set 3 pays one, so a refresh is paid
+once every set has had its REFsb of the round. A rank shows only the
+refresh command of its own mode, and a refresh command of the other mode
+pays nothing. A paying command on the PHY in the cycle in which a refresh
+falls due counts before it, so the count keeps its value in that cycle. A
+rank takes a new mode only between two rounds (see below), and the take
+leaves the owed count as it is. For example, a rank that takes same-bank
+mode while it owes two refreshes still owes two after the take. Its next
+eight REFsb go to sets 0 to 3 twice, and the count falls to one with the
+first REFsb of set 3. A rank that takes all-bank mode while it owes two
+pays them with its next two REFab.
+
 Once the recovery refreshes after a reset are paid, a rank owes at most
-``REF_CFG.POSTPONE`` + 1 refreshes at any time, so no refresh is postponed
-more than ``POSTPONE`` intervals. This holds during write drains, timing
-commits and any traffic, inside the postponement limit of
-`Programming limits`_, which the register block enforces. The limit asks
-that ``POSTPONE`` intervals of T_REFI (one interval at ``POSTPONE`` 0) be
-longer than the time in which every blocked bank of the rank closes plus
-one refresh. After a write that lowers
-POSTPONE, the refreshes owed at or above the new limit are urgent, as after
-a reset, and the bound holds again once they are paid.
+``REF_CFG.POSTPONE`` + 1 refreshes in every cycle. This is the
+postponement bound. It holds during write drains, timing commits and any
+traffic, inside the postponement limit of `Programming limits`_, which the
+register block enforces. The count rises only in the cycle after a refresh
+falls due and refreshes are paid oldest first, so the bound is the same as
+this rule in intervals: every refresh is paid at the latest in the cycle in
+which the refresh ``POSTPONE`` + 1 places after it falls due. At a constant
+tREFI that is a multiple of 4 nCK, a refresh that falls due in cycle ``t``
+is paid by cycle ``t + (POSTPONE + 1) x tREFI / 4``, and two payments of a
+rank are at most ``(POSTPONE + 1) x tREFI / 4 + 1`` cycles apart (the
+extra cycle is a refresh that falls due in the cycle after a payment). A
+refresh can therefore wait ``POSTPONE`` + 1 intervals, counting the one in
+which it falls due. At POSTPONE 0 and the default tREFI, a refresh that
+falls due in cycle 0 is owed from cycle 1 and is paid by cycle 2,340, in
+which the next one falls due, and the count never passes one. The limit
+asks that ``POSTPONE`` intervals of T_REFI (one interval at ``POSTPONE`` 0)
+be longer than the time in which every blocked bank of the rank closes plus
+one refresh. After a write that lowers POSTPONE, the refreshes owed at or
+above the new limit are urgent, as after a reset, and the bound holds again
+once they are paid.
+
+Clearing ``CTRL.REF_ENABLE`` drops every refresh owed and stops the
+refresh timer. From the cycle after the CTRL write's access phase, in which
+the register holds 0, no refresh falls due, and from the cycle after that
+the owed count is 0 and the rank shows no refresh request, so STATUS.OWED_R0
+and OWED_R1 read 0 to every access after the write. A refresh command that
+was chosen before can still reach the PHY up to three cycles after the
+access phase, and it pays nothing. The write that sets REF_ENABLE again
+restarts the timer, and the first refresh then falls due
+``ceil(tREFI / 4)`` cycles after the last cycle of its access phase. The
+dropped refreshes are not made up, and nothing counts or reports them.
+Before the clear a rank can go ``(POSTPONE + 1) x tREFI / 4`` cycles
+without a payment, and after the set the first refresh is paid within
+``POSTPONE`` + 1 intervals of falling due. At a tREFI that is a multiple of
+4 nCK, a clear and set can therefore leave the DRAM without a refresh for
+``(2 x POSTPONE + 3) x tREFI / 4`` cycles plus the cycles in which
+REF_ENABLE reads 0. At the reset POSTPONE of 4 and the default tREFI that is
+25,740 cycles (102,960 nCK, 11 intervals), more than twice the bound in
+operation and more than the devices allow. Software that clears REF_ENABLE
+while the DRAM holds data must make up the refreshes itself.
 
 A rank takes a new value of REF_SAME_BANK in the cycle after the first
 cycle in which the register holds it, the rank shows no refresh request and
@@ -690,13 +731,55 @@ A command that a stop holds back can still issue up to two cycles after
 the stop if it was chosen before it, and never later. A CTRL write that
 clears SCHED_ENABLE holds back ACT, RD and WR for requests, and a COMMIT
 write that starts a commit holds back the commands that `Timing commit`_
-names, both counted from the last cycle of the write's access phase. The
-refresh of a rank or bank set holds back its ACTs from the cycle in which
-it falls due. For example, after a CTRL write whose access phase ends in
-cycle 10, an RD can still issue in cycle 12 but not in cycle 13. A bank
-stops offering the PRE of a request one stage earlier, so such a PRE chosen
-before the write issues by cycle 14 or waits until SCHED_ENABLE is set
-again.
+names, both counted from the last cycle of the write's access phase. For
+example, after a CTRL write whose access phase ends in cycle 10, an RD can
+still issue in cycle 12 but not in cycle 13. A bank stops offering the PRE
+of a request one stage earlier, so such a PRE chosen before the write
+issues by cycle 14 or waits until SCHED_ENABLE is set again.
+
+Maintenance holds back ACTs to the banks it covers through their act_block
+(see `Hammer management`_). The table gives each block with its cause in
+cycle ``c`` and the last cycle in which an ACT to a blocked bank can still
+reach the PHY. Such an ACT was chosen before the block. After that cycle no
+ACT reaches a blocked bank until the block ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cause in cycle ``c``
+     - banks blocked
+     - last ACT let through
+   * - refresh falling due
+     - a refresh of the rank falls due (see `Refresh`_)
+     - the rank in all-bank mode, and in same-bank mode the next bank set,
+       or the whole rank from two owed refreshes on and at POSTPONE 0
+     - ``c + 2``
+   * - mode take
+     - the rank takes a new value of REF_SAME_BANK
+     - those that the new mode's refresh block covers
+     - ``c + 1``
+   * - next bank set
+     - a REFsb of set ``s`` (0 to 2) on the PHY, in same-bank mode while one
+       refresh is owed
+     - set ``s + 1``
+     - ``c + 2``
+   * - RAAMMT
+     - an ACT on the PHY that brings its bank's RAA count to RAAMMT or above,
+       while RFM_ENABLE is set
+     - that bank, until a REFab, REFsb or RFM brings its count below RAAMMT
+     - ``c``, exactly: the bank takes no ACT while its count is at or above
+       RAAMMT
+   * - DRFM pending
+     - an ACT on the PHY that posts a DRFM
+     - that bank, until its DRFM is on the PHY
+     - ``c``, exactly: the bank takes no ACT between the posting ACT and its
+       DRFM
+
+The last two are exact because the ACT that causes them opens its bank, so
+an ACT to the bank that was chosen before the block is rejected, and the
+bank then takes no ACT while its table update is in flight (see `Hammer
+management`_).
 
 Reads are preferred (read mode) until a write drain starts, which happens
 when the write queue holds ``SCHED_WM.WQ_HIGH`` lines or its oldest line has
@@ -2605,12 +2688,52 @@ Interrupt sources (bit of INT_STATUS and INT_ENABLE):
      - IRQ_EVENT_DROP
 
 An interrupt status bit is set in the cycle after its event and stays set
-until software writes one to it. ``irq`` is high while any bit of
-INT_STATUS AND INT_ENABLE is set. The record, the CNT_AXI_ERR count and
-the interrupt status bit of an AXI request error appear in some cycle from
-the AR or AW handshake of its burst up to the first cycle of its B response
-or last R beat, so a W1C or CNT_CLEAR write in that window may find them
-either way.
+until software writes one to it. An event that writes a record also has its
+record in the FIFO (or dropped) and its counter, where it has one, one
+higher from that cycle. A counter is said to step in the cycle before the
+one in which it first reads one more, and a command counter steps in the
+cycle in which its command is on the PHY. ``irq`` is high while any bit of INT_STATUS AND INT_ENABLE is set. The
+record, the CNT_AXI_ERR count and the interrupt status bit of an AXI request
+error appear in some cycle from the AR or AW handshake of its burst up to
+the first cycle of its B response or last R beat, so a W1C or CNT_CLEAR
+write in that window may find them either way.
+
+A write that meets an event in one cycle ends as the table gives, with
+``W`` the last cycle of the write's access phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - write
+     - takes effect
+     - event that meets it
+     - outcome
+   * - W1C to INT_STATUS
+     - a bit written with one reads 0 from cycle ``W + 1``
+     - the event of that bit is in cycle ``W``
+     - the set wins, and the bit reads 1 from cycle ``W + 1``. An event of
+       cycle ``W - 1`` has set the bit in cycle ``W``, and the write clears
+       it
+   * - CNT_CLEAR
+     - the counters clear in cycle ``W + 1`` and read their new values from
+       cycle ``W + 2``
+     - a counter steps in cycle ``W + 1``
+     - CNT_CORRECTED, CNT_UNCORR, CNT_AXI_ERR, CNT_PHY_ERR, CNT_DEMAND_DROP
+       and CNT_SCRUB_WRITE restart from the events of cycle ``W + 1``, so
+       the event wins and is counted. CNT_REFAB, CNT_REFSB, CNT_RFM,
+       CNT_DRFM, CNT_FRT_SAT, CNT_DRAIN, CNT_BLACKLIST, CNT_EVENT_DROP,
+       CNT_POST_RESET, CNT_BUBBLE and STATUS.FRT_SATURATED read 0 from cycle
+       ``W + 2``, so the clear wins and the event is not counted.
+       DROP_COUNT steps in the cycle after a drop and keeps every drop from
+       cycle ``W`` on
+   * - REC_POP
+     - the oldest record leaves in cycle ``W + 1``, and the next one is
+       shown from cycle ``W + 2``
+     - a record arrives in cycle ``W + 1`` while the FIFO holds 16
+     - the record finds the FIFO full and is dropped, although the pop frees
+       an entry. The drop wins over the pop's clear of OVERFLOW, so OVERFLOW
+       reads 1 from cycle ``W + 2``, DROP_COUNT counts the drop and
+       ``IRQ_REC_OVERFLOW`` is set. The FIFO then holds 15 records
 
 Error records have the kinds of the ``ev_kind_e`` codes: 1 AXI_SLVERR,
 2 AXI_DECERR, 3 CORRECTED, 4 UNCORR_READ, 5 UNCORR_MERGE, 6 UNCORR_SCRUB,
@@ -2669,9 +2792,11 @@ its strobes have become full.
 Several records can arrive in one cycle, and every one is kept while the
 FIFO has room, in the order of the table above. A record that finds the FIFO
 full is dropped and counted in DROP_COUNT, and it sets OVERFLOW and
-``IRQ_REC_OVERFLOW``. A write to REC_POP when the FIFO is empty only clears
-OVERFLOW. ``IRQ_SEED_ZERO`` is set by every write of a zero seed to SEED_A
-or SEED_B.
+``IRQ_REC_OVERFLOW``. A pop acts on the FIFO as it stands before the
+records of its own cycle. A write to REC_POP when the FIFO is empty
+therefore only clears OVERFLOW, and a record that arrives in the pop's cycle
+stays in the FIFO. ``IRQ_SEED_ZERO`` is set by every write of a zero seed to
+SEED_A or SEED_B.
 
 Timing commit
 ~~~~~~~~~~~~~
@@ -2696,6 +2821,37 @@ issues during the commit other than those already chosen, a bank set whose
 RAA count has reached RAAMMT takes no ACT until its RFM, and a bank with a
 pending DRFM takes no ACT until its DRFM. Urgent refreshes still issue, so
 the postponement bound of `Refresh`_ holds through the commit.
+
+The swap comes after three settle cycles in a row. A settle cycle is a
+cycle in which COMMIT reads 1, every bank is closed, every timing counter
+has expired, both PHY slots are empty and no finalist is presented in it or
+in the cycle before. The swap cycle is the cycle after the third. The active
+set changes at its end, so the A_* registers show the new set from the next
+cycle, in which COMMIT reads 0, and every command after the swap is placed
+under it. No finalist is presented in the third settle cycle or in the swap
+cycle, and the issue stage takes none in the two cycles after the swap, so
+both PHY slots are empty from the first settle cycle to the third cycle
+after the swap, seven cycles in all.
+
+A refresh that turns urgent during the commit is taken as follows, with
+``u`` the first cycle in which it is urgent. The same holds for an RFM that
+the rank shows ahead of it, because that RFM turns urgent with it.
+
+- If ``u`` is the first or second settle cycle, the refresh is presented
+  in cycle ``u + 1``, which ends the settle, and it issues under the old set.
+  The commit then waits until its tRFC or tRFCsb has expired and for three
+  new settle cycles.
+- If ``u`` is the third settle cycle or the swap cycle, the refresh is held,
+  the swap goes ahead, and the refresh issues under the new set after the
+  seven empty cycles.
+
+For example, with settle cycles 100 to 102 the swap is in cycle 103, COMMIT
+reads 0 and the new set is in force from cycle 104, and nothing is at the
+PHY from cycle 100 to cycle 106. A refresh that is urgent from cycle 102
+issues under the new set in cycle 107 or later. Had it been urgent from
+cycle 101 instead, it would have been presented in cycle 102, which would
+then not have been a settle cycle, and it would have issued under the old
+set, with the swap at least tRFC later.
 
 COMMIT reads 0 at most T_commit cycles after the APB write of COMMIT. For a
 commit written while a rank owes more than ``POSTPONE`` + 1 refreshes, during
