@@ -639,18 +639,30 @@ falls due and refreshes are paid oldest first, so the bound is the same as
 this rule in intervals: every refresh is paid at the latest in the cycle in
 which the refresh ``POSTPONE`` + 1 places after it falls due. At a constant
 tREFI that is a multiple of 4 nCK, a refresh that falls due in cycle ``t``
-is paid by cycle ``t + (POSTPONE + 1) x tREFI / 4``, and two payments of a
-rank are at most ``(POSTPONE + 1) x tREFI / 4 + 1`` cycles apart (the
-extra cycle is a refresh that falls due in the cycle after a payment). A
-refresh can therefore wait ``POSTPONE`` + 1 intervals, counting the one in
-which it falls due. At POSTPONE 0 and the default tREFI, a refresh that
-falls due in cycle 0 is owed from cycle 1 and is paid by cycle 2,340, in
-which the next one falls due, and the count never passes one. The limit
-asks that ``POSTPONE`` intervals of T_REFI (one interval at ``POSTPONE`` 0)
-be longer than the time in which every blocked bank of the rank closes plus
-one refresh. After a write that lowers POSTPONE, the refreshes owed at or
-above the new limit are urgent, as after a reset, and the bound holds again
-once they are paid.
+is paid by cycle ``t + (POSTPONE + 1) x tREFI / 4``. A refresh can
+therefore wait ``POSTPONE`` + 1 intervals, counting the one in which it
+falls due. At POSTPONE 0 and the default tREFI, a refresh that falls due in
+cycle 0 is owed from cycle 1 and is paid by cycle 2,340, in which the next
+one falls due, and the count never passes one. Two payments of a rank are
+less than ``(POSTPONE + 2) x tREFI / 4`` cycles apart, because the earlier
+one can come just after its refresh falls due and the next refresh due may
+be paid ``POSTPONE`` + 1 intervals after it falls due. For example, at
+POSTPONE 4 a refresh that falls due in cycle 0 and is paid in cycle 3 can be
+followed by a payment in cycle 14,040.
+
+The refresh is urgent in every cycle in which the count is at least
+``POSTPONE`` + 1, so from the cycle after the refresh that brings the count
+there falls due. The limit asks that ``POSTPONE`` intervals of T_REFI (one
+interval at ``POSTPONE`` 0) be longer than the time in which every blocked
+bank of the rank closes plus one refresh. Those intervals run from the
+refresh due that closes the whole rank to ACTs, not from urgency, so the
+banks close while the refresh is still pending. That refresh is the first
+one owed in all-bank mode, and in same-bank mode the second, or the first at
+POSTPONE 0 (see below). A write
+that lowers POSTPONE can leave the count above the new bound. The refresh is
+then urgent until the count is down to the new ``POSTPONE``, and the bound
+holds again once the count is at most ``POSTPONE`` + 1. The write itself is
+checked as `Programming limits`_ describes.
 
 Clearing ``CTRL.REF_ENABLE`` drops every refresh owed and stops the
 refresh timer. From the cycle after the CTRL write's access phase, in which
@@ -662,15 +674,17 @@ access phase, and it pays nothing. The write that sets REF_ENABLE again
 restarts the timer, and the first refresh then falls due
 ``ceil(tREFI / 4)`` cycles after the last cycle of its access phase. The
 dropped refreshes are not made up, and nothing counts or reports them.
-Before the clear a rank can go ``(POSTPONE + 1) x tREFI / 4`` cycles
+Before the clear a rank can go almost ``(POSTPONE + 2) x tREFI / 4`` cycles
 without a payment, and after the set the first refresh is paid within
 ``POSTPONE`` + 1 intervals of falling due. At a tREFI that is a multiple of
 4 nCK, a clear and set can therefore leave the DRAM without a refresh for
-``(2 x POSTPONE + 3) x tREFI / 4`` cycles plus the cycles in which
-REF_ENABLE reads 0. At the reset POSTPONE of 4 and the default tREFI that is
-25,740 cycles (102,960 nCK, 11 intervals), more than twice the bound in
-operation and more than the devices allow. Software that clears REF_ENABLE
-while the DRAM holds data must make up the refreshes itself.
+less than ``(2 x POSTPONE + 4) x tREFI / 4`` cycles plus the cycles in
+which REF_ENABLE reads 0. At the reset POSTPONE of 4 and the default tREFI
+that is 28,080 cycles (112,320 nCK, 12 intervals), twice the gap in
+operation, and more than the devices allow. Software cannot issue a
+refresh itself, and a read of STATUS.OWED_R0 or OWED_R1 before the clear
+can miss a refresh that falls due between the read and the write. A clear
+of REF_ENABLE while the DRAM holds data is therefore unsafe.
 
 A rank takes a new value of REF_SAME_BANK in the cycle after the first
 cycle in which the register holds it, the rank shows no refresh request and
@@ -733,53 +747,67 @@ clears SCHED_ENABLE holds back ACT, RD and WR for requests, and a COMMIT
 write that starts a commit holds back the commands that `Timing commit`_
 names, both counted from the last cycle of the write's access phase. For
 example, after a CTRL write whose access phase ends in cycle 10, an RD can
-still issue in cycle 12 but not in cycle 13. A bank stops offering the PRE
-of a request one stage earlier, so such a PRE chosen before the write
-issues by cycle 14 or waits until SCHED_ENABLE is set again.
+still issue in cycle 12 but not in cycle 13. The PRE of a request is the one
+exception. It is not held back at the rank step, but its bank stops
+offering it from the cycle after the access phase, three stages before the
+issue stage. A PRE offered by then can still reach the PHY up to four
+cycles after the stop (cycle 14 in the example) if the timing rules allow
+it, and otherwise waits until SCHED_ENABLE is set again.
 
 Maintenance holds back ACTs to the banks it covers through their act_block
 (see `Hammer management`_). The table gives each block with its cause in
-cycle ``c`` and the last cycle in which an ACT to a blocked bank can still
-reach the PHY. Such an ACT was chosen before the block. After that cycle no
-ACT reaches a blocked bank until the block ends.
+cycle ``c``, the banks it covers and the last cycle in which an ACT to a
+covered bank can still reach the PHY. Such an ACT was chosen before the
+block. After that cycle no ACT reaches a covered bank while the block
+lasts, and a block that ends with a command on the PHY lets ACTs through
+again from the cycle after that command.
 
 .. list-table::
    :header-rows: 1
 
    * - block
      - cause in cycle ``c``
-     - banks blocked
+     - banks covered, and until when
      - last ACT let through
    * - refresh falling due
      - a refresh of the rank falls due (see `Refresh`_)
-     - the rank in all-bank mode, and in same-bank mode the next bank set,
-       or the whole rank from two owed refreshes on and at POSTPONE 0
+     - in all-bank mode the whole rank, until the REFab that brings the
+       count to 0. In same-bank mode the whole rank while the rank owes two
+       or more or POSTPONE is 0, and otherwise the next bank set, until its
+       REFsb
      - ``c + 2``
    * - mode take
      - the rank takes a new value of REF_SAME_BANK
-     - those that the new mode's refresh block covers
+     - those that the new mode's refresh block covers, as in the row above
      - ``c + 1``
    * - next bank set
-     - a REFsb of set ``s`` (0 to 2) on the PHY, in same-bank mode while one
-       refresh is owed
-     - set ``s + 1``
+     - a REFsb of set ``s`` (0 to 2) on the PHY, in same-bank mode while the
+       rank owes one refresh
+     - set ``s + 1``, until its REFsb
      - ``c + 2``
    * - RAAMMT
      - an ACT on the PHY that brings its bank's RAA count to RAAMMT or above,
        while RFM_ENABLE is set
-     - that bank, until a REFab, REFsb or RFM brings its count below RAAMMT
-     - ``c``, exactly: the bank takes no ACT while its count is at or above
-       RAAMMT
+     - that bank, while RFM_ENABLE is set and until a REFab, REFsb or RFM
+       brings its count below RAAMMT
+     - ``c``, exactly: the ACT that causes the block is the bank's last
    * - DRFM pending
      - an ACT on the PHY that posts a DRFM
-     - that bank, until its DRFM is on the PHY
+     - that bank, until its DRFM
      - ``c``, exactly: the bank takes no ACT between the posting ACT and its
        DRFM
 
 The last two are exact because the ACT that causes them opens its bank, so
 an ACT to the bank that was chosen before the block is rejected, and the
 bank then takes no ACT while its table update is in flight (see `Hammer
-management`_).
+management`_). The RAAMMT block is also set by register writes, which act
+as stops. A CTRL write that sets RFM_ENABLE while a count is at or above
+RAAMMT blocks the bank from the cycle after its access phase, so an ACT can
+still reach the PHY two cycles after the write. A RAA_CFG write that lowers
+RAAMMT to a count or below blocks the bank one cycle later, so an ACT can
+still reach the PHY three cycles after the write. A posted DRFM issues
+whatever DRFM_ENABLE holds later, and only a reset drops it, which ends the
+block with the reset.
 
 Reads are preferred (read mode) until a write drain starts, which happens
 when the write queue holds ``SCHED_WM.WQ_HIGH`` lines or its oldest line has
@@ -2382,8 +2410,9 @@ Registers
 ---------
 
 Registers are 32 bits wide at word offsets in a 4 KB APB window. Reads take
-no wait state, and neither do writes except those whose wait states the
-table below gives. Those writes hold PREADY low for exactly that many
+no wait state and return the register's value in the cycle of their access
+phase. Writes take none either, except those whose wait states the table
+below gives. Those writes hold PREADY low for exactly that many
 cycles of their access phase while the programming limits are checked. The
 address is decoded in the setup phase, so ``paddr``, ``pwdata`` and
 ``pstrb`` must hold their values through the access phase, as APB4 requires.
@@ -2723,15 +2752,17 @@ A write that meets an event in one cycle ends as the table gives, with
        the event wins and is counted. CNT_REFAB, CNT_REFSB, CNT_RFM,
        CNT_DRFM, CNT_FRT_SAT, CNT_DRAIN, CNT_BLACKLIST, CNT_EVENT_DROP,
        CNT_POST_RESET, CNT_BUBBLE and STATUS.FRT_SATURATED read 0 from cycle
-       ``W + 2``, so the clear wins and the event is not counted.
+       ``W + 2``, so the clear wins and the event is not counted, although
+       its interrupt status bit, where it has one, is still set.
        DROP_COUNT steps in the cycle after a drop and keeps every drop from
        cycle ``W`` on
    * - REC_POP
      - the oldest record leaves in cycle ``W + 1``, and the next one is
        shown from cycle ``W + 2``
-     - a record arrives in cycle ``W + 1`` while the FIFO holds 16
-     - the record finds the FIFO full and is dropped, although the pop frees
-       an entry. The drop wins over the pop's clear of OVERFLOW, so OVERFLOW
+     - a record arrives in cycle ``W + 1`` (its event is in that cycle)
+       while the FIFO holds 16
+     - the record sees the occupancy before the pop, finds the FIFO full and
+       is dropped, although the pop frees an entry. The drop wins over the pop's clear of OVERFLOW, so OVERFLOW
        reads 1 from cycle ``W + 2``, DROP_COUNT counts the drop and
        ``IRQ_REC_OVERFLOW`` is set. The FIFO then holds 15 records
 
@@ -2792,10 +2823,12 @@ its strobes have become full.
 Several records can arrive in one cycle, and every one is kept while the
 FIFO has room, in the order of the table above. A record that finds the FIFO
 full is dropped and counted in DROP_COUNT, and it sets OVERFLOW and
-``IRQ_REC_OVERFLOW``. A pop acts on the FIFO as it stands before the
-records of its own cycle. A write to REC_POP when the FIFO is empty
-therefore only clears OVERFLOW, and a record that arrives in the pop's cycle
-stays in the FIFO. ``IRQ_SEED_ZERO`` is set by every write of a zero seed to
+``IRQ_REC_OVERFLOW``. A record arrives in the cycle of its event and is in
+the FIFO from the next cycle. The records that arrive in a cycle see the
+FIFO's occupancy before that cycle's pop, and the pop removes only a record
+that was in the FIFO before that cycle. A write to REC_POP when the FIFO is
+empty therefore only clears OVERFLOW, and a record that arrives in the
+pop's cycle stays in the FIFO. ``IRQ_SEED_ZERO`` is set by every write of a zero seed to
 SEED_A or SEED_B.
 
 Timing commit
@@ -2833,17 +2866,20 @@ cycle, and the issue stage takes none in the two cycles after the swap, so
 both PHY slots are empty from the first settle cycle to the third cycle
 after the swap, seven cycles in all.
 
-A refresh that turns urgent during the commit is taken as follows, with
-``u`` the first cycle in which it is urgent. The same holds for an RFM that
-the rank shows ahead of it, because that RFM turns urgent with it.
-
-- If ``u`` is the first or second settle cycle, the refresh is presented
-  in cycle ``u + 1``, which ends the settle, and it issues under the old set.
-  The commit then waits until its tRFC or tRFCsb has expired and for three
-  new settle cycles.
-- If ``u`` is the third settle cycle or the swap cycle, the refresh is held,
-  the swap goes ahead, and the refresh issues under the new set after the
-  seven empty cycles.
+An urgent refresh during a commit, or an RFM that the rank shows ahead of
+it and that turns urgent with it, is presented as in normal operation once
+the banks it covers are closed, in every cycle of the commit except the
+third settle cycle and the swap cycle, in which nothing is presented. A
+command presented before the third settle cycle issues under the old set,
+and it ends the settle, so the swap then waits until its tRFC, tRFCsb or
+tRFM has expired and for three new settle cycles. The same holds for each
+REFsb of a same-bank refresh and for a second rank whose refresh turns
+urgent while the first one's command is presented. A refresh that is urgent
+in the third settle cycle or the swap cycle is presented from the cycle
+after the swap, as in normal operation, and it issues under the new set
+after the seven empty cycles. The postponement bound of `Refresh`_ covers
+it as any other refresh, because the programming limits were checked
+against the new set at the COMMIT write.
 
 For example, with settle cycles 100 to 102 the swap is in cycle 103, COMMIT
 reads 0 and the new set is in force from cycle 104, and nothing is at the
