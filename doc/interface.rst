@@ -658,11 +658,11 @@ bank of the rank closes plus one refresh. Those intervals run from the
 refresh due that closes the whole rank to ACTs, not from urgency, so the
 banks close while the refresh is still pending. That refresh is the first
 one owed in all-bank mode, and in same-bank mode the second, or the first at
-POSTPONE 0 (see below). A write
-that lowers POSTPONE can leave the count above the new bound. The refresh is
-then urgent until the count is down to the new ``POSTPONE``, and the bound
-holds again once the count is at most ``POSTPONE`` + 1. The write itself is
-checked as `Programming limits`_ describes.
+POSTPONE 0 (see below). A write that lowers POSTPONE can leave the count
+above the new bound. The refresh is then urgent until the count is down to
+the new ``POSTPONE``, and the bound holds again once the count is at most
+``POSTPONE`` + 1. The write itself is checked as `Programming limits`_
+describes.
 
 Clearing ``CTRL.REF_ENABLE`` drops every refresh owed and stops the
 refresh timer. From the cycle after the CTRL write's access phase, in which
