@@ -2866,12 +2866,13 @@ cycle, and the issue stage takes none in the two cycles after the swap, so
 both PHY slots are empty from the first settle cycle to the third cycle
 after the swap, seven cycles in all.
 
-An urgent refresh during a commit, or an RFM that the rank shows ahead of
-it and that turns urgent with it, is presented as in normal operation once
-the banks it covers are closed, in every cycle of the commit except the
-third settle cycle and the swap cycle, in which nothing is presented. A
-command presented before the third settle cycle issues under the old set,
-and it ends the settle, so the swap then waits until its tRFC, tRFCsb or
+During a commit an urgent refresh, or an RFM that the rank shows ahead of
+it and that turns urgent with it, is presented as in normal operation. One
+that is urgent in cycle ``u`` with its banks closed is presented in cycle
+``u + 1``, unless ``u`` is the third settle cycle or the swap cycle, so
+nothing is presented in the swap cycle or in the cycle after it. A command
+presented before the third settle cycle issues under the old set, and that
+cycle is then no settle cycle, so the swap waits until its tRFC, tRFCsb or
 tRFM has expired and for three new settle cycles. The same holds for each
 REFsb of a same-bank refresh and for a second rank whose refresh turns
 urgent while the first one's command is presented. A refresh that is urgent
