@@ -170,6 +170,7 @@ localparam int unsigned CLOSE_R104_REFI = 700;
 localparam int unsigned CLOSE_R104_POSTPONE = 1;
 localparam int unsigned CLOSE_INTERVALS = 30;
 localparam int unsigned CLOSE_HOT_LINES = 16;
+localparam int unsigned CLOSE_BURST_LINES = 16;
 localparam int unsigned BUBBLE_POSTPONE = 2;
 localparam int unsigned BUBBLE_HITS = 8;
 localparam int unsigned BUBBLE_FWD_WAIT = 1;
@@ -180,6 +181,17 @@ bit              close_monitor = 0;
 longint          close_owed [RANKS];
 longint unsigned close_due  [RANKS][$];
 longint unsigned close_longest [RANKS];
+
+// Column commands per rank while the close traffic runs
+int unsigned     close_columns [RANKS];
+longint unsigned close_cycles;
+
+always @(negedge clk)
+  if (close_monitor && !bound_stop && rst_n === 1'b1) begin
+    close_cycles++;
+    if (phy_cmd1_valid === 1'b1 && cmd_e'(phy_cmd1_cmd) inside {CMD_RD, CMD_WR})
+      close_columns[phy_cmd1_rank]++;
+  end
 
 always @(negedge clk) begin
   if (close_monitor && rst_n === 1'b1)
@@ -206,7 +218,9 @@ function automatic void close_monitor_start();
     close_due[r].delete();
     for (longint i = 0; i < close_owed[r]; i++) close_due[r].push_back(cycle);
     close_longest[r] = 0;
+    close_columns[r] = 0;
   end
+  close_cycles = 0;
   close_monitor = 1;
 endfunction
 
@@ -236,9 +250,9 @@ task automatic close_other_rank(int unsigned rank);
   int unsigned n = 0;
   while (!bound_stop) begin
     line_t line;
-    do line = line_t'(rand32()) & ~line_t'(15); while (line_to_loc(line).rank != rank);
+    do line = line_t'(rand32()) & ~line_t'(CLOSE_BURST_LINES - 1); while (line_to_loc(line).rank != rank);
     while (!bound_stop && (model.outstanding_reads_of(6) >= 48 || u_axi.ar_backlog() > 6)) @(posedge clk);
-    if (!bound_stop) u_axi.read(8'(8'h40 + (n % 4) * 8 + 6), line_addr(line), 8'd15);
+    if (!bound_stop) u_axi.read(8'(8'h40 + (n % 4) * 8 + 6), line_addr(line), 8'(CLOSE_BURST_LINES - 1));
     n++;
   end
 endtask
@@ -284,11 +298,12 @@ task automatic close_run(string name, int unsigned traffic_rank, bit forwards,
 endtask
 
 function automatic string close_result(int unsigned refi);
-  return $sformatf("most owed %0d and %0d (model), STATUS.OWED at most %0d and %0d in %0d reads, longest tick to refresh %0d and %0d nCK, %0d ticks of %0d nCK, %0d and %0d ACT, %0d and %0d REFab",
+  return $sformatf("most owed %0d and %0d (model), STATUS.OWED at most %0d and %0d in %0d reads, longest tick to refresh %0d and %0d nCK, %0d ticks of %0d nCK, %0d and %0d ACT, %0d and %0d REFab, %0d and %0d column commands in %0d cycles",
                    bound_most[0], bound_most[1], bound_status_most[0], bound_status_most[1],
                    bound_status_reads, close_longest[0] * NCK_PER_CYCLE,
                    close_longest[1] * NCK_PER_CYCLE, bound_ticks, refi, bound_acts[0],
-                   bound_acts[1], bound_refab[0], bound_refab[1]);
+                   bound_acts[1], bound_refab[0], bound_refab[1], close_columns[0],
+                   close_columns[1], close_cycles);
 endfunction
 
 // Design review R104. The set of the review row lies outside the postponement limit. We run
@@ -329,9 +344,19 @@ task automatic test_refresh_bound_close(bit keep_hits, string name);
            name, rank, limit_text(timing, ref_postpone, maint_hit, 0),
            limit_t_close(timing, maint_hit) + limit_t_ref(timing, 0), close_result(timing.refi));
   bound_check_most(name);
+
+  // A burst needs one ACT for 16 column commands, and the column slot carries one command a
+  // cycle, so at tREFI 700 nCK (175 cycles) the burst rank cannot take 20 ACTs an interval.
+  // Its streaming requester can also be blacklisted and miss the slot for a whole interval.
+  // Without keep_hits the burst rank must instead take at least one burst of column commands
+  // for every two tick intervals. The hit rank reopens its rows after every
+  // refresh in both variants.
   for (int unsigned r = 0; r < RANKS; r++)
-    if (bound_acts[r] < 20 * CLOSE_INTERVALS)
+    if ((keep_hits || r == rank) && bound_acts[r] < 20 * CLOSE_INTERVALS)
       fail($sformatf("%s: only %0d ACT to rank %0d, so the traffic missed its purpose", name, bound_acts[r], r));
+  if (!keep_hits && close_columns[RANKS-1-rank] < CLOSE_BURST_LINES * CLOSE_INTERVALS / 2)
+    fail($sformatf("%s: only %0d column commands to burst rank %0d in %0d cycles, so the traffic missed its purpose",
+                   name, close_columns[RANKS-1-rank], RANKS - 1 - rank, close_cycles));
   wait_host_idle();
   check_backdoor();
 
