@@ -29,6 +29,7 @@ module oxl_refresh_tb;
   // the powers below x^32 of octal 40020000007 and 40460216667
   localparam logic [31:0] TAPS_A = 32'h0040_0007;
   localparam logic [31:0] TAPS_B = 32'h04C1_1DB7;
+  localparam int unsigned LFSR_STEPS_PER_CYCLE = 16;
 
   // Request classes, highest priority first
   typedef enum int unsigned {
@@ -411,6 +412,12 @@ module oxl_refresh_tb;
     // Sampler
     function automatic logic [31:0] lfsr_step(logic [31:0] state, logic [31:0] taps);
       return {^(state & taps), state[31:1]};
+    endfunction
+
+    // Each LFSR leaps 16 steps a cycle
+    function automatic logic [31:0] lfsr_cycle(logic [31:0] state, logic [31:0] taps);
+      for (int unsigned i = 0; i < LFSR_STEPS_PER_CYCLE; i++) state = lfsr_step(state, taps);
+      return state;
     endfunction
 
     // Table update for one ACT, and the posts it makes
@@ -995,8 +1002,8 @@ module oxl_refresh_tb;
         longint at = reset_end + k;
         a.push_back(state_a);
         b.push_back(state_b);
-        state_a = lfsr_step(state_a, TAPS_A);
-        state_b = lfsr_step(state_b, TAPS_B);
+        state_a = lfsr_cycle(state_a, TAPS_A);
+        state_b = lfsr_cycle(state_b, TAPS_B);
         foreach (seed_load_cycle[0][i]) if (seed_load_cycle[0][i] == at) state_a = seed_load_value[0][i];
         foreach (seed_load_cycle[1][i]) if (seed_load_cycle[1][i] == at) state_b = seed_load_value[1][i];
       end
@@ -1820,12 +1827,31 @@ module oxl_refresh_tb;
       bench.fail($sformatf("sampled ACTs differ from the LFSRs: %0d and %0d mismatches", wrong_before,
                      wrong_after));
 
+    // The LFSRs hold their reset values in the first cycle after reset, the bench's reset_end
+    if (offset_before != 0)
+      bench.fail($sformatf("the draws after reset match the LFSRs at an offset of %0d cycles, not 0",
+                     offset_before));
+
     // A non-zero seed clears the bit
     cfg.seed_a = 32'h1357_9BDF;
     pulse.seed_a_load = 1'b1;
     step();
     run(3);
     if (cfg_bus.refresh_st.seed_a_zero) bench.fail("SEED_A_ZERO stays set after a non-zero seed");
+
+    // A reset clears the zero-seed bits
+    cfg.seed_b = '0;
+    pulse.seed_b_load = 1'b1;
+    step();
+    run(3);
+    if (!cfg_bus.refresh_st.seed_b_zero || cfg_bus.refresh_st.seed_a_zero)
+      bench.fail($sformatf("zero SEED_B: SEED_A_ZERO %0d, SEED_B_ZERO %0d",
+                     cfg_bus.refresh_st.seed_a_zero, cfg_bus.refresh_st.seed_b_zero));
+    reset_unit(1'b0);
+    run(3);
+    if (cfg_bus.refresh_st.seed_a_zero || cfg_bus.refresh_st.seed_b_zero)
+      bench.fail($sformatf("after a reset: SEED_A_ZERO %0d, SEED_B_ZERO %0d",
+                     cfg_bus.refresh_st.seed_a_zero, cfg_bus.refresh_st.seed_b_zero));
   endtask
 
   // A new WINDOW_LOG2 takes effect in the DUT in the cycle it is driven, so the reference
