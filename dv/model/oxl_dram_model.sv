@@ -72,6 +72,15 @@ module oxl_dram_model
   localparam int unsigned SWAPS_KEPT = 8;
   localparam int unsigned DEV_WORD_W = BEATS * SYM_W;
   localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
+  localparam logic [11:0] REG_CTRL_OFFSET = 12'h004;
+  localparam logic [11:0] REG_REF_CFG_OFFSET = 12'h030;
+  localparam int unsigned POSTPONE_RESET = 4;
+  localparam longint REF_CHOSEN_CYCLES = 3;
+  localparam logic [11:0] REG_RAA_CFG_OFFSET = 12'h034;
+  localparam int unsigned RAA_MAX = 1023;
+  localparam int unsigned RAAIMT_RESET = 64;
+  localparam int unsigned RAAMMT_RESET = 192;
+  localparam longint RAA_WRITE_SETTLE = 4;
 
   typedef logic [LINE_ADDR_W-1:0] line_key_t;
   typedef logic [DEV_WORD_W-1:0] dev_word_t;
@@ -132,6 +141,13 @@ module oxl_dram_model
   } swap_t;
 
   typedef struct packed {int unsigned count;} victim_t;
+
+  typedef struct packed {
+    longint      cycle;
+    logic [11:0] offset;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } reg_event_t;
 
   typedef struct packed {
     longint    due;
@@ -252,6 +268,44 @@ module oxl_dram_model
     longint reset_owed[RANKS];
     int unsigned refresh_extra[RANKS];
 
+    // Refresh as the controller counts it. The bench reports every APB write that the register
+    // block takes, with the last cycle of its access phase, and its effect starts in the cycle
+    // after. exact_known falls when a due cycle may lie in the window of a tREFI swap, because the
+    // interval that starts at it may then take either tREFI, and it rises again at the next
+    // restart of the timer.
+    bit reg_ref_enable = 1'b1;
+    bit reg_same_bank = 1'b0;
+    int unsigned reg_postpone = 4;
+    longint ref_clear_cycle = -16;
+    reg_event_t reg_events[$];
+    bit reset_with_init = 1'b0;
+    bit exact_on = 1'b0;
+    bit exact_known = 1'b0;
+    longint exact_next_nck = 0;
+    longint exact_refi = longint'(TIMING_DEFAULT.refi);
+    longint exact_refi_next = 0;
+    longint exact_last_due = -1;
+    longint exact_ticks = 0;
+    longint exact_base[RANKS];
+    int unsigned exact_paid[RANKS][BANK_SETS];
+    longint exact_run_start[RANKS];
+    bit exact_armed[RANKS];
+    bit exact_same_bank[RANKS];
+    bit blocked[RANKS][BANK_SETS];
+    longint blocked_since[RANKS][BANK_SETS];
+
+    // RAA counters as the controller keeps them. A refresh or RFM within two cycles of a write
+    // that changes RAAIMT may take either value, so the rank's counts are then unknown until the
+    // next reset. ACTs within RAA_WRITE_SETTLE cycles of a write of RAA_CFG or RFM_ENABLE are
+    // not judged, because the block follows the new value one cycle late.
+    int unsigned raa[RANKS][BANKS_PER_RANK];
+    bit raa_known[RANKS];
+    bit reg_rfm_enable = 1'b1;
+    int unsigned reg_raaimt = RAAIMT_RESET;
+    int unsigned reg_raammt = RAAMMT_RESET;
+    longint raa_write_cycle = -16;
+    longint raaimt_write_cycle = -16;
+
     // Hammer oracle state
     victim_t victim[RANKS*BANKS_PER_RANK][int unsigned];
     int unsigned bank_refreshes[RANKS*BANKS_PER_RANK];
@@ -357,6 +411,8 @@ module oxl_dram_model
       timing_changing = 1'b0;
       tim = tim_active;
       retime_refresh(prior_refi, longint'(tim_active.refi));
+      exact_swap((swap_after >= 0) ? swap_after + 1 : (cycle == change_begin_cycle) ? 0 :
+                 change_begin_cycle, cycle, longint'(tim_active.refi));
     endfunction
 
     // The set that judges a pair of commands is the one in force at the first of them. A first
@@ -608,6 +664,10 @@ module oxl_dram_model
       end
       window_ticks = 0;
       recovery_end = 0;
+      for (int r = 0; r < RANKS; r++) begin
+        raa_known[r] = 1'b1;
+        for (int b = 0; b < BANKS_PER_RANK; b++) raa[r][b] = 0;
+      end
       last_rd_any = empty;
       last_bus = empty;
       rd_queue.delete();
@@ -745,6 +805,8 @@ module oxl_dram_model
       faw_ring[r][faw_ptr[r]] = c;
       faw_ptr[r] = (faw_ptr[r] + 1) % FAW_DEPTH;
       hammer_act(r, b, 32'(c.row));
+      exact_act(c);
+      raa_act(c);
     endfunction
 
     function void do_column(rec_t c);
@@ -881,6 +943,9 @@ module oxl_dram_model
         end
       end
 
+      if (c.cmd == CMD_REFAB || c.cmd == CMD_REFSB) exact_refresh(c);
+      if (c.cmd != CMD_DRFM) raa_refresh(c);
+
       case (c.cmd)
         CMD_REFAB: begin
           need_gap("tRFCsb", c, last_refsb_any[r], int'(rules_of(last_refsb_any[r]).rfcsb));
@@ -907,6 +972,7 @@ module oxl_dram_model
           for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
             hammer_periodic(r, g * BANKS_PER_GROUP + s, 1'b1);
           end
+          if (reg_same_bank) exact_same_bank[r] = 1'b1;
         end
         CMD_RFM: begin
           need_gap("tRFCsb", c, last_refsb[r][s], int'(rules_of(last_refsb[r][s]).rfcsb));
@@ -921,6 +987,7 @@ module oxl_dram_model
           victim_clear(r * BANKS_PER_RANK + 32'(c.bank), longint'(c.row) + 1);
         end
       endcase
+      if (c.cmd == CMD_REFAB || c.cmd == CMD_REFSB) exact_blocks(r, c.cycle);
     endfunction
 
     function void do_command(rec_t c);
@@ -1081,6 +1148,7 @@ module oxl_dram_model
       for (int r = 0; r < RANKS; r++) reset_owed[r] = ref_started ? owed_refreshes(r) : 0;
       window_ticks = 0;
       recovery_end = -1;
+      exact_reset_began();
     endfunction
 
     function void reset_ended();
@@ -1089,6 +1157,7 @@ module oxl_dram_model
       in_grace = ref_started;
       recovery_end = cycle * NCK_PER_CYCLE + RECOVERY_NCK;
       grace_end = recovery_end + longint'(tim.rfc) + RECOVERY_MARGIN_NCK;
+      exact_reset_ended();
     endfunction
 
     function void grace_ended();
@@ -1097,6 +1166,251 @@ module oxl_dram_model
         longint beyond;
         beyond = reset_owed[r] - longint'(RESET_OWED_START);
         refresh_extra[r] = window_ticks + ((beyond > 0) ? int'(beyond) : 0);
+      end
+    endfunction
+
+    // Exact refresh checks
+
+    function void register_written(longint at, logic [11:0] offset, logic [31:0] data,
+                                   logic [3:0] strb);
+      reg_event_t e;
+      e.cycle = at;
+      e.offset = offset;
+      e.data = data;
+      e.strb = strb;
+      reg_events.push_back(e);
+    endfunction
+
+    function longint exact_owed(int unsigned r);
+      int unsigned paid;
+      paid = exact_paid[r][0];
+      for (int s = 1; s < BANK_SETS; s++) if (exact_paid[r][s] < paid) paid = exact_paid[r][s];
+      return exact_base[r] + exact_ticks - longint'(paid);
+    endfunction
+
+    // A restart of the timer, with the first due cycle and the owed count it starts from
+    function void exact_restart(longint first_due_cycle, longint owed_start);
+      exact_on = reg_ref_enable;
+      exact_known = 1'b1;
+      exact_refi_next = 0;
+      exact_next_nck = first_due_cycle * NCK_PER_CYCLE;
+      exact_ticks = 0;
+      for (int r = 0; r < RANKS; r++) begin
+        exact_base[r] = owed_start;
+        exact_run_start[r] = cycle;
+        exact_armed[r] = (owed_start <= longint'(reg_postpone));
+        for (int s = 0; s < BANK_SETS; s++) exact_paid[r][s] = 0;
+      end
+      exact_all_blocks(cycle);
+    endfunction
+
+    function void exact_stop();
+      exact_on = 1'b0;
+      exact_ticks = 0;
+      for (int r = 0; r < RANKS; r++) begin
+        exact_base[r] = 0;
+        exact_same_bank[r] = 1'b0;
+        for (int s = 0; s < BANK_SETS; s++) exact_paid[r][s] = 0;
+      end
+      exact_all_blocks(cycle);
+    endfunction
+
+    // Reset values of the registers the checks read
+    function void exact_reset_began();
+      reg_ref_enable = 1'b1;
+      reg_same_bank = 1'b0;
+      reg_postpone = POSTPONE_RESET;
+      reg_events.delete();
+      reset_with_init = init_done;
+      exact_refi = longint'(TIMING_DEFAULT.refi);
+      exact_stop();
+      reg_rfm_enable = 1'b1;
+      reg_raaimt = RAAIMT_RESET;
+      reg_raammt = RAAMMT_RESET;
+      for (int r = 0; r < RANKS; r++) begin
+        raa_known[r] = 1'b1;
+        for (int b = 0; b < BANKS_PER_RANK; b++) raa[r][b] = init_done ? RAA_MAX : 0;
+      end
+    endfunction
+
+    function void exact_reset_ended();
+      if (reset_with_init && init_done)
+        exact_restart(cycle + (exact_refi + longint'(NCK_PER_CYCLE) - 1) / longint'(NCK_PER_CYCLE),
+                      longint'(RESET_OWED_START));
+    endfunction
+
+    function void exact_init_rose();
+      if (!in_reset) exact_restart(cycle + (exact_refi + longint'(NCK_PER_CYCLE) - 1) / longint'(NCK_PER_CYCLE), 0);
+    endfunction
+
+    // Register writes take effect in the cycle after their access phase
+    function void exact_apply_writes();
+      while (reg_events.size() != 0 && reg_events[0].cycle < cycle) begin
+        reg_event_t e;
+        e = reg_events.pop_front();
+        if (e.offset == REG_CTRL_OFFSET && e.strb[0]) begin
+          bit enable;
+          bit same_bank;
+          enable = e.data[0];
+          same_bank = e.data[1];
+          if (reg_ref_enable && !enable) begin
+            ref_clear_cycle = e.cycle;
+            reg_ref_enable = 1'b0;
+            exact_stop();
+          end else if (!reg_ref_enable && enable) begin
+            reg_ref_enable = 1'b1;
+            if (init_done)
+              exact_restart(e.cycle + (exact_refi + longint'(NCK_PER_CYCLE) - 1) / longint'(NCK_PER_CYCLE), 0);
+          end
+          if (reg_same_bank != same_bank)
+            for (int r = 0; r < RANKS; r++) exact_same_bank[r] = 1'b0;
+          reg_same_bank = same_bank;
+          if (reg_rfm_enable != e.data[2]) raa_write_cycle = e.cycle;
+          reg_rfm_enable = e.data[2];
+        end
+        if (e.offset == REG_RAA_CFG_OFFSET && e.data[7:0] != 0) begin
+          logic [31:0] value;
+          value = {reg_raammt[15:0], reg_raaimt[15:0]};
+          if (e.strb[0]) value[7:0] = e.data[7:0];
+          if (e.strb[2]) value[23:16] = e.data[23:16];
+          if (e.strb[3]) value[31:24] = e.data[31:24];
+          if (32'(value[7:0]) != reg_raaimt) raaimt_write_cycle = e.cycle;
+          reg_raaimt = 32'(value[7:0]);
+          reg_raammt = 32'(value[25:16]);
+          raa_write_cycle = e.cycle;
+        end
+        if (e.offset == REG_REF_CFG_OFFSET && e.strb[0]) begin
+          reg_postpone = 32'(e.data[3:0]);
+          for (int r = 0; r < RANKS; r++)
+            if (exact_owed(r) > longint'(reg_postpone)) exact_armed[r] = 1'b0;
+        end
+        exact_all_blocks((e.offset == REG_REF_CFG_OFFSET) ? e.cycle + 1 : e.cycle);
+      end
+    endfunction
+
+    // A due cycle adds one to the owed count from the next cycle. The commands of the due cycle
+    // are counted before it, so the bound is judged here, once in each cycle that can raise it.
+    function void exact_tick();
+      if (!exact_on) return;
+      while (exact_next_nck < (cycle + 1) * NCK_PER_CYCLE) begin
+        for (int r = 0; r < RANKS; r++) if (exact_owed(r) <= 0) exact_run_start[r] = cycle;
+        exact_ticks++;
+        exact_last_due = cycle;
+        for (int r = 0; r < RANKS; r++) begin
+          longint owed;
+          owed = exact_owed(r);
+          if (exact_known && exact_armed[r] && owed > longint'(reg_postpone) + 1) begin
+            flag("refresh bound, owed count", $sformatf(
+                 "rank %0d owes %0d refreshes from cycle %0d, POSTPONE + 1 = %0d",
+                 r, owed, cycle + 1, reg_postpone + 1));
+          end
+        end
+        exact_all_blocks(cycle);
+        if (exact_refi_next != 0) begin
+          exact_refi = exact_refi_next;
+          exact_refi_next = 0;
+        end
+        exact_next_nck += (exact_refi == 0) ? 1 : exact_refi;
+      end
+    endfunction
+
+    // A swap somewhere in cycles lo to hi. The interval running at the swap keeps its length and
+    // the next one takes the new tREFI, unless a due cycle fell in the window.
+    function void exact_swap(longint lo, longint hi, longint after);
+      if (after == exact_refi && exact_refi_next == 0) return;
+      if (exact_on && exact_last_due >= lo && exact_last_due <= hi) begin
+        exact_known = 1'b0;
+        exact_all_blocks(cycle);
+      end
+      if (exact_on) exact_refi_next = after;
+      else exact_refi = after;
+    endfunction
+
+    // A REFab or REFsb pays only while a refresh is owed. One chosen before a clear of
+    // REF_ENABLE can still reach the PHY up to three cycles after the write and pays nothing.
+    function void exact_refresh(rec_t c);
+      int unsigned r;
+      r = 32'(c.rank);
+      if (!reg_ref_enable && c.cycle <= ref_clear_cycle + REF_CHOSEN_CYCLES) return;
+      if (!reg_ref_enable && !in_reset && init_done) begin
+        violation("refresh with REF_ENABLE clear", c, last_refab[r], $sformatf(
+                  ", REF_ENABLE cleared by the write ending in cycle %0d", ref_clear_cycle));
+        return;
+      end
+      if (!exact_on) return;
+      if (exact_known && exact_owed(r) <= 0)
+        violation("refresh with none owed", c, last_refab[r], "");
+      if (c.cmd == CMD_REFAB) begin
+        for (int s = 0; s < BANK_SETS; s++) exact_paid[r][s]++;
+      end else begin
+        exact_paid[r][set_of(c.bank)]++;
+      end
+      if (exact_owed(r) <= longint'(reg_postpone)) exact_armed[r] = 1'b1;
+    endfunction
+
+    // RAAMMT block. The ACT that brings a bank to RAAMMT blocks the next one, so no ACT goes to a
+    // bank whose count is at or above RAAMMT while RFM_ENABLE is set.
+    function void raa_act(rec_t c);
+      int unsigned r;
+      int unsigned b;
+      r = 32'(c.rank);
+      b = 32'(c.bank);
+      if (raa_known[r] && reg_rfm_enable && !in_reset && raa[r][b] >= reg_raammt &&
+          c.cycle > raa_write_cycle + RAA_WRITE_SETTLE) begin
+        violation("ACT at RAAMMT", c, last_act[r][b], $sformatf(
+                  ", RAA count %0d, RAAMMT %0d", raa[r][b], reg_raammt));
+      end
+      if (raa[r][b] < RAA_MAX) raa[r][b]++;
+    endfunction
+
+    function void raa_refresh(rec_t c);
+      int unsigned r;
+      r = 32'(c.rank);
+      if (c.cycle <= raaimt_write_cycle + 2) raa_known[r] = 1'b0;
+      for (int unsigned b = 0; b < BANKS_PER_RANK; b++) begin
+        if (covers(c, b)) raa[r][b] = (raa[r][b] > reg_raaimt) ? raa[r][b] - reg_raaimt : 0;
+      end
+    endfunction
+
+    // Refresh blocks of the ACT block table. A set is blocked from the cycle of the cause, and an
+    // ACT chosen before it can reach the PHY up to two cycles later. With REF_SAME_BANK at 0 the
+    // whole rank is blocked while it owes a refresh, in all-bank mode and in the early close of
+    // a rank still in same-bank mode. With REF_SAME_BANK at 1 a rank counts as in same-bank mode
+    // from its first REFsb after the write, and until then it is not judged.
+    function void exact_blocks(int unsigned r, longint at);
+      bit want[BANK_SETS];
+      longint owed;
+      owed = exact_owed(r);
+      for (int s = 0; s < BANK_SETS; s++) want[s] = 1'b0;
+      if (exact_on && exact_known && !in_reset) begin
+        if (!reg_same_bank) begin
+          if (owed >= 1) for (int s = 0; s < BANK_SETS; s++) want[s] = 1'b1;
+        end else if (exact_same_bank[r]) begin
+          if (owed >= 2 || (owed >= 1 && reg_postpone == 0))
+            for (int s = 0; s < BANK_SETS; s++) want[s] = 1'b1;
+          else if (owed == 1) want[refsb_next[r]] = 1'b1;
+        end
+      end
+      for (int s = 0; s < BANK_SETS; s++) begin
+        if (want[s] && !blocked[r][s]) blocked_since[r][s] = at;
+        blocked[r][s] = want[s];
+      end
+    endfunction
+
+    function void exact_all_blocks(longint at);
+      for (int r = 0; r < RANKS; r++) exact_blocks(r, at);
+    endfunction
+
+    function void exact_act(rec_t c);
+      int unsigned r;
+      int unsigned s;
+      r = 32'(c.rank);
+      s = set_of(c.bank);
+      if (!exact_on || !exact_known || in_reset || !blocked[r][s]) return;
+      if (c.cycle > blocked_since[r][s] + 2) begin
+        violation("ACT with refresh pending", c, last_refab[r], $sformatf(
+                  ", set %0d blocked from cycle %0d (rank owes %0d, REF_SAME_BANK %0d), last ACT let through in cycle %0d",
+                  s, blocked_since[r][s], exact_owed(r), reg_same_bank, blocked_since[r][s] + 2));
       end
     endfunction
 
@@ -1186,8 +1500,8 @@ module oxl_dram_model
       end
 
       // Reset watch. The first edge that samples rst_n low still sees the outputs registered
-      // prior_refi it, so valids there are the controller's last commands and are not flagged. Write
-      // data of WRs issued prior_refi the reset is expected throughout.
+      // before it, so valids there are the controller's last commands and are not flagged. Write
+      // data of WRs issued before the reset is expected throughout.
       if (reset_n !== 1'b1) begin
         if (!in_reset) begin
           in_reset = 1'b1;
@@ -1207,8 +1521,12 @@ module oxl_dram_model
       if (in_grace && cycle * NCK_PER_CYCLE >= grace_end) grace_ended();
 
       if (init_seen && !init_done) ref_started = 1'b0;
-      if (!init_seen && init_done) dram_initialized();
+      if (!init_seen && init_done) begin
+        dram_initialized();
+        exact_init_rose();
+      end
       start_refresh();
+      exact_apply_writes();
 
       begin
         rec_t first;
@@ -1233,6 +1551,7 @@ module oxl_dram_model
         check_write_data();
         snapshot_reads();
         check_refresh();
+        exact_tick();
 
         // Return that falls due in the next cycle
         while (rd_queue.size() != 0 && rd_queue[0].due <= cycle) begin
@@ -1331,6 +1650,11 @@ module oxl_dram_model
 
   function automatic void set_victim_limit(int unsigned n);
     channel.set_victim_limit(n);
+  endfunction
+
+  function automatic void register_written(longint at, logic [11:0] offset, logic [31:0] data,
+                                           logic [3:0] strb);
+    channel.register_written(at, offset, data, strb);
   endfunction
 
   function automatic int unsigned victim_limit();
