@@ -571,6 +571,12 @@ module oxl_tb;
     end
   end
 
+  // Register writes that the DRAM model's refresh checks follow, in the last cycle of the access
+  // phase. A refused write changes nothing.
+  always @(posedge clk)
+    if (rst_n && psel && penable && pready && pwrite && !pslverr)
+      u_dram.register_written(longint'(cycle), paddr, pwdata, pstrb);
+
   // Basic steps
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -777,6 +783,31 @@ module oxl_tb;
   // Shadow set, commit, and wait for COMMIT to read 0
   bit commit_busy_seen;
 
+  // Both PHY slots are empty from the first settle cycle to the third cycle after the swap. The
+  // swap cycle is known only to within the polls of COMMIT, so we ask for seven empty cycles
+  // around some cycle of that window, widened by one cycle at each end.
+  localparam int unsigned COMMIT_QUIET_BEFORE = 3;
+  localparam int unsigned COMMIT_QUIET_AFTER = 3;
+
+  bit              commit_watch = 0;
+  longint unsigned commit_cmd_cycles [$];
+
+  always @(posedge clk)
+    if (rst_n && commit_watch && (phy_cmd0_valid || phy_cmd1_valid))
+      commit_cmd_cycles.push_back(cycle);
+
+  function automatic bit commit_quiet_around(longint unsigned first, longint unsigned last);
+    for (longint unsigned swap = first; swap <= last; swap++) begin
+      bit quiet = 1;
+      foreach (commit_cmd_cycles[i])
+        if (commit_cmd_cycles[i] + COMMIT_QUIET_BEFORE >= swap &&
+            commit_cmd_cycles[i] <= swap + COMMIT_QUIET_AFTER)
+          quiet = 0;
+      if (quiet) return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic commit_timing(timing_t timing, longint unsigned limit = 20_000);
     logic [31:0] commit;
     logic [31:0] status;
@@ -784,6 +815,8 @@ module oxl_tb;
     longint unsigned read_start;
     longint unsigned last_busy;
     program_shadow(timing);
+    commit_cmd_cycles.delete();
+    commit_watch = 1;
     reg_write_taken(REG_COMMIT, 32'h1, "COMMIT");
     begin_cycle = cycle;
     last_busy = cycle;
@@ -807,6 +840,15 @@ module oxl_tb;
     u_dram.begin_timing_change(timing);
     u_dram.end_timing_change(longint'(last_busy) - 1);
     timing_active = timing;
+
+    // A read that starts in cycle N samples COMMIT in cycle N + 2, and COMMIT reads 0 from the
+    // cycle after the swap
+    while (cycle < read_start + 2 + COMMIT_QUIET_AFTER + 2) @(posedge clk);
+    commit_watch = 0;
+    if (!commit_quiet_around(last_busy + 1, read_start + 2))
+      fail($sformatf(
+           "COMMIT: no seven empty PHY cycles around a swap between cycles %0d and %0d (last poll reading 1 began in %0d, the one reading 0 in %0d)",
+           last_busy + 2, read_start + 1, last_busy, read_start));
   endtask
 
   // Every request handed to the BFM has its response
@@ -1126,11 +1168,15 @@ module oxl_tb;
   // Register writes under traffic
   `include "register_change.svh"
 
+  // Rank ties and sampler draws
+  `include "rank_tie_check.svh"
+  `include "sampler_draw.svh"
+
   // Each initial block below dispatches a handful of tests. Verilator inlines
   // the tests into the block's coroutine, and the compile time of one such
   // function grows faster than its size, so many small groups build much
   // faster than a few large ones and can be compiled in parallel.
-  localparam int unsigned DISPATCH_GROUPS = 25;
+  localparam int unsigned DISPATCH_GROUPS = 26;
   bit          dispatch_ready;
   int unsigned dispatch_done;
   int unsigned dispatch_missed;
@@ -1489,6 +1535,16 @@ module oxl_tb;
       "bl_interval_change": test_bl_interval_change();
       "read_age_change": test_read_age_change();
       "commit_trc_swap": test_commit_trc_swap();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "rank_tie_bound": test_rank_tie_bound();
+      "sampler_draw_fresh": test_sampler_draw_fresh();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
