@@ -35,7 +35,8 @@ end
 // and priority. Rank 0 has a row-hit stream over all eight bank groups, and rank 1 three hits in
 // one bank, so its first RD carries no auto-precharge. A rank-0 RD at an nCK at which rank 1's
 // first RD was also legal (tRCD after its ACT and tRANK after the end of the previous rank-0
-// burst) is a full tie that rank 1 lost. Alternation lets it lose at most the first.
+// burst) is a full tie that rank 1 lost. Alternation lets it lose at most the first. The example
+// needs 4 + tRANK to be no more than tCCD_S, which the default set meets (6 against 8 nCK).
 task automatic test_rank_tie_bound();
   logic   [31:0] ctrl;
   longint        act1 = -1;

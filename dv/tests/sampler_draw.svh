@@ -13,8 +13,6 @@ typedef struct {
   int unsigned     row;
 } draw_event_t;
 
-int unsigned draw_steps_debug = DRAW_STEPS_PER_CYCLE;
-initial void'($value$plusargs("DRAW_STEPS=%d", draw_steps_debug));
 bit              draw_watch = 0;
 draw_event_t     draw_events[$];
 logic [31:0]     draw_seed_a;
@@ -48,7 +46,7 @@ endfunction
 function automatic logic [31:0] draw_advance(logic [31:0] state, logic [31:0] taps,
                                              longint unsigned cycles);
   for (longint unsigned c = 0; c < cycles; c++)
-    for (int unsigned s = 0; s < draw_steps_debug; s++) state = draw_step(state, taps);
+    for (int unsigned s = 0; s < DRAW_STEPS_PER_CYCLE; s++) state = draw_step(state, taps);
   return state;
 endfunction
 
