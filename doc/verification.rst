@@ -345,6 +345,89 @@ set inside the commit limit, where T_commit holds. Every one of these is an
 error. ``a_raaimt_nonzero`` and ``a_post_level_nonzero`` check that RAAIMT
 and POST_LEVEL never read zero.
 
+Refresh and maintenance at the PHY
+----------------------------------
+
+The DRAM model keeps its own copy of each rank's owed refresh count as the
+Refresh section of the interface specification defines it. The testbench
+passes it every APB write that the register block takes, with the last
+cycle of the write's access phase, so the model follows REF_ENABLE,
+REF_SAME_BANK, RFM_ENABLE, REF_CFG and RAA_CFG from the cycle in which each
+takes effect. The refresh timer starts at the rise of ``phy_init_done``, at
+the end of a reset with the DRAM initialized (with 16 owed) and at a write
+that sets REF_ENABLE (first due ``ceil(tREFI / 4)`` cycles after it). A
+tREFI swap applies from the interval after the one that is running. The
+bench knows the swap cycle only to within its polls of COMMIT, so when a
+due cycle falls into that window the count is marked unknown, and the
+checks that need it stop until the timer restarts. The checks below are
+part of every top-level test. They were written from the text of the
+interface specification and have not yet been run on this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - rule
+   * - ``refresh bound, owed count``
+     - once the recovery refreshes are paid, no rank owes more than
+       POSTPONE + 1 from the cycle after a due cycle. After a reset or a
+       write that lowers POSTPONE the check starts again once the rank owes
+       POSTPONE or fewer
+   * - ``refresh with none owed``
+     - a REFab or REFsb reaches the PHY only while its rank owes a refresh
+   * - ``refresh with REF_ENABLE clear``
+     - no REFab or REFsb reaches the PHY more than three cycles after the
+       write that clears REF_ENABLE, until a write sets it again
+   * - ``ACT with refresh pending``
+     - the refresh rows of the ACT block table in the Scheduling section.
+       With REF_SAME_BANK at 0 a rank that owes a refresh takes no ACT from
+       the third cycle after the refresh fell due, or after the write that
+       cleared REF_SAME_BANK (the early close of a rank still in same-bank
+       mode). In same-bank mode the next bank set, or every set from two
+       owed on and at POSTPONE 0, takes none from the third cycle after its
+       cause (the refresh falling due or the REFsb of the set before)
+   * - ``ACT at RAAMMT``
+     - while RFM_ENABLE is set, no ACT goes to a bank whose RAA count is at
+       or above RAAMMT
+   * - commit quiet (testbench)
+     - both PHY slots are empty for seven cycles around some cycle of the
+       window in which the swap of a timing commit can lie
+
+Some rules are not checked at the PHY. A rank that is told to take
+same-bank mode is not judged until its first REFsb, because the take cycle
+depends on the refresh request it shows, which the ports do not give. The
+DRFM pending block needs the frequent-row table and is checked only by
+``sampler_draw_fresh``, where the table cannot post. ACTs within four cycles
+of a write of RAA_CFG or RFM_ENABLE are not judged against RAAMMT, and a
+rank's RAA counts are dropped until the next reset when a refresh or RFM
+comes within two cycles of a write that changes RAAIMT. The race outcomes
+of the register table (W1C, CNT_CLEAR and REC_POP against an event in one
+cycle) have no check yet.
+
+Two directed tests check the rules that the issue stage and the sampler
+follow. Neither has been run yet. The alternating tie and the leap-forward
+sampler are not built in this tree, so both are listed in
+``dv/tests/known_issues.txt`` with the failure that their check gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - check
+   * - ``rank_tie_bound``
+     - the rank-1 RD of the Scheduling example (rank 0 streaming RDs over
+       eight bank groups, all requests in the top age bucket, blacklist,
+       sampler and refresh off, default tRANK) loses at most one full tie
+       to rank 0. A rank-0 RD counts as a full tie when the rank-1 RD was
+       legal at the same nCK
+   * - ``sampler_draw_fresh``
+     - after seed writes to both LFSRs, every ACT is predicted sampled or
+       not from the 16-step leap-forward rule, at PROB 0x0100 over 3,000
+       reads and at PROB 0x8000 over 600, and a DRFM of its row must follow
+       exactly each predicted ACT before the next ACT of its bank. The
+       POST_LEVEL is at its highest and the test starts cold, so neither
+       the table nor the guard posts
+
 Reference model and ordering
 ----------------------------
 
