@@ -786,8 +786,8 @@ module oxl_tb;
   // Both PHY slots are empty from the first settle cycle to the third cycle after the swap. The
   // swap cycle is known only to within the polls of COMMIT, so we ask for seven empty cycles
   // around some cycle of that window, widened by one cycle at each end.
-  localparam int unsigned COMMIT_QUIET_BEFORE = 3;
-  localparam int unsigned COMMIT_QUIET_AFTER = 3;
+  localparam longint unsigned COMMIT_QUIET_BEFORE = 3;
+  localparam longint unsigned COMMIT_QUIET_AFTER = 3;
 
   bit              commit_watch = 0;
   longint unsigned commit_cmd_cycles [$];

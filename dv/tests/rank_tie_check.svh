@@ -94,7 +94,7 @@ task automatic test_rank_tie_bound();
     if (c.t < rd1) begin
       rank0_before++;
       if (c.t >= legal1 &&
-          (prev_rd0 < 0 || c.t >= prev_rd0 + BURST_NCK + longint'(timing_active.rank_turn))) begin
+          (prev_rd0 < 0 || c.t >= prev_rd0 + longint'(BURST_NCK) + longint'(timing_active.rank_turn))) begin
         losses++;
         lost_at = {lost_at, $sformatf(" %0d", c.t)};
       end

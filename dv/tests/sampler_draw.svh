@@ -35,8 +35,8 @@ always @(posedge clk) begin
   end
   if (rst_n && draw_watch && phy_cmd0_valid &&
       (phy_cmd0_cmd == CMD_ACT || phy_cmd0_cmd == CMD_DRFM))
-    draw_events.push_back('{cycle, phy_cmd0_cmd == CMD_DRFM, phy_cmd0_rank, phy_cmd0_bank,
-                            phy_cmd0_row});
+    draw_events.push_back('{cycle, phy_cmd0_cmd == CMD_DRFM, 32'(phy_cmd0_rank),
+                            32'(phy_cmd0_bank), 32'(phy_cmd0_row)});
 end
 
 function automatic logic [31:0] draw_step(logic [31:0] state, logic [31:0] taps);
