@@ -1697,4 +1697,6 @@ open are listed in the README's known issues.
      - The whole rank is closed to ACTs in every cycle in which it is in
        same-bank mode, owes a refresh and REF_SAME_BANK holds 0, so the
        cycle before the take is closed already.
-     - ``mode_take_act_block``
+     - ``a_early_close``, ``mode_take_act_block`` (its traffic rarely
+       puts an ACT of the rank in the cycle after such a take, so it does
+       not show the case, see the README)

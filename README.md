@@ -434,6 +434,14 @@ does. This tree is not a release.
   postponement bound, an urgent refresh in the settle cycles of a commit,
   the owed count at a refresh-mode take, the lag of each ACT block, and
   writes that race an interrupt, counter or record in one cycle.
+- The mode_take_act_block test checks at the pins that no ACT reaches a
+  rank in the cycle after it takes all-bank mode owing a refresh (design
+  review R148), but under the hammer guard that its mode changes start, an
+  ACT of the rank is chosen in the cycle before such a take too rarely. On
+  seed 1 it sees 24 such takes and no ACT in the cycle after any of them,
+  also with the early close removed, so the test passes without showing the
+  case. The early close itself is checked by `a_early_close` in the refresh
+  checker.
 - The issue stage breaks a full tie between the two ranks' finalists in
   favour of rank 0. A rank-1 read whose bank is offered only in cycles in
   which rank 0 also has a read legal at phase 0 can then lose every tie,
