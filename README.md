@@ -210,7 +210,7 @@ Other runs:
 | ordering models, at one and two read tags with every boundary register, the WR cutoff, the fetch merge, the column bubble and the copy buffer | message model 540,506 states in 34 s; pipeline model 588,265 states in 289 s without the DRAM fault or another requester's read, 416,691 in 156 s without scrub, 563,707 in 225 s with merge fills of another line, and at two read tags 468,724 in 178 s with the fills and 197,515 in 75 s without fills, scrub or fault; all 23 deliberately weakened copies are caught, among them the fetch one cycle early and the slot freed before its last copy | `make model` (outside CI) |
 | timing unit at one rank of two banks, both issue orders | every rule assertion and the column-bubble hold proved unbounded in 529 s, every cover reached in 37 s | `make formal-ci` (in CI) |
 | scheduler at one rank of two banks | bounded proof at depth 17 in 19 s, every cover reached in 31 s, and the blacklist bound by bounded model checking to depth 58 in 59 s (what that depth covers is in the interface specification, Scheduling) | `make formal-ci` (in CI) |
-| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_timing 85,583 cells, 9,070 flops, worst slack +13.9 ps (port cand.fin into the issue stage's slot register), 23 minutes; oxl_regs 8,302 cells, 1,158 flops, +362.9 ps. On RTL that this tree keeps unchanged: oxl_refresh 37,859 cells, +169.5 ps (its RTL has since gained one line for the refresh mode shown to the register block), oxl_map +471 ps, oxl_ecc +663 ps, oxl_scrub +160 ps. oxl_host and oxl_sched were not synthesized after this tree's changes | `make synth-unit-<unit>` (outside CI) |
+| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_timing 85,583 cells, 9,070 flops, worst slack +13.9 ps (port cand.fin into the issue stage's slot register), 23 minutes; oxl_regs 8,302 cells, 1,158 flops, +362.9 ps, oxl_refresh 37,833 cells, 4,491 flops, +126.8 ps (port cfg into maint.req). On RTL that this tree keeps unchanged: oxl_map +471 ps, oxl_ecc +663 ps, oxl_scrub +160 ps. oxl_host and oxl_sched were not synthesized after this tree's changes | `make synth-unit-<unit>` (outside CI) |
 
 `make synth` of the whole controller and `make gate-top-reset` have not been
 run on this tree.
