@@ -1,6 +1,3 @@
-    for (int unsigned x = 0; x < extra; x++)
-      read_line(req_id(7, x), make_line(1, extra_group * BANKS_PER_GROUP, row_base + x, 9));
-    int unsigned extra_group = (group + 4) % BANK_GROUPS;
 // Full ties between the two ranks' column finalists (design review R129)
 
 // Rank 0 streams row-hit reads across its bank groups, one RD every tCCD_S (2 cycles) at phase 0,
