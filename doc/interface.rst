@@ -2809,13 +2809,14 @@ A write that meets an event in one cycle ends as the table gives, with
      - the counters clear in cycle ``W + 1`` and read their new values from
        cycle ``W + 2``
      - a counter steps in cycle ``W + 1``
-     - CNT_CORRECTED, CNT_UNCORR, CNT_AXI_ERR, CNT_PHY_ERR, CNT_DEMAND_DROP
-       and CNT_SCRUB_WRITE restart from the events of cycle ``W + 1``, so
-       the event wins and is counted. CNT_REFAB, CNT_REFSB, CNT_RFM,
-       CNT_DRFM, CNT_FRT_SAT, CNT_DRAIN, CNT_BLACKLIST, CNT_EVENT_DROP,
-       CNT_POST_RESET, CNT_BUBBLE and STATUS.FRT_SATURATED read 0 from cycle
-       ``W + 2``, so the clear wins and the event is not counted, although
-       its interrupt status bit, where it has one, is still set.
+     - The error counters (CNT_CORRECTED, CNT_UNCORR, CNT_AXI_ERR,
+       CNT_PHY_ERR, CNT_DEMAND_DROP, CNT_EVENT_DROP and CNT_FRT_SAT),
+       CNT_SCRUB_WRITE and STATUS.FRT_SATURATED restart from the events of
+       cycle ``W + 1``, so the event wins and is counted. CNT_REFAB,
+       CNT_REFSB, CNT_RFM, CNT_DRFM, CNT_DRAIN, CNT_BLACKLIST,
+       CNT_POST_RESET and CNT_BUBBLE read 0 from cycle ``W + 2``, so the
+       clear wins and the event is not counted, although its interrupt
+       status bit, where it has one, is still set.
        DROP_COUNT steps in the cycle after a drop and keeps every drop from
        cycle ``W`` on
    * - REC_POP
