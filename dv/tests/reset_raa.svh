@@ -15,8 +15,13 @@
 // With RFM on at RAAIMT 1 the RFMs keep every count far below RAAMMT, so after the recovery the
 // counts climb once more with RFM off. The RFMs of the highest set would bring it level with
 // the others, so every bank of the rank is filled to RAAIMT below RAAMMT, each read only while
-// its bank's count and its reads still waiting for an ACT stay below that level, and RFM is
-// set once every bank is there. Only ACTs with RFM set count as reaching RAAMMT after the reset.
+// its bank's count and its reads still waiting for an ACT stay below that level. Setting RFM
+// then starts the RFMs of the four sets in turn, a few cycles apart, and a read sent after the
+// write rarely gets its ACT in ahead of its own set's RFM. One read of a new row per bank
+// therefore waits in the queues with SCHED_ENABLE clear, and one CTRL write sets RFM_ENABLE and
+// SCHED_ENABLE together, so the banks outside the set whose RFM is requested take their ACT to
+// RAAMMT at once. A refresh that falls due in between lowers every count, and the fill and the
+// release are then repeated. Only ACTs with RFM set count as reaching RAAMMT after the reset.
 //
 // At RAAIMT 1 the recovery RFMs last about 1,000 tRFM, and they are urgent down to RAAMMT.
 // reset_raa therefore commits the short tRFM and tDRFM once they are over and sets
@@ -33,6 +38,8 @@ localparam int unsigned RESET_RAA_BEFORE_CYCLES = 40_000;
 localparam int unsigned RESET_RAA_AFTER_CYCLES = 60_000;
 localparam int unsigned RESET_RAA_RFM_CYCLES = 20_000;
 localparam int unsigned RESET_RAA_RECOVERY = 60_000;
+localparam int unsigned RESET_RAA_ATTEMPTS = 3;
+localparam int unsigned RESET_RAA_SETTLE = 20;
 
 bit reset_raa_stop = 0;
 int unsigned reset_raa_device[BANKS_PER_RANK];
@@ -72,6 +79,28 @@ task automatic reset_raa_fill(int unsigned rank, int unsigned level, int unsigne
       stop = 1;
     end
   join
+endtask
+
+// One read of a new row per bank waits with SCHED_ENABLE clear, then RFM_ENABLE and
+// SCHED_ENABLE are set in one write. On a tie the rank requests the RFM of the lowest set, so
+// the reads of set 3 are sent first and are the oldest.
+task automatic reset_raa_release(int unsigned rank);
+  logic [31:0] ctrl;
+  int unsigned n = 0;
+  reg_read(REG_CTRL, ctrl);
+  ctrl[CTRL_SCHED_ENABLE] = 1'b0;
+  reg_write_taken(REG_CTRL, ctrl, "CTRL with SCHED_ENABLE clear");
+  for (int set = BANKS_PER_GROUP - 1; set >= 0; set--)
+    for (int unsigned group = 0; group < BANK_GROUPS; group++) begin
+      read_line(req_id(n % 4, n / 4),
+                make_line(rank, group * BANKS_PER_GROUP + set, rand_below(65536), rand_below(128)));
+      n++;
+    end
+  while (u_axi.ar_backlog() != 0) @(posedge clk);
+  wait_cycles(RESET_RAA_SETTLE);
+  ctrl[CTRL_RFM_ENABLE] = 1'b1;
+  ctrl[CTRL_SCHED_ENABLE] = 1'b1;
+  reg_write_taken(REG_CTRL, ctrl, "CTRL with RFM_ENABLE and SCHED_ENABLE");
 endtask
 
 // A reset drops the reads in flight with the bench's requests, and their R beats never come.
@@ -262,20 +291,26 @@ task automatic test_reset_raa(bit commit_in_recovery);
       end
       reg_write(REG_POST_LEVEL, 32'd1);
 
-      // Row misses again with RFM off until a bank is near RAAMMT, then with RFM on
-      reg_read(REG_CTRL, ctrl);
-      ctrl[CTRL_RFM_ENABLE] = 1'b0;
-      reg_write(REG_CTRL, ctrl);
-      resync_feed_counts();
-      reset_raa_fill(rank, RESET_RAA_LEVEL, RESET_RAA_AFTER_CYCLES, level_seen);
+      // Row misses again with RFM off until every bank is near RAAMMT, then one read per bank
+      // released with RFM on
+      for (int unsigned attempt = 0; attempt < RESET_RAA_ATTEMPTS && mmt_after == 0; attempt++) begin
+        reg_read(REG_CTRL, ctrl);
+        ctrl[CTRL_RFM_ENABLE] = 1'b0;
+        reg_write(REG_CTRL, ctrl);
+        climbing = 1;
+        resync_feed_counts();
+        reset_raa_fill(rank, RESET_RAA_LEVEL, RESET_RAA_AFTER_CYCLES, level_seen);
+        if (!level_seen) break;
+        $display("[%0d] reset_raa: every bank is at %0d after the reset, one read per bank released with RFM_ENABLE; %s",
+                 cycle, RESET_RAA_LEVEL, reset_raa_gaps(rank, device));
+        climbing = 0;
+        reset_raa_release(rank);
+        wait_quiet(60_000);
+        $display("[%0d] reset_raa: release %0d reached RAAMMT %0d times", cycle, attempt, mmt_after);
+      end
       resync_feed_counts();
       if (level_seen) begin
-        reg_read(REG_CTRL, ctrl);
-        ctrl[CTRL_RFM_ENABLE] = 1'b1;
-        reg_write(REG_CTRL, ctrl);
-        climbing = 0;
-        $display("[%0d] reset_raa: every bank is at %0d after the reset, RFM_ENABLE set; %s", cycle,
-                 RESET_RAA_LEVEL, reset_raa_gaps(rank, device));
+        $display("[%0d] reset_raa: RFM_ENABLE set; %s", cycle, reset_raa_gaps(rank, device));
         reset_raa_stop = 0;
         fork
           reset_raa_hammer(rank, RESET_RAA_RFM_CYCLES);
