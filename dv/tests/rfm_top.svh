@@ -74,12 +74,17 @@ task automatic test_rfm_top();
 
   // One bank set for a seeded time, so that the end of the phase falls anywhere against the
   // refresh schedule. Then every set of the rank, so that sets whose RFM the rank does not show
-  // yet climb to RAAMMT while another set's RFM is held.
+  // yet climb to RAAMMT while another set's RFM is held. A pending RFM is shown only when no
+  // DRFM is pending, and with row misses alone the rank shows each set's RFM soon after its
+  // first bank reaches RAAIMT. The second phase therefore runs at a post level of 1, so that
+  // every ACT posts a DRFM and the DRFMs hold the pending RFMs back until a bank of a set that
+  // is not requested reaches RAAMMT.
   one_set.push_back(set);
   for (int unsigned s = 0; s < BANKS_PER_GROUP; s++) all_sets.push_back(s);
   log_mark = 1;
   rfm_hammer(rank, one_set, RFM_TEST_ONE_SET_CYCLES + rand_below(RFM_TEST_ONE_SET_CYCLES));
   log_mark = 2;
+  reg_write(REG_POST_LEVEL, 32'd1);
   rfm_hammer(rank, all_sets, RFM_TEST_ALL_SET_CYCLES);
   log_mark = 0;
 
