@@ -12,11 +12,15 @@
 // in the quiet time the busy rank takes bursts of 16 reads along its hot rows, so that an open
 // row keeps its queued hits well past the due cycle.
 //
-// After the first reset the hammer guard is on, so every ACT of the quiet rank is followed by a
-// DRFM, and a REFab must wait tDRFM (144 cycles at the default set) after the last of them. The
-// quiet time therefore starts early enough for the quiet rank to finish its reads and DRFMs and
-// take its REFab as soon as it falls due, ahead of the busy rank.
+// After the first reset the hammer guard is on, so every ACT is followed by a DRFM of its bank,
+// a bank takes no further ACT until that DRFM has issued, and a REFab must wait tDRFM (144
+// cycles at the default set) after the last DRFM of its rank. A hot bank then serves about
+// MAINT_HIT + 1 reads every 175 cycles, so hot rows leave the quiet rank with a backlog that
+// outlasts a short quiet time, and they keep most banks of the busy rank closed at the due
+// cycle. While the guard of the quiet rank is on, both ranks therefore take single lines
+// spread over every bank, and the quiet time starts RESET_QUIET_LEAD_GUARD cycles ahead.
 localparam int unsigned RESET_QUIET_LEAD = 600;
+localparam int unsigned RESET_QUIET_LEAD_GUARD = 1200;
 localparam int unsigned RESET_HIT_LIMIT = 32'hFF10;
 localparam int unsigned RESET_BURST_LINES = 16;
 localparam int unsigned RESET_TICK_WAIT = 300;
@@ -47,14 +51,23 @@ task automatic reset_mid_refresh(int unsigned round);
   bit              quiet = 0;
   record_t         records      [$];
   bit              stop = 0;
+  bit              guard;
+  int unsigned     lead;
+  logic [31:0]     status;
 
+  reg_read(REG_STATUS, status);
+  guard = status[STATUS_GUARD_R0+quiet_rank];
+  lead = guard ? RESET_QUIET_LEAD_GUARD : RESET_QUIET_LEAD;
+  $display("[%0d] reset %0d: quiet rank %0d, guard %0d, quiet time %0d cycles ahead of the refresh", cycle,
+           round, quiet_rank, guard, lead);
   foreach (is_open[r, b]) is_open[r][b] = 0;
   cmd_log.delete();
   log_enable = 1;
 
   fork
-    // Single-line reads and writes, 70% to the hot rows of each rank. The quiet rank takes reads
-    // only, so that no write of it waits in the queue to issue in its quiet time.
+    // Single-line reads and writes, 70% to the hot rows of each rank, or all to random lines
+    // under the guard. The quiet rank takes reads only, so that no write of it waits in the
+    // queue to issue in its quiet time.
     begin
       while (!stop) begin
         int unsigned rank = quiet ? busy_rank : rand_below(RANKS);
@@ -62,6 +75,12 @@ task automatic reset_mid_refresh(int unsigned round);
         line_t line;
         throttle(12);
         if (stop) break;
+        if (guard) begin
+          do line = line_t'(rand32()); while (line_to_loc(line).rank != rank);
+          if (write) write_line(8'h11 + 8'(rand_below(4)), line, random_data());
+          else read_line(8'h21 + 8'(rand_below(8)), line);
+          continue;
+        end
         if (quiet && rand_pct(50)) begin
           dram_loc_t loc = line_to_loc(reset_hot_lines[rank][rand_below(reset_hot_lines[rank].size())]);
           loc.col = COL_W'(RESET_BURST_LINES * rand_below(128 / RESET_BURST_LINES));
@@ -87,9 +106,11 @@ task automatic reset_mid_refresh(int unsigned round);
     // stop, and by then the data of that RD has come back.
     begin
       for (int unsigned attempt = 0; attempt < RESET_TICK_TRIES && !stop; attempt++) begin
-        due = next_refresh_due(cycle + RESET_QUIET_LEAD);
-        while (cycle + RESET_QUIET_LEAD < due) @(posedge clk);
+        due = next_refresh_due(cycle + lead);
+        while (cycle + lead < due) @(posedge clk);
         quiet = 1;
+        $display("[%0d] reset %0d: quiet time for refresh due in cycle %0d, %0d read beats of rank %0d outstanding",
+                 cycle, round, due, model.outstanding_beats_of_rank(quiet_rank), quiet_rank);
         while (!stop && cycle < due + RESET_TICK_WAIT) begin
           @(posedge clk);
           #1;
@@ -121,7 +142,11 @@ task automatic reset_mid_refresh(int unsigned round);
           if (refab_cycle != 0 && busy_open != 0 &&
               last_rd_cycle + rd_latency > cycle + RESET_MID_CYCLES + 4)
             stop = 1;
-          else if (refab_cycle != 0) refab_cycle = 0;
+          else if (refab_cycle != 0) begin
+            $display("[%0d] reset %0d: REFab of rank %0d in cycle %0d with %0d banks of rank %0d open and the last RD in cycle %0d",
+                     cycle, round, quiet_rank, refab_cycle, busy_open, busy_rank, last_rd_cycle);
+            refab_cycle = 0;
+          end
         end
         quiet = 0;
         $display("[%0d] reset %0d: refresh due in cycle %0d, %s", cycle, round, due,
