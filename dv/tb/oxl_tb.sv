@@ -1126,11 +1126,14 @@ module oxl_tb;
   // Register writes under traffic
   `include "register_change.svh"
 
+  // Register writes that meet an event in one cycle
+  `include "regs_race.svh"
+
   // Each initial block below dispatches a handful of tests. Verilator inlines
   // the tests into the block's coroutine, and the compile time of one such
   // function grows faster than its size, so many small groups build much
   // faster than a few large ones and can be compiled in parallel.
-  localparam int unsigned DISPATCH_GROUPS = 25;
+  localparam int unsigned DISPATCH_GROUPS = 26;
   bit          dispatch_ready;
   int unsigned dispatch_done;
   int unsigned dispatch_missed;
@@ -1489,6 +1492,15 @@ module oxl_tb;
       "bl_interval_change": test_bl_interval_change();
       "read_age_change": test_read_age_change();
       "commit_trc_swap": test_commit_trc_swap();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "regs_race": test_regs_race();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
