@@ -2764,7 +2764,8 @@ A write that meets an event in one cycle ends as the table gives, with
      - the record sees the occupancy before the pop, finds the FIFO full and
        is dropped, although the pop frees an entry. The drop wins over the pop's clear of OVERFLOW, so OVERFLOW
        reads 1 from cycle ``W + 2``, DROP_COUNT counts the drop and
-       ``IRQ_REC_OVERFLOW`` is set. The FIFO then holds 15 records
+       ``IRQ_REC_OVERFLOW`` is set. The FIFO then holds 15 records. A drop
+       in cycle ``W`` or earlier also sets OVERFLOW, and the pop clears it
 
 Error records have the kinds of the ``ev_kind_e`` codes: 1 AXI_SLVERR,
 2 AXI_DECERR, 3 CORRECTED, 4 UNCORR_READ, 5 UNCORR_MERGE, 6 UNCORR_SCRUB,
