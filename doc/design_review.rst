@@ -1614,9 +1614,13 @@ open are listed in the README's known issues.
        postponed POSTPONE intervals on top, so the DRAM goes about
        POSTPONE + 2 intervals without a refresh and nothing reports it.
      - medium
-     - Open. Clearing REF_ENABLE is software's choice to stop refreshing,
-       and the text states that it drops the owed count. Recovery on a
-       0-to-1 write, or a count of dropped refreshes, is not built.
+     - Open. Refresh states the outcome: the clear drops every owed
+       refresh, the set restarts the timer, and the DRAM can go less than
+       (2 x POSTPONE + 4) x tREFI plus the time REF_ENABLE reads 0 without a
+       refresh (12 intervals at the reset values), with no count, status or
+       interrupt and no way for software to issue a refresh. Keeping the
+       dropped count and paying it as urgent refreshes after the set is
+       not built.
      - none
    * - R140
      - At POSTPONE 0 a refresh due at cycle 0 can issue at cycle 2,339
@@ -1624,8 +1628,12 @@ open are listed in the README's known issues.
        and "postponed at most POSTPONE intervals" give a checker two
        bounds that differ by one interval.
      - medium
-     - Open. The checkers and tests use the owed-count form. The interval
-       form is to be stated from it.
+     - Refresh gives the bound once, as an owed count of at most
+       POSTPONE + 1, and derives the interval form from it: a refresh is
+       paid at the latest in the cycle in which the refresh POSTPONE + 1
+       places after it falls due (cycle 2,340 for one due in cycle 0 at
+       POSTPONE 0), and two payments are less than POSTPONE + 2 intervals
+       apart.
      - ``refresh_bound``, ``refresh_bound_samebank``
    * - R141
      - A refresh turns urgent in the settle cycles of a commit. The text
@@ -1633,17 +1641,23 @@ open are listed in the README's known issues.
        settle cycles, and that every counter has expired at the swap, so
        the outcome at the PHY is not given.
      - medium
-     - Open. The order of the settle, the swap and an urgent refresh is to
-       be stated.
+     - Timing commit defines the settle cycles and the swap cycle and
+       keeps the PHY empty from the first settle cycle to the third cycle
+       after the swap. An urgent refresh is presented as usual except in
+       the third settle cycle and the swap cycle. Presented earlier, it
+       issues under the old set and restarts the settle, and otherwise it
+       issues under the new set after the swap. No test drives a refresh
+       into a settle cycle on purpose.
      - ``timing_commit``, ``refresh_bound_commit``
    * - R142
      - A rank takes same-bank mode after 100 REFab. Read literally, the
        owed count (refreshes due minus the fewest REFsb of a set) restarts
        with the set counts and counts the REFab paid as owed.
      - medium
-     - Open for the mode take. Across a tREFI swap the count is defined
-       (the tREFI count runs on, and each interval takes the set in force
-       when it starts).
+     - Refresh defines the owed count as the refreshes due less the
+       refreshes paid, where a REFab pays one in all-bank mode and the
+       REFsb of set 3 pays one in same-bank mode. A take comes only between
+       two rounds and leaves the count as it is.
      - ``hammer_mode_change``, ``hammer_mode_to_samebank``
    * - R143
      - The lag from a stop to the last ACT differs between a refresh
@@ -1651,16 +1665,26 @@ open are listed in the README's known issues.
        set after a REFsb (not stated). If the general two-cycle rule also
        applied at RAAMMT, a set could take RAAMMT + 1 ACTs.
      - medium
-     - Open. One table of ACT blocks with their lags is to be written, with
-       RAAMMT and the DRFM pending register stated as exact.
+     - Scheduling has one table of the ACT blocks with the banks each
+       covers, its end and the last ACT it lets through: two cycles for a
+       refresh falling due and for the next bank set, one for a mode take,
+       and none for RAAMMT and a pending DRFM, which are exact. The stops
+       of RFM_ENABLE and RAA_CFG writes are given with it.
      - ``rfm_top``, ``reset_drfm``
    * - R144
      - A W1C write meets the setting of its interrupt bit, CNT_CLEAR meets
        an increment, and REC_POP on a full FIFO meets a new record, all in
        one cycle. Only the AXI request error has a stated outcome.
      - medium
-     - Open. Which side wins in each case is to be stated.
-     - ``apb_regs``
+     - Registers gives each outcome. The set of an interrupt bit wins over
+       the W1C. Open for the other two. CNT_CLEAR clears in the cycle after
+       the write, and an event of that cycle is kept by CNT_CORRECTED to
+       CNT_SCRUB_WRITE and DROP_COUNT but lost by CNT_REFAB,
+       CNT_REFSB, CNT_RFM, CNT_DRFM, CNT_FRT_SAT, CNT_DRAIN, CNT_BLACKLIST,
+       CNT_EVENT_DROP, CNT_POST_RESET, CNT_BUBBLE and FRT_SATURATED. A
+       record that arrives with a REC_POP on a full FIFO is dropped,
+       although the pop frees an entry.
+     - ``regs_race``
    * - R145
      - After a CTRL write that clears SCHED_ENABLE, "a PRE is not held
        back" and "can issue up to cycle 14" disagree for a PRE whose tRAS

@@ -428,14 +428,22 @@ does. This tree is not a release.
   tree before integration, but the integrated tree does not keep that.
 - The tests listed in `dv/tests/known_issues.txt` fail on this tree, each
   with its reason there.
-- The interface specification leaves open what a checker needs in eight
-  places that a review found (design review R139 to R144, R146 and R148):
-  refreshes dropped by a clear and set of REF_ENABLE, the two forms of the
-  postponement bound, an urgent refresh in the settle cycles of a commit,
-  the owed count at a refresh-mode take, the lag of each ACT block, writes
-  that race an interrupt, counter or record in one cycle, the correlation of
-  sampler draws one to eight cycles apart, and one ACT after a take of
-  all-bank mode.
+- A clear and set of REF_ENABLE drops every owed refresh with no count,
+  status or interrupt, and software cannot issue a refresh, so the DRAM can
+  go less than (2 x POSTPONE + 4) x tREFI plus the time REF_ENABLE reads 0
+  without one, 12 intervals at the reset values (design review R139, found
+  by review and by reasoning, not shown by a test).
+- A CNT_CLEAR write loses an event of the cycle after it in CNT_REFAB,
+  CNT_REFSB, CNT_RFM, CNT_DRFM, CNT_FRT_SAT, CNT_DRAIN, CNT_BLACKLIST,
+  CNT_EVENT_DROP, CNT_POST_RESET, CNT_BUBBLE and STATUS.FRT_SATURATED, while
+  the other counters keep it, and a record that arrives in the cycle of a
+  REC_POP on a full record FIFO is dropped although the pop frees an entry
+  (design review R144, shown by regs_race, which checks these outcomes as
+  the interface specification states them).
+- The interface specification leaves open what a checker needs in two
+  places that a review found (design review R146 and R148): the
+  correlation of sampler draws one to eight cycles apart, and one ACT after
+  a take of all-bank mode.
 - The issue stage breaks a full tie between the two ranks' finalists in
   favour of rank 0. A rank-1 read whose bank is offered only in cycles in
   which rank 0 also has a read legal at phase 0 can then lose every tie,
