@@ -1175,6 +1175,8 @@ module oxl_tb;
   // Rank ties and sampler draws
   `include "rank_tie_check.svh"
   `include "sampler_draw.svh"
+  // Register writes that meet an event in one cycle
+  `include "regs_race.svh"
 
   // Each initial block below dispatches a handful of tests. Verilator inlines
   // the tests into the block's coroutine, and the compile time of one such
@@ -1552,6 +1554,7 @@ module oxl_tb;
       "rank_tie_alternate": test_rank_tie_alternate();
       "rank_tie_bound": test_rank_tie_bound();
       "sampler_draw_fresh": test_sampler_draw_fresh();
+      "regs_race": test_regs_race();
       default: dispatch_missed++;
     endcase
     dispatch_done++;

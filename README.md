@@ -430,12 +430,18 @@ does. This tree is not a release.
   command or a bubble.
 - The tests listed in `dv/tests/known_issues.txt` fail on this tree, each
   with its reason there.
-- The interface specification leaves open what a checker needs in six
-  places that a review found (design review R139 to R144): refreshes
-  dropped by a clear and set of REF_ENABLE, the two forms of the
-  postponement bound, an urgent refresh in the settle cycles of a commit,
-  the owed count at a refresh-mode take, the lag of each ACT block, and
-  writes that race an interrupt, counter or record in one cycle.
+- A clear and set of REF_ENABLE drops every owed refresh with no count,
+  status or interrupt, and software cannot issue a refresh, so the DRAM can
+  go less than (2 x POSTPONE + 4) x tREFI plus the time REF_ENABLE reads 0
+  without one, 12 intervals at the reset values (design review R139, found
+  by review and by reasoning, not shown by a test).
+- A CNT_CLEAR write loses an event of the cycle after it in the
+  statistics counters CNT_REFAB, CNT_REFSB, CNT_RFM, CNT_DRFM, CNT_DRAIN,
+  CNT_BLACKLIST, CNT_POST_RESET and CNT_BUBBLE, while the error counters
+  keep it, and a record that arrives in the cycle of a
+  REC_POP on a full record FIFO is dropped although the pop frees an entry
+  (design review R144, shown by regs_race, which checks these outcomes as
+  the interface specification states them).
 - The blacklist bound B of the interface specification does not bound the
   slots a read loses to the other rank. Full ties between the ranks' column
   finalists alternate, but a rank-1 read whose bank is offered only in the
