@@ -1679,11 +1679,11 @@ open are listed in the README's known issues.
        one cycle. Only the AXI request error has a stated outcome.
      - medium
      - Registers gives each outcome. The set of an interrupt bit wins over
-       the W1C. Open for the other two. CNT_CLEAR clears in the cycle after
-       the write, and an event of that cycle is kept by CNT_CORRECTED to
-       CNT_SCRUB_WRITE and DROP_COUNT but lost by CNT_REFAB,
-       CNT_REFSB, CNT_RFM, CNT_DRFM, CNT_FRT_SAT, CNT_DRAIN, CNT_BLACKLIST,
-       CNT_EVENT_DROP, CNT_POST_RESET, CNT_BUBBLE and FRT_SATURATED. A
+       the W1C. CNT_CLEAR clears in the cycle after the write, and an event
+       of that cycle is kept by every error counter, CNT_SCRUB_WRITE,
+       STATUS.FRT_SATURATED and DROP_COUNT. Open for the rest: the
+       statistics counters (CNT_REFAB, CNT_REFSB, CNT_RFM, CNT_DRFM,
+       CNT_DRAIN, CNT_BLACKLIST, CNT_POST_RESET, CNT_BUBBLE) lose it, and a
        record that arrives with a REC_POP on a full FIFO is dropped,
        although the pop frees an entry.
      - ``regs_race``
@@ -1749,3 +1749,77 @@ open are listed in the README's known issues.
        activation-bound, 4 + tRANK at most tCCD_S) and counts offers
        outside bubble cycles.
      - ``a_col_rank_choice``
+   * - R151
+     - Two ACTs 2^28 cycles apart draw overlapping bits of the leap-forward
+       LFSRs, because 16 x 2^28 steps are one step more than a period, so
+       the first text's claim of disjoint draws for any two ACTs less than
+       a period apart was false.
+     - medium
+     - Hammer management gives the exact distance: draws less than
+       2^28 - 1 cycles apart are disjoint. It also states the cycle in
+       which each LFSR holds its reset value and what a sampler post does
+       for a row without a table entry.
+     - ``sampler_adjacent_draws``, refresh unit test ``sampler``
+   * - R152
+     - The last ACT let through at a take of all-bank mode was given three
+       ways (the cycle before the take, the take cycle, one cycle after),
+       and the early close of R148 has no row in the ACT block table.
+     - medium
+     - The take passage gives the one-cycle exception of a refresh that
+       falls due in the cycle before the take. Open: the ACT block table
+       has no row for the early close.
+     - ``a_early_close``
+   * - R153
+     - A REF_SAME_BANK write made while REF_ENABLE is clear in the middle
+       of a same-bank round waits for two more REFsb of the old mode, and a
+       take with no refresh on the broadcast is not covered by the take
+       timing, so the take has no stated bound.
+     - medium
+     - Open. The round is not restarted at set 0 by the clear.
+     - none
+   * - R154
+     - Two payments could be POSTPONE + 2 intervals apart, one interval
+       more than the first statement of the gap, and the REF_ENABLE figure
+       built on it was short by the same interval.
+     - high
+     - Refresh gives the gap as less than POSTPONE + 2 intervals and the
+       REF_ENABLE figure as (2 x POSTPONE + 4) x tREFI plus the time
+       REF_ENABLE reads 0 (R139).
+     - ``refresh_bound``
+   * - R155
+     - A CNT_CLEAR write ending in cycle W wiped an event of cycle W + 1
+       from CNT_EVENT_DROP, CNT_FRT_SAT and STATUS.FRT_SATURATED, so a
+       dropped event or a table saturation passed without any trace.
+     - high
+     - The host's event-drop count and the refresh unit's saturation count
+       and flag take the events of the clear's own cycle. No test drives
+       an event drop or a saturation into that cycle.
+     - none
+   * - R156
+     - The stop paragraph let a PRE of a request issue four cycles after a
+       CTRL write that clears SCHED_ENABLE while saying that nothing issues
+       later than two cycles after it. The RAAMMT and DRFM-pending blocks
+       had no outcome for RFM_ENABLE or DRFM_ENABLE writes during them.
+     - medium
+     - Scheduling states the PRE's last cycle in one place, treats writes
+       of RFM_ENABLE and RAA_CFG as stops, and states that a posted DRFM
+       always issues.
+     - ``rfm_top``, ``reset_drfm``
+   * - R157
+     - A refresh urgent before the first settle cycle of a commit, one of
+       the second rank, and the remaining REFsb of a same-bank round had
+       no stated outcome, and neither had the REC_POP race read the other
+       way round nor a write that lowers POSTPONE.
+     - medium
+     - Timing commit states the outcome by the cycle in which the refresh
+       turns urgent, Refresh states that cycle and the count after a write
+       that lowers POSTPONE, and Registers states that the records of a
+       cycle see the FIFO's occupancy before that cycle's pop.
+     - ``timing_commit``, ``regs_race``
+   * - R158
+     - Scheduling counts a lost slot from the tree's choice three cycles
+       before the PHY, while the stop and mode-take passages imply two.
+     - medium
+     - Open. The two counts measure different stages, and the depth of
+       each stage is not given in one table.
+     - none
