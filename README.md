@@ -283,32 +283,41 @@ with the same flow command at two threads.
 | oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +880.8 ps | +20.8 ps | +1,044.0 ps | +3.6 ps | every output known |
 | oxl_regs | whole | 8,302 | 2,482 um2 | 0 | 0 | +226.1 ps | +67.6 ps | +431.4 ps | +18.8 ps | every output known |
 | oxl_scrub | whole | 13,472 | 3,830 um2 | 0 | 0 | +32.5 ps | +71.9 ps | +371.3 ps | +16.7 ps | every output known |
-| oxl_refresh | whole | 37,859 | not laid out with the macro placement below | | | | | | | every output known |
-| oxl_timing | 2 ranks of 2 groups of 2 banks | | not laid out with the present port delays | | | | | | | not run on this RTL |
-| oxl_sched | 2 ranks of 2 groups of 2 banks | | not laid out | | | | | | | not run |
+| oxl_refresh | whole | 37,833 | not laid out with the macro placement below | | | | | | | not run on this RTL |
+| oxl_timing | 2 ranks of 2 groups of 2 banks | 24,331 | 7,019 um2 | 0 | 0 | -12.5 ps | +89.9 ps | +630.0 ps | +31.6 ps | every output known |
+| oxl_sched | 2 ranks of 2 groups of 2 banks | 74,458 | not routed, hold repair stopped at -297.8 ps after the clock tree | | | | | | | not run |
 | oxl_ecc | whole | 50,161 | not routed to the end | | | | | | | not run |
-| oxl_host | reorder buffer 8, write queue 4, burst queues 4 | 54,599 | not laid out | | | | | | | not run |
+| oxl_host | reorder buffer 8, write queue 4, burst queues 4 | 54,599 | not laid out, stopped in placement | | | | | | | not run |
 
-The other units have not been laid out with these port delays, so their
-rows carry no layout figures. Their earlier layouts timed hold against the
-500 ps setup budget, which left every port hold check 500 ps to spare, and
-they are no result under the present constraint. The units are laid out
-one after another on a machine shared with the testbench builds, in the
-order oxl_map, oxl_regs, oxl_scrub, oxl_timing, oxl_sched and oxl_ecc, and
-the units after oxl_scrub have not finished yet. oxl_refresh waits for its
-first layout with the macro columns below, and oxl_host has not been laid
-out. The ECC unit (50,161 cells in synthesis) has not been routed to the
-end with any constraint. Its last attempt was stopped at the start of
-detailed routing after three hours.
+The timing unit routes clean but misses setup at WC by 12.5 ps (TNS
+-50.8 ps). Its worst path runs from the finalist port cand.fin into the
+issue stage's slot register and carries three hold buffers (about 110 ps)
+that the hold repair put in front of the register, because the same pin
+also has a short path from a port. The unit met setup by +2.9 ps at full
+size before placement (`make synth-unit-oxl_timing`), so the margin that
+the buffers take was never there.
+
+The scheduler at the reduced size is 74,458 cells, above the 40,000 that a
+layout is meant to stay under. After its clock tree (10,127 sinks, six
+buffer levels), 10,118 endpoints missed hold, the worst by 380.7 ps. Most
+of its flops load from the request and issue ports or take the synchronous
+reset, and with the 0 ps hold budget each such input needs a delay of
+about the clock tree's insertion delay. The repair met most of them, then
+stopped improving at -297.8 ps (TNS -21,781 ps, unchanged over 2,000
+iterations), on endpoints such as the candidate registers whose input
+paths are also long for setup. The run was stopped there and has no
+routed figures. The host layout was stopped in placement to free memory
+for the testbench builds, and the ECC unit (50,161 cells) has not been
+laid out with the present constraint. Its last attempt under an earlier
+constraint was stopped at the start of detailed routing after three
+hours.
 
 The reset run of oxl_scrub comes from an earlier run of `make
 pnr-unit-oxl_scrub` on RTL that this tree keeps unchanged. It stands,
 because the reset run takes the synthesized netlist and does not depend on
-the port delays. The reset run of oxl_refresh is that of this tree's synthesized
-refresh unit (`make synth-unit-oxl_refresh`, then `scripts/gate_reset.py`
-with the arguments of the reset step), which leaves every output known on
-seed 1. The reset run of oxl_timing was of earlier RTL and is not repeated
-here.
+the port delays. The reset run of oxl_refresh was of earlier RTL, before
+the sampler's leap-forward step and the early close, and has not been
+repeated on this tree.
 
 `make pnr` lays out the refresh unit whole and places its macros with a
 script. Its frequent-row table is 64 words of 596 bits, which the RAM
@@ -488,10 +497,15 @@ does. This tree is not a release.
 - A reset loses writes whose WR has not issued (interface specification,
   Reset and recovery).
 - `make pnr` has not passed. With the present port delays only oxl_map,
-  oxl_regs and oxl_scrub are laid out and signed off. oxl_timing
-  (reduced), oxl_sched (reduced) and oxl_ecc have not been laid out with
-  them, oxl_refresh has not been laid out with its macro columns, and
-  oxl_host has not been laid out (see Layout). The hold repair works to a
+  oxl_regs and oxl_scrub are laid out and signed off. oxl_timing (reduced)
+  routes clean and misses setup at WC by 12.5 ps through hold buffers on a
+  port path. oxl_sched (reduced, 74,458 cells) cannot meet the 0 ps hold
+  budget after its clock tree (the repair stopped at -297.8 ps), and
+  oxl_host, oxl_ecc and oxl_refresh (with its macro columns) have no
+  layout with the present constraint (see Layout). A 0 ps hold budget
+  at every port asks each unit to delay every port-to-flop path by its
+  own clock tree's insertion delay, which a unit with many flops behind
+  its ports cannot do without breaking setup. The hold repair works to a
   0 ps margin on estimated wires, so a routed unit can keep only a few
   picoseconds of hold slack at BC (+3.6 ps in oxl_map).
 - `make synth` of the whole controller and `make gate-top-reset` have not
