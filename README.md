@@ -474,6 +474,13 @@ does. This tree is not a release.
   also with the early close removed, so the test passes without showing the
   case. The early close itself is checked by `a_early_close` in the refresh
   checker.
+- The interface specification leaves three points of the last review
+  open (design review R152, R153 and R158): the early close has no row in
+  the ACT block table, a take of a new refresh mode has no stated bound
+  after a clear of REF_ENABLE in the middle of a same-bank round, and the
+  depth from the tree's choice to the PHY is not given in one table. No
+  test drives an event drop or a table saturation into the cycle of a
+  CNT_CLEAR (R155).
 - The programming limits are conservative. POSTPONE 0 or 1 at tREFI2 is
   accepted only at MAINT_HIT 0, and the postponement limit at the default
   set needs 9,316 nCK.
