@@ -1194,7 +1194,7 @@ module oxl_dram_model
 
     // A restart of the timer, with the first due cycle and the owed count it starts from
     function void exact_restart(longint first_due_cycle, longint owed_start);
-      exact_on = reg_ref_enable;
+      exact_on = reg_ref_enable && exact_enabled;
       exact_known = 1'b1;
       exact_refi_next = 0;
       exact_next_nck = first_due_cycle * NCK_PER_CYCLE;
@@ -1295,7 +1295,7 @@ module oxl_dram_model
     // A due cycle adds one to the owed count from the next cycle. The commands of the due cycle
     // are counted before it, so the bound is judged here, once in each cycle that can raise it.
     function void exact_tick();
-      if (!exact_on) return;
+      if (!exact_enabled || !exact_on) return;
       while (exact_next_nck < (cycle + 1) * NCK_PER_CYCLE) begin
         for (int r = 0; r < RANKS; r++) if (exact_owed(r) <= 0) exact_run_start[r] = cycle;
         exact_ticks++;
