@@ -375,9 +375,11 @@ below run only with the plusarg ``+EXACT_REFRESH_CHECKS``, so no test of
 refresh pending`` fired in 14 tests (hammer_mode_change and
 refresh_bound_close among them), each time on an ACT one cycle after the
 last one that the check lets through (the third cycle after the refresh
-fell due by the model's count), and the DRAM model's self-test found the
-new checks firing on its hand-made command streams. Whether the model's due
-cycle or the controller is one cycle off is not traced. The commit quiet
+fell due by the model's count). With that check off, ``refresh bound,
+owed count`` fired in refresh_bound_close (a rank owing 3 at POSTPONE 1),
+and the DRAM model's self-test found the new checks firing on its legal
+command streams. Whether the model's count of due cycles or the controller
+is off is not traced. The commit quiet
 check runs in every commit test.
 
 .. list-table::
