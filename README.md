@@ -481,6 +481,12 @@ does. This tree is not a release.
   depth from the tree's choice to the PHY is not given in one table. No
   test drives an event drop or a table saturation into the cycle of a
   CNT_CLEAR (R155).
+- The DRAM model's exact refresh checks (owed count, refresh only while
+  owed, the ACT blocks of a refresh and RAAMMT) are written but run only
+  with `+EXACT_REFRESH_CHECKS`, because on their first run they fired in
+  14 top-level tests and in the model's self-test, and it is not traced
+  whether the model's count of due cycles or the controller is off (see
+  the verification notes).
 - The programming limits are conservative. POSTPONE 0 or 1 at tREFI2 is
   accepted only at MAINT_HIT 0, and the postponement limit at the default
   set needs 9,316 nCK.
