@@ -283,7 +283,7 @@ with the same flow command at two threads.
 | oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +880.8 ps | +20.8 ps | +1,044.0 ps | +3.6 ps | every output known |
 | oxl_regs | whole | 8,302 | 2,482 um2 | 0 | 0 | +226.1 ps | +67.6 ps | +431.4 ps | +18.8 ps | every output known |
 | oxl_scrub | whole | 13,472 | 3,830 um2 | 0 | 0 | +32.5 ps | +71.9 ps | +371.3 ps | +16.7 ps | every output known |
-| oxl_refresh | whole | 37,833 | not routed to the end, stopped in detailed routing | | | | | | | not run on this RTL |
+| oxl_refresh | whole | 39,094 | not routed to the end, stopped in detailed routing | | | | | | | not run on this RTL |
 | oxl_timing | 2 ranks of 2 groups of 2 banks | 24,331 | 7,019 um2 | 0 | 0 | -12.5 ps | +89.9 ps | +630.0 ps | +31.6 ps | every output known |
 | oxl_sched | 2 ranks of 2 groups of 2 banks | 74,458 | not routed, hold repair stopped at -297.8 ps after the clock tree | | | | | | | not run |
 | oxl_ecc | whole | 50,161 | not routed to the end | | | | | | | not run |
@@ -306,8 +306,7 @@ about the clock tree's insertion delay. The repair met most of them, then
 stopped improving at -297.8 ps (TNS -21,781 ps, unchanged over 2,000
 iterations), on endpoints such as the candidate registers whose input
 paths are also long for setup. The run was stopped there and has no
-routed figures. The refresh unit with its macro columns (39,094 cells in
-the flow's synthesis) passed its clock tree and global routing, where the
+routed figures. The refresh unit with its macro columns passed its clock tree and global routing, where the
 hold repair met every endpoint with 306 buffers, and the first pass of
 detailed routing reached 10% with 9,382 violations at 15.9 GB. It was
 stopped there to free memory for a CI run, so the macro columns are not
