@@ -289,31 +289,31 @@ with the same flow command at two threads.
 | oxl_ecc | whole | 50,161 | not routed to the end | | | | | | | not run |
 | oxl_host | reorder buffer 8, write queue 4, burst queues 4 | 54,599 | not laid out, stopped in placement | | | | | | | not run |
 
-The timing unit routes clean but misses setup at WC by 12.5 ps (TNS
--50.8 ps). Its worst path runs from the finalist port cand.fin into the
-issue stage's slot register and carries three hold buffers (about 110 ps)
-that the hold repair put in front of the register, because the same pin
-also has a short path from a port. The unit met setup by +2.9 ps at full
-size before placement (`make synth-unit-oxl_timing`), so the margin that
-the buffers take was never there.
+The timing unit routes clean but misses setup at WC by 12.5 ps (TNS -50.8
+ps). Its worst path runs from the finalist port cand.fin into the issue
+stage's slot register and carries three hold buffers (about 110 ps) that
+the hold repair put in front of the register, because the same pin also has
+a short path from a port. The unit met setup by +2.9 ps at full size before
+placement (`make synth-unit-oxl_timing`), so the margin that the buffers
+take was never there.
 
 The scheduler at the reduced size is 74,458 cells, above the 40,000 that a
 layout is meant to stay under. After its clock tree (10,127 sinks, six
 buffer levels), 10,118 endpoints missed hold, the worst by 380.7 ps. Most
 of its flops load from the request and issue ports or take the synchronous
-reset, and with the 0 ps hold budget each such input needs a delay of
-about the clock tree's insertion delay. The repair met most of them, then
-stopped improving at -297.8 ps (TNS -21,781 ps, unchanged over 2,000
-iterations), on endpoints such as the candidate registers whose input
-paths are also long for setup. The run was stopped there and has no
-routed figures. The refresh unit with its macro columns passed its clock tree and global routing, where the
-hold repair met every endpoint with 306 buffers, and the first pass of
-detailed routing reached 10% with 9,382 violations at 15.9 GB. It was
-stopped there to free memory for a CI run, so the macro columns are not
-yet shown to route. The host layout was stopped in placement to free
-memory for the testbench builds, and the ECC unit (50,161 cells) has not been
-laid out with the present constraint. Its last attempt under an earlier
-constraint was stopped at the start of detailed routing after three
+reset, and with the 0 ps hold budget each such input needs a delay of about
+the clock tree's insertion delay. The repair met most of them, then stopped
+improving at -297.8 ps (TNS -21,781 ps, unchanged over 2,000 iterations),
+on endpoints such as the candidate registers whose input paths are also
+long for setup. The run was stopped there and has no routed figures. The
+refresh unit with its macro columns passed its clock tree and global
+routing, where the hold repair met every endpoint with 306 buffers, and the
+first pass of detailed routing reached 10% with 9,382 violations at 15.9
+GB. It was stopped there to free memory for a CI run, so the macro columns
+are not yet shown to route. The host layout was stopped in placement to
+free memory for the testbench builds, and the ECC unit (50,161 cells) has
+not been laid out with the present constraint. Its last attempt under an
+earlier constraint was stopped at the start of detailed routing after three
 hours.
 
 The reset run of oxl_scrub comes from an earlier run of `make
