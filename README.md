@@ -307,8 +307,8 @@ improving at -297.8 ps (TNS -21,781 ps, unchanged over 2,000 iterations),
 on endpoints such as the candidate registers whose input paths are also
 long for setup. The run was stopped there and has no routed figures. The
 refresh unit with its macro columns passed its clock tree and global
-routing, where the hold repair met every endpoint with 306 buffers, and the
-first pass of detailed routing reached 10% with 9,382 violations at 15.9
+routing, where the hold repair inserted 306 buffers for the 113 endpoints
+that still missed hold, and the first pass of detailed routing reached 10% with 9,382 violations at 15.9
 GB. It was stopped there to free memory for a CI run, so the macro columns
 are not yet shown to route. The host layout was stopped in placement to
 free memory for the testbench builds, and the ECC unit (50,161 cells) has
