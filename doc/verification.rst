@@ -1254,8 +1254,8 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` within ``make ci`` on
-a clean clone of this tree. Every test passed or failed as listed (194
-top-level tests passed and 22 failed as known issues), no coverage file was
+a clean clone of this tree. Every test passed or failed as listed (218
+top-level tests passed and 10 failed as known issues), no coverage file was
 missing, and the target passed with 7 of 7 cover points of the test plan
 hit. Verilator counts a line point for each block of procedural
 statements, so continuous assignments carry none, and a branch
@@ -1280,11 +1280,11 @@ each counts as uncovered until its own testbench reaches it.
      - 100.0% (144/144)
      - 98.2% (218/222)
    * - oxl_timing
-     - 100.0% (148/148)
-     - 100.0% (166/166)
+     - 100.0% (149/149)
+     - 100.0% (170/170)
    * - oxl_refresh
-     - 98.5% (193/196)
-     - 95.7% (314/328)
+     - 94.3% (198/210)
+     - 94.3% (317/336)
    * - oxl_ecc
      - 100.0% (141/141)
      - 95.7% (111/116)
@@ -1298,13 +1298,13 @@ each counts as uncovered until its own testbench reaches it.
      - 100.0% (8/8)
      - 100.0% (16/16)
    * - total
-     - 99.6% (970/974)
-     - 97.6% (1314/1346)
+     - 98.7% (976/989)
+     - 97.3% (1321/1358)
 
 The per-line figures of verilator_coverage and the uncovered points have
 not been reviewed for this run.
 
-The whole ``make ci`` of that clone, coverage included, took 51 minutes of
+The whole ``make ci`` of that clone, coverage included, took 41 minutes of
 wall-clock time on 8 cores.
 
 Note that Verilator concatenates the generated C++ into as many units as
