@@ -1,10 +1,9 @@
 # Hold repair budget of the clock-tree and global-route stages (PRE_CTS_TCL, PRE_GLOBAL_ROUTE_TCL)
 
-# A unit whose inputs go straight into flops needs a hold buffer or two on
-# every input once the clock tree adds its insertion delay against the 0 ps
-# hold budget of the ports. repair_timing stops at 20% of the instance count
-# by default, which oxl_map (253 cells behind about 490 ports) reached with
-# 83 endpoints still failing, so we let it use up to one buffer per instance.
+# repair_timing stops at 20% of the instance count by default. A unit that is
+# mostly flops behind its ports can need a hold buffer on a large share of
+# its port paths once the clock tree is in, so we let it use up to one buffer
+# per instance.
 set ::oxl_hold_buffer_percent 100
 
 if { [info procs oxl_repair_timing_stock] eq "" } {
