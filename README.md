@@ -222,10 +222,22 @@ The formal harnesses, their fixed small timing set and their limits are in
 
 `make pnr` lays out every unit as its own top with the stock OpenROAD flow,
 from `syn/config.mk` and `syn/constraint.sdc`, the same files that `make
-synth` reads. The clock is 1,667 ps, and every input and output has a
-500 ps setup budget (`-max`) and a 0 ps hold budget (`-min`), so data from a
-neighbour may change right at the clock edge and an output must hold until
-it. Each unit goes through floorplan, placement, clock tree and detailed
+synth` reads. The clock is 1,667 ps. Every input and output has a 500 ps
+setup budget (`-max`) and a 0 ps hold budget (`-min`), both counted from
+the clock's arrival at one flop of the unit (the reference pin) rather than
+from the edge at the clock port. In the whole controller the neighbours'
+flops sit on the same balanced clock tree as the unit's own, so a
+neighbour launches when our flops are clocked, give or take the skew. With
+the edge at the clock port as the reference, a unit would have to delay
+every input-to-flop path by its own insertion delay to meet hold, and
+setup at the inputs would get the same delay for nothing. The
+0 ps hold budget gives the neighbour no clock-to-Q, which leaves that delay
+(about 29 ps for a DFFHQNx1 at BC) as margin for the skew between the
+neighbour's flops and ours. Before the clock tree is built the clock is
+ideal, and the reference pin adds nothing, so the synthesis figures above
+are unchanged by it.
+
+Each unit goes through floorplan, placement, clock tree and detailed
 routing. We then extract the routed wires with OpenRCX and time setup and
 hold at the slow (WC) and fast (BC) corners. The target fails on an
 unrouted net, a router DRC violation, a negative slack of either kind at
@@ -234,20 +246,16 @@ unit without its reports, a timing report without a timed path, a path
 reported at the wrong corner or check, a worst path that does not match the
 summary, or a line or figure that `scripts/pnr_report.py` cannot parse.
 
-With the 0 ps hold budget, an input that goes straight into a flop misses
-hold by about the clock tree's insertion delay plus the flop's hold time,
-until the flow's hold repair puts buffers in front of it. `repair_timing`
-stops at 20% of the instance count by default, which is too few for a unit
-that is mostly flops behind its ports. `syn/hold_repair.tcl` (the flow's
-`PRE_CTS_TCL` and `PRE_GLOBAL_ROUTE_TCL`) therefore lets the repair at the
-clock tree and at global routing insert up to one buffer per instance. In
-oxl_map, 83 endpoints missed hold after the clock tree, the worst by
-55.6 ps. The default budget stopped the flow after 178 buffers with the
-worst at -27.7 ps, and the raised one met every endpoint with 264. For
-example, the worst hold path of the routed oxl_map at BC runs from an input
-port through two hold buffers, the port's input buffer and an AND gate, and
-reaches the flop at 53.4 ps. The clock reaches the flop at 40.1 ps and the
-hold time is 9.7 ps, which leaves 3.6 ps.
+`repair_timing` stops at 20% of the instance count by default, which can
+be too few for a unit that is mostly flops behind its ports.
+`syn/hold_repair.tcl` (the flow's `PRE_CTS_TCL` and
+`PRE_GLOBAL_ROUTE_TCL`) therefore lets the repair at the clock tree and at
+global routing insert up to one buffer per instance. In oxl_map no endpoint
+missed hold after the clock tree. Its worst hold path of the routed unit at
+BC runs from an input port through the port's input buffer and an AND gate
+into a flop. The reference flop is clocked at 37.1 ps, the data reach the
+flop at 62.0 ps, and the capturing flop is clocked at 42.4 ps with a hold
+time of 9.7 ps, which leaves 9.9 ps.
 
 Units under 40,000 cells are laid out whole, oxl_refresh included (see
 below). The scheduler and the timing
@@ -280,7 +288,7 @@ with the same flow command at two threads.
 
 | unit | size | cells | core area | unrouted nets | router DRC | setup WC | hold WC | setup BC | hold BC | reset run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +880.8 ps | +20.8 ps | +1,044.0 ps | +3.6 ps | every output known |
+| oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +854.9 ps | +23.6 ps | +1,026.4 ps | +9.9 ps | every output known |
 | oxl_regs | whole | 8,302 | 2,482 um2 | 0 | 0 | +226.1 ps | +67.6 ps | +431.4 ps | +18.8 ps | every output known |
 | oxl_scrub | whole | 13,472 | 3,830 um2 | 0 | 0 | +32.5 ps | +71.9 ps | +371.3 ps | +16.7 ps | every output known |
 | oxl_refresh | whole | 39,094 | not routed to the end, stopped in detailed routing | | | | | | | not run on this RTL |
