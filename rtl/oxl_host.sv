@@ -462,12 +462,11 @@ module oxl_host
     end else begin
       evq_drop <= (drop_add != '0);
 
-      // A drop in the clear's own cycle is counted, because a dropped event
-      // leaves no other trace.
+      // A clear restarts every counter from the events of its own cycle.
       if (cfg.pulse.cnt_clear) begin
         evq_drop_count   <= 16'(drop_add);
-        post_reset_count <= '0;
-        bubble_count     <= '0;
+        post_reset_count <= 16'(post_reset);
+        bubble_count     <= 16'(issue.bubble);
       end else begin
         if ((17'(evq_drop_count) + 17'(drop_add)) > 17'hffff) evq_drop_count <= 16'hffff;
         else evq_drop_count <= evq_drop_count + 16'(drop_add);

@@ -546,15 +546,21 @@ module oxl_refresh
   assign sat_event = post_valid && post_table && post_saturated;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg.pulse.cnt_clear) begin
+    if (!rst_n) begin
       refab_count_q <= '0;
       refsb_count_q <= '0;
       rfm_count_q   <= '0;
       drfm_count_q  <= '0;
-      // A saturation in the clear's own cycle is kept, because the table
-      // has lost a count and nothing else reports it.
-      sat_count_q   <= (rst_n && sat_event) ? COUNT_W'(1) : '0;
-      sat_q         <= rst_n && sat_event;
+      sat_count_q   <= '0;
+      sat_q         <= 1'b0;
+    end else if (cfg.pulse.cnt_clear) begin
+      // A clear restarts every counter from the events of its own cycle.
+      refab_count_q <= COUNT_W'(|refab_seen);
+      refsb_count_q <= COUNT_W'(|refsb_seen);
+      rfm_count_q   <= COUNT_W'(|rfm_seen);
+      drfm_count_q  <= COUNT_W'(|drfm_seen);
+      sat_count_q   <= COUNT_W'(sat_event);
+      sat_q         <= sat_event;
     end else begin
       if (|refab_seen && refab_count_q != '1) refab_count_q <= refab_count_q + COUNT_W'(1);
       if (|refsb_seen && refsb_count_q != '1) refsb_count_q <= refsb_count_q + COUNT_W'(1);

@@ -475,7 +475,7 @@ module oxl_sched
       end
 
       if (cfg.pulse.cnt_clear) begin
-        drain_count <= '0;
+        drain_count <= 16'(drain_start);
       end else if (drain_start && !(&drain_count)) begin
         drain_count <= drain_count + 16'd1;
       end

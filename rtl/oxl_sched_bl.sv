@@ -52,7 +52,7 @@ module oxl_sched_bl
       if (listing) blacklist[grant_requester] <= 1'b1;
 
       if (count_clear) begin
-        blacklist_count <= '0;
+        blacklist_count <= 16'(listing);
       end else if (listing && !(&blacklist_count)) begin
         blacklist_count <= blacklist_count + 16'd1;
       end
