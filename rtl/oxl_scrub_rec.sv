@@ -2,9 +2,10 @@
 //
 // Several units can report an error in the same cycle, so this FIFO takes up
 // to SOURCES records a cycle. Valid sources are packed in source order into
-// consecutive entries from the write pointer. Sources that find no free entry
-// are dropped, counted and set the overflow flag. A pop request clears the
-// flag even when the FIFO is empty.
+// consecutive entries from the write pointer. The records of a cycle see the
+// room left after that cycle's pop, so a pop on a full FIFO frees an entry for
+// them. Sources that find no room are dropped, counted and set the overflow
+// flag, and a pop request clears the flag even when the FIFO is empty.
 module oxl_scrub_rec
   import oxl_pkg::*;
 #(
@@ -44,9 +45,11 @@ module oxl_scrub_rec
   logic        [COUNT_W-1:0] dropped;
   logic                      empty;
   logic                      do_pop;
+  logic        [  PTR_W-1:0] room;
 
   assign empty  = (free_q == PTR_W'(DEPTH));
   assign do_pop = pop && !empty;
+  assign room   = free_q + PTR_W'(do_pop);
   assign used   = PTR_W'(DEPTH) - free_q;
 
   always_comb begin
@@ -56,7 +59,7 @@ module oxl_scrub_rec
     dropped  = '0;
     for (int source = 0; source < SOURCES; source++) begin
       offset[source] = position;
-      accept[source] = wr_valid[source] && (position < free_q);
+      accept[source] = wr_valid[source] && (position < room);
       if (wr_valid[source]) begin
         position = position + 1'b1;
       end

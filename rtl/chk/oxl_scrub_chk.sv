@@ -14,7 +14,7 @@ module oxl_scrub_chk
     input logic                               sreq_ready,
     input logic [   REC_PTR_W-1:0]            rec_used,
     input logic                               rec_pop,
-    input logic [   REC_PTR_W-1:0]            rec_free,
+    input logic [   REC_PTR_W-1:0]            rec_room,
     input logic [             2:0]            rec_accepted,
     input logic [             2:0]            rec_dropped,
     input logic [DEMAND_PTR_W-1:0]            demand_used,
@@ -34,13 +34,13 @@ module oxl_scrub_chk
   a_rec_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) rec_pop |-> (rec_used != '0));
 
-  // Records are dropped only when every free entry has been taken
+  // Records are dropped only when the room after the pop has been taken
   a_rec_drop_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (rec_dropped != '0) |-> (REC_PTR_W'(rec_accepted) == rec_free));
+    (rec_dropped != '0) |-> (REC_PTR_W'(rec_accepted) == rec_room));
 
   a_rec_accept_room :
-  assert property (@(posedge clk) disable iff (!rst_n) REC_PTR_W'(rec_accepted) <= rec_free);
+  assert property (@(posedge clk) disable iff (!rst_n) REC_PTR_W'(rec_accepted) <= rec_room);
 
   a_demand_depth :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(demand_used) <= DEMAND_DEPTH);
@@ -88,7 +88,7 @@ bind oxl_scrub oxl_scrub_chk #(
     .sreq_ready     (scrub.sreq_ready),
     .rec_used       (rec_used),
     .rec_pop        (u_rec.do_pop),
-    .rec_free       (u_rec.free_q),
+    .rec_room       (u_rec.room),
     .rec_accepted   (u_rec.accepted),
     .rec_dropped    (u_rec.dropped),
     .demand_used    (demand_used),
