@@ -1,7 +1,9 @@
 // Checks for the register file
 module oxl_regs_chk
   import oxl_pkg::*;
-(
+#(
+    parameter int unsigned COUNTERS = 17
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     psel,
@@ -27,7 +29,9 @@ module oxl_regs_chk
     input logic    [           4:0] owed_r0,
     input logic    [           4:0] owed_r1,
     input logic                     recovery,
-    input logic    [     RANKS-1:0] ref_mode
+    input logic    [     RANKS-1:0] ref_mode,
+    input logic                     cnt_clear,
+    input logic    [COUNTERS-1:0][15:0] counters
 );
 
   localparam logic [APB_ADDR_W-1:0] OFFSET_CTRL = 12'h004;
@@ -295,6 +299,36 @@ module oxl_regs_chk
   c_direct_refused :
   cover property (@(posedge clk) disable iff (!rst_n) direct_write && !write_in_limit);
 
+  // Counter clear
+  //
+  // A clear loads only the steps of its own cycle, so the next value is at most one cycle's
+  // events. The event-drop count takes two and three queue pushes and DROP_COUNT five record
+  // sources. Between clears a counter never falls, because it saturates.
+  localparam int unsigned INDEX_AXI_ERR = 2;
+  localparam int unsigned INDEX_PHY_ERR = 3;
+  localparam int unsigned INDEX_EVENT_DROP = 14;
+  localparam int unsigned INDEX_DROP_COUNT = 16;
+
+  function automatic int unsigned step_limit(input int unsigned index);
+    case (index)
+      INDEX_AXI_ERR, INDEX_PHY_ERR:       return 2;
+      INDEX_EVENT_DROP, INDEX_DROP_COUNT: return 5;
+      default:                            return 1;
+    endcase
+  endfunction
+
+  for (genvar i = 0; i < COUNTERS; i++) begin : g_counter
+    a_counter_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cnt_clear |=> 32'(counters[i]) <= step_limit(i))
+    else $error("counter %0d reads %0d after CNT_CLEAR", i, counters[i]);
+
+    a_counter_rise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !cnt_clear |=> counters[i] >= $past(counters[i]))
+    else $error("counter %0d fell from %0d to %0d", i, $past(counters[i]), counters[i]);
+  end
+
   // Settings that writes may never reach
   a_raaimt_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) raaimt != '0);
@@ -331,5 +365,25 @@ bind oxl_regs oxl_regs_chk u_regs_chk (
     .owed_r0         (oxl_top.u_refresh.owed_q[0]),
     .owed_r1         (oxl_top.u_refresh.owed_q[RANKS-1]),
     .recovery        (regs.sched_st.recovery),
-    .ref_mode        (regs.ref_mode)
+    .ref_mode        (regs.ref_mode),
+    .cnt_clear       (pulse_q.cnt_clear),
+    .counters        ({
+      regs.scrub_st.rec_drop_count,
+      regs.host_st.bubble_count,
+      regs.host_st.evq_drop_count,
+      regs.host_st.post_reset_count,
+      regs.refresh_st.frt_sat_count,
+      regs.sched_st.bl_count,
+      regs.sched_st.drain_count,
+      regs.refresh_st.drfm_count,
+      regs.refresh_st.rfm_count,
+      regs.refresh_st.refsb_count,
+      regs.refresh_st.refab_count,
+      regs.scrub_st.scrub_write_count,
+      regs.scrub_st.demand_drop_count,
+      regs.scrub_st.phy_err_count,
+      regs.scrub_st.axi_err_count,
+      regs.scrub_st.uncorr_count,
+      regs.scrub_st.corrected_count
+    })
 );
