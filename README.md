@@ -448,13 +448,12 @@ does. This tree is not a release.
   go less than (2 x POSTPONE + 4) x tREFI plus the time REF_ENABLE reads 0
   without one, 12 intervals at the reset values (design review R139, found
   by review and by reasoning, not shown by a test).
-- A CNT_CLEAR write loses an event of the cycle after it in the
-  statistics counters CNT_REFAB, CNT_REFSB, CNT_RFM, CNT_DRFM, CNT_DRAIN,
-  CNT_BLACKLIST, CNT_POST_RESET and CNT_BUBBLE, while the error counters
-  keep it, and a record that arrives in the cycle of a
-  REC_POP on a full record FIFO is dropped although the pop frees an entry
-  (design review R144, shown by regs_race, which checks these outcomes as
-  the interface specification states them).
+- A MARK write with CLEAR empties the rank's buckets in the cycle after
+  the write and loses a bucket rise of that cycle, but the crossing that
+  the rise gave is still decided a cycle later. A corrected line reported
+  in the last cycle of the write can therefore mark the rank again at once
+  while every bucket of the rank reads 0 (found by reasoning, not shown by
+  a test).
 - The blacklist bound B of the interface specification does not bound the
   slots a read loses to the other rank. Full ties between the ranks' column
   finalists alternate, but a rank-1 read whose bank is offered only in the
