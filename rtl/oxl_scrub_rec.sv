@@ -72,6 +72,10 @@ module oxl_scrub_rec
   end
 
   // Entry writes
+  //
+  // On a pop of a full FIFO the first record is written into the entry that
+  // the pop frees. The head still reads the old record in that cycle, which
+  // holds only because the entries are flops.
   always_ff @(posedge clk) begin
     for (int source = 0; source < SOURCES; source++) begin
       if (accept[source]) begin
