@@ -1114,6 +1114,7 @@ module oxl_tb;
   `include "rfm_top.svh"
   `include "reset_raa.svh"
   `include "bucket_leak.svh"
+  `include "mark_clear_race.svh"
   `include "shared_write_bank.svh"
   `include "wr_lock_sweep.svh"
   `include "counter_requester.svh"
@@ -1497,6 +1498,7 @@ module oxl_tb;
     case (test_name)
       "bucket_leak": test_bucket_leak();
       "bucket_no_automark": test_bucket_no_automark();
+      "mark_clear_race": test_mark_clear_race();
       "blacklist_shared_write": test_blacklist_shared_write();
       "wr_lock_sweep": test_wr_lock_sweep();
       "scrub_write_counter_clear": test_scrub_write_counter_clear();
