@@ -99,7 +99,9 @@ module oxl_scrub_bucket
   logic    [    DEVICES-1:0] dec            [RANKS];
   logic    [    DEVICES-1:0] rise           [RANKS];
   logic    [      RANKS-1:0] clear_rank;
+  bucket_t                   base           [RANKS] [DEVICES];
   bucket_t                   poison_bucket_q[RANKS];
+  bucket_t                   poison_base    [RANKS];
   logic    [      RANKS-1:0] poison_inc;
   logic    [      RANKS-1:0] poison_dec;
   logic    [      RANKS-1:0] poison_rise;
@@ -113,41 +115,51 @@ module oxl_scrub_bucket
 
   assign sw_set_valid = sw_mark_set && (32'(sw_mark_dev) < DEVICES);
 
+  // A clear restarts the buckets of its rank from the rises of its own cycle.
+  // Both the update and the crossing are taken from the emptied bucket, so a
+  // line reported in the last cycle of the MARK write cannot cross on the
+  // count that the clear removed.
   always_comb begin
     for (int rank = 0; rank < RANKS; rank++) begin
       clear_rank[rank] = sw_mark_clear && !sw_set_valid && (32'(sw_mark_rank) == rank);
       for (int device = 0; device < DEVICES; device++) begin
+        base[rank][device] = clear_rank[rank] ? '0 : bucket_q[rank][device];
         inc[rank][device] = hit_q && (32'(hit_rank_q) == rank) && hit_mask_q[device] &&
-            (bucket_q[rank][device] != BUCKET_MAX);
-        dec[rank][device] = leak && (bucket_q[rank][device] != '0);
+            (base[rank][device] != BUCKET_MAX);
+        dec[rank][device] = leak && (base[rank][device] != '0);
         rise[rank][device] = inc[rank][device] && !dec[rank][device] &&
-            ({1'b0, bucket_q[rank][device]} + 9'd1 == {1'b0, threshold});
+            ({1'b0, base[rank][device]} + 9'd1 == {1'b0, threshold});
       end
+      poison_base[rank] = clear_rank[rank] ? '0 : poison_bucket_q[rank];
       poison_inc[rank] = poison_hit_q && (32'(hit_rank_q) == rank) &&
-          (poison_bucket_q[rank] != BUCKET_MAX);
-      poison_dec[rank] = leak && (poison_bucket_q[rank] != '0);
+          (poison_base[rank] != BUCKET_MAX);
+      poison_dec[rank] = leak && (poison_base[rank] != '0);
       poison_rise[rank] = poison_inc[rank] && !poison_dec[rank] &&
-          ({1'b0, poison_bucket_q[rank]} + 9'd1 == {1'b0, threshold});
+          ({1'b0, poison_base[rank]} + 9'd1 == {1'b0, threshold});
     end
   end
 
   always_ff @(posedge clk) begin
     for (int rank = 0; rank < RANKS; rank++) begin
       for (int device = 0; device < DEVICES; device++) begin
-        if (!rst_n || clear_rank[rank]) begin
+        if (!rst_n) begin
           bucket_q[rank][device] <= '0;
         end else if (inc[rank][device] && !dec[rank][device]) begin
-          bucket_q[rank][device] <= bucket_q[rank][device] + 1'b1;
+          bucket_q[rank][device] <= base[rank][device] + 1'b1;
         end else if (dec[rank][device] && !inc[rank][device]) begin
-          bucket_q[rank][device] <= bucket_q[rank][device] - 1'b1;
+          bucket_q[rank][device] <= base[rank][device] - 1'b1;
+        end else if (clear_rank[rank]) begin
+          bucket_q[rank][device] <= '0;
         end
       end
-      if (!rst_n || clear_rank[rank]) begin
+      if (!rst_n) begin
         poison_bucket_q[rank] <= '0;
       end else if (poison_inc[rank] && !poison_dec[rank]) begin
-        poison_bucket_q[rank] <= poison_bucket_q[rank] + 1'b1;
+        poison_bucket_q[rank] <= poison_base[rank] + 1'b1;
       end else if (poison_dec[rank] && !poison_inc[rank]) begin
-        poison_bucket_q[rank] <= poison_bucket_q[rank] - 1'b1;
+        poison_bucket_q[rank] <= poison_base[rank] - 1'b1;
+      end else if (clear_rank[rank]) begin
+        poison_bucket_q[rank] <= '0;
       end
     end
   end
