@@ -6,7 +6,8 @@
 // owed and turns urgent at POSTPONE + 1. A reset with the DRAM initialized
 // starts the count at 16, the limit at the largest POSTPONE, so refreshes
 // hidden by the reset are paid before the first ACT whatever POSTPONE was
-// programmed.
+// programmed. Clearing REF_ENABLE stops the timer but not the payments, so a
+// rank pays what it owes with its whole rank closed and then falls quiet.
 // RAA counters raise RFM requests, and the frequent-row table and the sampler
 // post DRFMs into per-bank pending registers. After a restart that may have
 // lost counts, a rank runs under the hammer guard, where every ACT posts,
@@ -57,7 +58,9 @@ module oxl_refresh
 
   assign row_cmd = issue.slot[0];
 
-  // Interval timer, in nCK left until the next owed refresh
+  // Interval timer, in nCK left until the next owed refresh. It stands still
+  // while REF_ENABLE is clear, so the interval that was running goes on where
+  // it stopped once the bit is set again.
   logic              started_q;
   logic [REFI_W-1:0] refi_left_q;
   logic [REFI_W-1:0] refi;
@@ -73,13 +76,11 @@ module oxl_refresh
     end else if (!started_q) begin
       started_q   <= phy_init_done;
       refi_left_q <= refi;
-    end else if (!cfg.cfg.ref_enable) begin
-      refi_left_q <= refi;
     end else if (tick) begin
       // Carry the remainder so the average interval is exact
       refi_left_q <= (refi_left_q + refi > REFI_W'(NCK_PER_CYCLE)) ?
           refi_left_q + refi - REFI_W'(NCK_PER_CYCLE) : '0;
-    end else begin
+    end else if (cfg.cfg.ref_enable) begin
       refi_left_q <= refi_left_q - REFI_W'(NCK_PER_CYCLE);
     end
   end
@@ -193,9 +194,10 @@ module oxl_refresh
   logic [NUM_BANKS-1:0] rfm_block;
   logic [NUM_BANKS-1:0] ref_block;
   logic [NUM_BANKS-1:0] take_block;
+  logic [NUM_BANKS-1:0] drain_block;
 
-  assign maint.act_block = raa_block | rfm_block | ref_block | take_block | drfm_pending |
-      in_flight;
+  assign maint.act_block = raa_block | rfm_block | ref_block | take_block | drain_block |
+      drfm_pending | in_flight;
 
   // Per-rank request sources and the choice among them
   maint_t [RANKS_P-1:0]             ref_req;
@@ -239,6 +241,7 @@ module oxl_refresh
     logic                          recovery_q;
     logic                          recovery_d;
     logic                          paid;
+    logic                          draining;
     logic                          set_seen;
     logic   [          OWED_W-1:0] urgent_at;
     sel_e                          sel_q;
@@ -260,9 +263,7 @@ module oxl_refresh
 
     always_comb begin
       owed_d = owed_q[r];
-      if (!cfg.cfg.ref_enable) begin
-        owed_d = '0;
-      end else if (tick && !paid) begin
+      if (tick && !paid) begin
         owed_d = (owed_q[r] == '1) ? owed_q[r] : owed_q[r] + OWED_W'(1);
       end else if (paid && !tick && owed_q[r] != '0) begin
         owed_d = owed_q[r] - OWED_W'(1);
@@ -326,6 +327,13 @@ module oxl_refresh
     // as soon as the register asks for all-bank mode while a refresh is owed.
     assign take_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P] =
         {BANKS_PER_RANK_P{same_bank_q && !cfg.cfg.ref_same_bank && active_q}};
+
+    // Drain after a clear of REF_ENABLE. The whole rank closes, so no ACT
+    // raises another RFM or DRFM, and the owed refresh is chosen ahead of
+    // them. Without this a same-bank rank owing one refresh could wait behind
+    // DRFMs of its three open sets for as long as the bit stays clear.
+    assign draining = !cfg.cfg.ref_enable && active_q;
+    assign drain_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P] = {BANKS_PER_RANK_P{draining}};
 
     always_comb begin
       ref_req[r].cmd  = same_bank_q ? CMD_REFSB : CMD_REFAB;
@@ -428,12 +436,15 @@ module oxl_refresh
     // up with the lowered counts, so only an urgent refresh is taken there.
     // A timing commit also takes only urgent refreshes, because RFMs owed
     // after a reset or guard DRFMs would otherwise keep the rank from ever
-    // falling idle. No ACT issues meanwhile, so holding them is safe.
+    // falling idle. No ACT issues meanwhile, so holding them is safe. A
+    // drain puts the pending refresh ahead of the RFM and DRFM sources.
     always_comb begin
       if (ref_req[r].level == MAINT_URGENT) begin
         choice = SEL_REF;
       end else if (rfm_stale || cfg.commit_req) begin
         choice = SEL_NONE;
+      end else if (draining) begin
+        choice = SEL_REF;
       end else if (rfm_req[r].level == MAINT_URGENT) begin
         choice = SEL_RFM;
       end else if (drfm_req[r].level == MAINT_URGENT) begin

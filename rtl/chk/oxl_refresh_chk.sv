@@ -8,12 +8,15 @@ module oxl_refresh_chk
     localparam int unsigned NUM_BANKS         = RANKS_P * BANKS_PER_RANK_P,
     localparam int unsigned FLAT_W            = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1,
     localparam int unsigned OWED_W            = 5,
+    localparam int unsigned REFI_W            = 18,
     localparam int unsigned SETS              = BANKS_PER_GROUP_P,
     localparam int unsigned SET_BITS          = (SETS > 1) ? $clog2(SETS) : 1
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
     input logic                                 ref_enable,
+    input logic                                 commit_req,
+    input logic   [   REFI_W-1:0]               refi_left,
     input logic                                 ref_same_bank,
     input logic   [          3:0]               ref_postpone,
     input logic   [  RANKS_P-1:0][  OWED_W-1:0] owed,
@@ -101,6 +104,11 @@ module oxl_refresh_chk
         refresh_covers || rfm_covers || drfm_pending[b] |-> act_block[b])
     else $error("pending maintenance leaves bank %0d open to ACTs", b);
   end
+
+  // Timer held while refresh is off
+  a_disabled_timer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_enable |=> $stable(refi_left))
+  else $error("refresh timer moved while REF_ENABLE was clear");
 
   // Early close before a take of all-bank mode
   for (genvar r = 0; r < RANKS_P; r++) begin : g_early_close
@@ -239,8 +247,50 @@ module oxl_refresh_chk
         owed[r]
     )} + (OWED_W + 1)'(1));
 
-    a_disabled_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) !ref_enable |=> owed[r] == '0);
+    // Drain while refresh is off: no new refresh falls due, the whole rank
+    // is closed, and the owed refresh goes ahead of any RFM or DRFM that the
+    // rank did not show already
+    logic shows_ref;
+
+    assign shows_ref = req[r].level != MAINT_IDLE && req[r].cmd inside {CMD_REFAB, CMD_REFSB};
+
+    a_disabled_no_rise :
+    assert property (@(posedge clk) disable iff (!rst_n) !ref_enable |=> owed[r] <= $past(owed[r]))
+    else $error("rank %0d owes %0d refreshes, more than before, while REF_ENABLE is clear", r,
+                owed[r]);
+
+    a_drain_close :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ref_enable && ref_active[r] |-> &act_block[r*BANKS_PER_RANK_P+:BANKS_PER_RANK_P])
+    else $error("rank %0d leaves a bank open to ACTs while it pays with REF_ENABLE clear", r);
+
+    a_drain_refresh_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ref_enable && ref_active[r] && !commit_req && req[r].level != MAINT_IDLE &&
+        req[r].cmd inside {CMD_RFM, CMD_DRFM}
+        |-> $past(req[r].level) != MAINT_IDLE && !seen_q && $past(req[r].cmd) == req[r].cmd)
+    else $error("rank %0d chose %s ahead of its owed refresh while REF_ENABLE is clear", r,
+                req[r].cmd.name());
+
+    // Mode take. The count falls only with the REFsb of set 3, so a rank
+    // that owes nothing has finished its round, and the take then waits for
+    // nothing but a shown refresh.
+    a_round_done_when_paid :
+    assert property (@(posedge clk) disable iff (!rst_n) owed[r] == '0 |-> ref_set[r] == '0)
+    else $error("rank %0d owes nothing in the middle of a same-bank round, set %0d", r,
+                ref_set[r]);
+
+    a_take_when_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        same_bank[r] != ref_same_bank && ref_set[r] == '0 && !shows_ref
+        |=> same_bank[r] == $past(ref_same_bank))
+    else $error("rank %0d did not take REF_SAME_BANK %0d although it was free", r,
+                $past(ref_same_bank));
+
+    a_take_only_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(ref_set[r] == '0 && !shows_ref) |=> $stable(same_bank[r]))
+    else $error("rank %0d changed its refresh mode in the middle of a round or a shown refresh", r);
 
     // A posted request keeps its command until that command issues, except
     // a DRFM that gives way to an urgent refresh
@@ -384,6 +434,8 @@ bind oxl_refresh oxl_refresh_chk #(
     .clk         (clk),
     .rst_n       (rst_n),
     .ref_enable  (cfg.cfg.ref_enable),
+    .commit_req  (cfg.commit_req),
+    .refi_left   (refi_left_q),
     .ref_same_bank(cfg.cfg.ref_same_bank),
     .ref_postpone(cfg.cfg.ref_postpone),
     .owed        (owed_q),
