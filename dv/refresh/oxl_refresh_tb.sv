@@ -245,6 +245,8 @@ module oxl_refresh_tb;
     bit          batch[RANKS];
     int unsigned owed_mismatches = 0;
     int unsigned owed_start = OWED_RESET;
+    // Cycles since reset in which REF_ENABLE was clear, when the timer stands still
+    longint disabled_cycles = 0;
 
     // Hammer guard per rank, with the refreshes of each bank set since it started. The unit
     // ends the guard one cycle after the refresh that completes it, so an ACT in that cycle is
@@ -583,7 +585,7 @@ module oxl_refresh_tb;
     // Owed count of the reference: 16 at reset, one more per tREFI of the run. The timer's
     // phase against the bench's cycles is left free by up to TICK_SLACK cycles.
     function automatic int owed_reference(int unsigned r, int unsigned slack);
-      longint age = now - reset_end - longint'(slack);
+      longint age = now - reset_end - disabled_cycles - longint'(slack);
       longint due = (age <= 0 || tim.refi == 0) ? 0 : age * NCK_PER_CYCLE / tim.refi;
       longint owed = longint'(owed_start) + due - longint'(refreshes_paid(r));
       return (owed < 0) ? 0 : int'(owed);
@@ -593,7 +595,6 @@ module oxl_refresh_tb;
       int unsigned seen = owed_status(r);
       int high = owed_reference(r, 0);
       int low = owed_reference(r, TICK_SLACK);
-      if (!cfg.ref_enable) return;
       if (high > int'(OWED_STATUS_MAX)) high = OWED_STATUS_MAX;
       if (low > int'(OWED_STATUS_MAX)) low = OWED_STATUS_MAX;
       if (int'(seen) < low || int'(seen) > high) begin
@@ -616,17 +617,19 @@ module oxl_refresh_tb;
       int unsigned owed = owed_status(r);
       logic [CLASS_NONE-1:0] mask = '0;
       if (cfg.rfm_enable) void'(rfm_set(r, due, urgent));
-      mask[CLASS_URGENT_REF] = cfg.ref_enable && owed >= limit_of_postpone();
+      // While REF_ENABLE is clear an owed refresh goes ahead of RFM and DRFM
+      mask[CLASS_URGENT_REF] = owed >= limit_of_postpone() || (!cfg.ref_enable && owed != 0);
       mask[CLASS_URGENT_RFM] = due && urgent;
       mask[CLASS_DRFM] = banks != '0;
       mask[CLASS_RFM] = due;
-      mask[CLASS_REF] = cfg.ref_enable && owed != 0 && (rank_same_bank[r] || batch[r]);
+      mask[CLASS_REF] = owed != 0 && (rank_same_bank[r] || batch[r]);
       return mask;
     endfunction
 
     function automatic class_e class_of(maint_t q);
       case (q.cmd)
-        CMD_REFAB, CMD_REFSB: return (q.level == MAINT_URGENT) ? CLASS_URGENT_REF : CLASS_REF;
+        CMD_REFAB, CMD_REFSB:
+        return (q.level == MAINT_URGENT || !cfg.ref_enable) ? CLASS_URGENT_REF : CLASS_REF;
         CMD_RFM: return (q.level == MAINT_URGENT) ? CLASS_URGENT_RFM : CLASS_RFM;
         CMD_DRFM: return CLASS_DRFM;
         default: return CLASS_NONE;
@@ -696,14 +699,14 @@ module oxl_refresh_tb;
         if (owed <= limit_of_postpone()) recovered[r] = 1'b1;
         if (owed == 0) recovering[r] = 1'b0;
         if (recovered[r] && owed > max_owed_seen[r]) max_owed_seen[r] = owed;
-        if (cfg.ref_enable && recovered[r] && owed > limit_of_postpone())
+        if (recovered[r] && owed > limit_of_postpone())
           fail($sformatf("rank %0d owes %0d refreshes, limit %0d", r, owed, limit_of_postpone()));
-        if (cfg.ref_enable && owed >= limit_of_postpone() && q.level != MAINT_URGENT
+        if (owed >= limit_of_postpone() && q.level != MAINT_URGENT
             && (q.cmd == CMD_REFAB || q.cmd == CMD_REFSB) && q.level != MAINT_IDLE)
           fail($sformatf("rank %0d owes %0d and shows %s below urgent", r, owed, request_text(q)));
 
         // A refresh is requested whenever one is owed
-        batch[r] = cfg.ref_enable && owed != 0;
+        batch[r] = owed != 0;
         if (!rank_same_bank[r] && !batch[r] && q.level != MAINT_IDLE && q.cmd == CMD_REFAB)
           fail($sformatf("rank %0d shows %s with %0d owed before its batch has started", r,
                          request_text(q), owed));
@@ -802,7 +805,7 @@ module oxl_refresh_tb;
                          request_text(shown_req[r]), request_text(q)));
           shown_req[r] = q;
         end
-        if (q.cmd == CMD_DRFM && cfg.ref_enable && owed >= limit_of_postpone())
+        if (q.cmd == CMD_DRFM && owed >= limit_of_postpone())
           fail($sformatf("rank %0d shows %s with %0d refreshes owed, limit %0d", r,
                          request_text(q), owed, limit_of_postpone()));
       end
@@ -837,8 +840,8 @@ module oxl_refresh_tb;
     function automatic bit refresh_blocks(int unsigned r, int unsigned k);
       int unsigned owed = owed_status(r);
       int unsigned set = set_of(k);
-      if (!cfg.ref_enable || owed == 0) return 1'b0;
-      if (recovering[r]) return 1'b1;
+      if (owed == 0) return 1'b0;
+      if (recovering[r] || !cfg.ref_enable) return 1'b1;
       if (!rank_same_bank[r]) return batch[r];
       return owed > 1 || owed >= limit_of_postpone() || set == refsb_next[r];
     endfunction
@@ -1045,6 +1048,7 @@ module oxl_refresh_tb;
       bench.act_block = maint_bus.act_block;
       bench.st = cfg_bus.refresh_st;
       bench.observe();
+      if (!cfg.ref_enable) bench.disabled_cycles++;
       have = bench.maint_command(c);
       if (!have && bench.directed.size() != 0) begin
         if (bench.directed[0].cmd != CMD_ACT
@@ -1101,6 +1105,7 @@ module oxl_refresh_tb;
     bench.tim = tim;
     bench.now = now;
     bench.reference_reset();
+    bench.disabled_cycles = 0;
     rst_n = 1'b1;
     phy_init_done = 1'b1;
     reset_end = now;
@@ -1992,6 +1997,256 @@ module oxl_refresh_tb;
     bench.check_posts();
   endtask
 
+  // Owed counts and blocks of both ranks in the cycle that step() has just entered
+  function automatic int unsigned owed_now(int unsigned r);
+    return (r == 0) ? cfg_bus.refresh_st.owed_r0 : cfg_bus.refresh_st.owed_r1;
+  endfunction
+
+  function automatic int unsigned banks_blocked(int unsigned r);
+    int unsigned count = 0;
+    for (int unsigned k = 0; k < BANKS_PER_RANK; k++) count += maint_bus.act_block[r*BANKS_PER_RANK+k];
+    return count;
+  endfunction
+
+  function automatic int unsigned posts_pending(int unsigned r);
+    int unsigned count = 0;
+    for (int unsigned k = 0; k < BANKS_PER_RANK; k++) count += bench.pending[r*BANKS_PER_RANK+k];
+    return count;
+  endfunction
+
+  function automatic bit shows_refresh(int unsigned r);
+    return maint_bus.req[r].level != MAINT_IDLE &&
+        (maint_bus.req[r].cmd == CMD_REFAB || maint_bus.req[r].cmd == CMD_REFSB);
+  endfunction
+
+  // REF_ENABLE cleared with refreshes owed, under the hammer guard of a reset with the DRAM
+  // initialized, so every ACT posts a DRFM. Each rank must pay what it owed at the clear ahead
+  // of the DRFMs with all of its banks closed, owe no more while the bit is clear, show no
+  // refresh once it owes nothing, and take up the count again after the set. In same-bank mode
+  // the clear comes while rank 0 owes one refresh in the middle of a round, where only one set
+  // would be closed with REF_ENABLE set.
+  task automatic test_ref_enable_drain(bit same_bank);
+    int unsigned guard = 0;
+    int unsigned owed_first[RANKS];
+    int unsigned paid_before[RANKS];
+    longint      paid_after[RANKS];
+    int unsigned open_cycles = 0;
+    int unsigned quiet_refreshes = 0;
+    int unsigned posts_at_clear = 0;
+    int unsigned drfm_before;
+    longint      cleared;
+    default_config();
+    tim.refi = 16'd800;
+    reset_unit(1'b1);
+    bench.maint_delay_max = 0;
+    run(2);
+    drain_reset_counts();
+    if (same_bank) begin
+      cfg.ref_same_bank = 1'b1;
+      while (!(bench.mode_settled(0) && bench.mode_settled(1)) && guard < 5000) begin
+        step();
+        guard++;
+      end
+      if (guard == 5000) bench.fail("the ranks never took same-bank mode");
+    end
+
+    // Owed refreshes and pending DRFMs before the clear
+    bench.background_pct = 30;
+    bench.maint_delay_max = 40;
+    guard = 0;
+    while (!(posts_pending(0) != 0 &&
+             (same_bank ? owed_now(0) == 1 && bench.refsb_next[0] == 2 : owed_now(0) >= 2))
+           && guard < 50_000) begin
+      step();
+      guard++;
+    end
+    if (guard == 50_000) bench.fail("rank 0 never reached the owed count wanted for the clear");
+    posts_at_clear = posts_pending(0);
+
+    cfg.ref_enable = 1'b0;
+    bench.lazy_refresh = 1'b0;
+    bench.maint_delay_max = 2;
+    drfm_before = bench.drfm_issued;
+    cleared = now;
+    step();
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      owed_first[r] = owed_now(r);
+      paid_before[r] = bench.refreshes_paid(r);
+      paid_after[r] = -1;
+    end
+    for (int unsigned i = 0; i < 3000; i++) begin
+      int unsigned owed_last[RANKS];
+      for (int unsigned r = 0; r < RANKS; r++) owed_last[r] = owed_now(r);
+      step();
+      for (int unsigned r = 0; r < RANKS; r++) begin
+        if (owed_now(r) > owed_last[r])
+          bench.fail($sformatf("rank %0d went from %0d to %0d owed with REF_ENABLE clear", r,
+                               owed_last[r], owed_now(r)));
+        if (owed_now(r) != 0 && banks_blocked(r) != BANKS_PER_RANK) open_cycles++;
+        if (owed_now(r) == 0 && paid_after[r] < 0) paid_after[r] = now;
+        if (owed_now(r) == 0 && paid_after[r] >= 0 && now > paid_after[r] + 1 && shows_refresh(r))
+          quiet_refreshes++;
+      end
+    end
+    $display("RESULT %s: owed %0d and %0d at the clear, %0d posts of rank 0 pending, paid %0d and %0d cycles after it, %0d DRFM meanwhile, %0d cycles with a bank open, %0d refresh requests once paid",
+             test_name, owed_first[0], owed_first[1], posts_at_clear,
+             paid_after[0] - cleared, paid_after[1] - cleared, bench.drfm_issued - drfm_before,
+             open_cycles, quiet_refreshes);
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      if (paid_after[r] < 0) bench.fail($sformatf("rank %0d never paid what it owed at the clear", r));
+      if (bench.refreshes_paid(r) - paid_before[r] != owed_first[r])
+        bench.fail($sformatf("rank %0d paid %0d refreshes with REF_ENABLE clear, it owed %0d", r,
+                             bench.refreshes_paid(r) - paid_before[r], owed_first[r]));
+    end
+    if (open_cycles != 0)
+      bench.fail($sformatf("%0d cycles with a bank open to ACTs while its rank paid with REF_ENABLE clear",
+                           open_cycles));
+    if (quiet_refreshes != 0)
+      bench.fail($sformatf("%0d cycles with a refresh shown after the rank had paid", quiet_refreshes));
+    if (owed_first[0] == 0 || posts_at_clear == 0)
+      bench.fail("no refresh owed or no DRFM pending at the clear, so the stimulus missed its purpose");
+
+    // The count goes on from the set
+    cfg.ref_enable = 1'b1;
+    bench.lazy_refresh = 1'b1;
+    run(4000);
+    if (bench.max_owed_seen[0] < 2) bench.fail("no refresh owed after the set");
+    bench.lazy_refresh = 1'b0;
+    bench.background_pct = 0;
+    drain();
+  endtask
+
+  // The timer stands still while REF_ENABLE is clear. A clear 60 cycles after a refresh fell due
+  // and a set 700 cycles later put the next due 700 cycles later than the interval of 200 cycles
+  // (tREFI 800 nCK), and the one after that a plain interval later.
+  task automatic test_ref_enable_timer();
+    longint rise[$];
+    longint clear_at = 0;
+    default_config();
+    tim.refi = 16'd800;
+    reset_unit(1'b0);
+    bench.maint_delay_max = 0;
+    while (rise.size() < 5 && now - reset_end < 20_000) begin
+      int unsigned owed_last = owed_now(0);
+      if (rise.size() == 2 && clear_at == 0 && now == rise[1] + 60) begin
+        cfg.ref_enable = 1'b0;
+        clear_at = now;
+      end
+      if (clear_at != 0 && now == clear_at + 700) cfg.ref_enable = 1'b1;
+      step();
+      if (owed_now(0) > owed_last) begin
+        if (!cfg.ref_enable) bench.fail("a refresh fell due with REF_ENABLE clear");
+        rise.push_back(now);
+      end
+    end
+    if (rise.size() < 5) bench.fail("fewer than five refreshes fell due");
+    else begin
+      $display("RESULT ref_enable_timer: dues %0d, %0d, %0d, %0d, %0d cycles after reset, REF_ENABLE clear in cycles %0d to %0d",
+               rise[0] - reset_end, rise[1] - reset_end, rise[2] - reset_end, rise[3] - reset_end,
+               rise[4] - reset_end, clear_at - reset_end, clear_at + 699 - reset_end);
+      if (rise[1] - rise[0] != 200) bench.fail("interval before the clear is not 200 cycles");
+      if (rise[2] - rise[1] != 900)
+        bench.fail($sformatf("due %0d cycles after the last one across the clear, expected 900",
+                             rise[2] - rise[1]));
+      if (rise[3] - rise[2] != 200 || rise[4] - rise[3] != 200)
+        bench.fail("intervals after the set are not 200 cycles");
+    end
+  endtask
+
+  // Mode take with REF_ENABLE clear. Both ranks run in same-bank mode, and one CTRL write clears
+  // REF_ENABLE and REF_SAME_BANK while rank 0 owes a refresh in the middle of a round. Each rank
+  // must finish its round in same-bank mode and take all-bank mode two cycles after the command
+  // that brings its count to 0, or in the cycle after the write takes effect if it owes nothing.
+  // A second write sets REF_SAME_BANK again while REF_ENABLE is still clear, and every rank must
+  // take it in the cycle after.
+  task automatic test_ref_enable_take();
+    int unsigned guard = 0;
+    longint written;
+    longint last_refresh[RANKS];
+    longint take_at[RANKS];
+    int unsigned set_at_clear;
+    int unsigned owed_at_clear;
+    default_config();
+    tim.refi = 16'd800;
+    reset_unit(1'b0);
+    bench.maint_delay_max = 0;
+    cfg.ref_same_bank = 1'b1;
+    while (!(bench.mode_settled(0) && bench.mode_settled(1)) && guard < 5000) begin
+      step();
+      guard++;
+    end
+    if (guard == 5000) bench.fail("the ranks never took same-bank mode");
+
+    bench.background_pct = 30;
+    bench.maint_delay_max = 40;
+    guard = 0;
+    while (!(owed_now(0) != 0 && bench.refsb_next[0] != 0) && guard < 50_000) begin
+      step();
+      guard++;
+    end
+    if (guard == 50_000) bench.fail("rank 0 never owed a refresh in the middle of a round");
+    set_at_clear = bench.refsb_next[0];
+    owed_at_clear = owed_now(0);
+
+    cfg.ref_enable = 1'b0;
+    cfg.ref_same_bank = 1'b0;
+    bench.maint_delay_max = 2;
+    written = now;
+    foreach (last_refresh[r]) begin
+      last_refresh[r] = -1;
+      take_at[r] = -1;
+    end
+    for (int unsigned i = 0; i < 2000 && (take_at[0] < 0 || take_at[1] < 0); i++) begin
+      issue_t c;
+      step();
+      c = issue_bus.slot[0];
+      for (int unsigned r = 0; r < RANKS; r++) begin
+        if (c.valid && int'(c.rank) == int'(r) && (c.cmd == CMD_REFAB || c.cmd == CMD_REFSB)) begin
+          if (take_at[r] >= 0 || c.cmd != CMD_REFSB)
+            bench.fail($sformatf("rank %0d issued %s in cycle %0d, after its take", r, c.cmd.name(),
+                                 now - 1));
+          last_refresh[r] = now - 1;
+        end
+        if (take_at[r] < 0 && !cfg_bus.ref_mode[r]) begin
+          longint expected = written + 1;
+          if (last_refresh[r] + 2 > expected) expected = last_refresh[r] + 2;
+          take_at[r] = now;
+          if (now != expected)
+            bench.fail($sformatf("rank %0d took all-bank mode in cycle %0d, expected %0d (write in effect from %0d, last refresh command %0d)",
+                                 r, now, expected, written, last_refresh[r]));
+          if (owed_now(r) != 0)
+            bench.fail($sformatf("rank %0d took all-bank mode owing %0d", r, owed_now(r)));
+          bench.take_mode(r);
+        end
+      end
+    end
+    $display("RESULT ref_enable_take: clear at owed %0d with set %0d next, takes %0d and %0d cycles after the write, last refresh commands %0d and %0d",
+             owed_at_clear, set_at_clear, take_at[0] - written, take_at[1] - written,
+             last_refresh[0] - written, last_refresh[1] - written);
+    foreach (take_at[r])
+      if (take_at[r] < 0) bench.fail($sformatf("rank %0d never took all-bank mode", r));
+    if (last_refresh[0] < 0) bench.fail("rank 0 issued no REFsb after the clear, so the stimulus missed its purpose");
+
+    // Back to same-bank mode with REF_ENABLE still clear
+    run(50);
+    cfg.ref_same_bank = 1'b1;
+    written = now;
+    step();
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      if (cfg_bus.ref_mode[r] != 1'b1)
+        bench.fail($sformatf("rank %0d did not take same-bank mode in the cycle after the write", r));
+      else bench.take_mode(r);
+    end
+
+    // Refresh resumes in same-bank mode
+    cfg.ref_enable = 1'b1;
+    run(3000);
+    if (bench.refsb_count[0][SETS-1] == 0) bench.fail("no REFsb round after the set");
+    bench.background_pct = 0;
+    drain();
+    bench.check_posts();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "refresh";
     bench.name = test_name;
@@ -2019,6 +2274,10 @@ module oxl_refresh_tb;
       "guard_reset": test_guard_reset();
       "guard_power_up": test_guard_power_up();
       "guard_mode_change": test_guard_mode_change();
+      "ref_enable_drain": test_ref_enable_drain(0);
+      "ref_enable_drain_same_bank": test_ref_enable_drain(1);
+      "ref_enable_timer": test_ref_enable_timer();
+      "ref_enable_take": test_ref_enable_take();
       default: bench.fail("unknown test");
     endcase
     if (bench.errors == 0) $display("PASS %s", test_name);

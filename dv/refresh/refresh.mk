@@ -9,7 +9,8 @@ REFRESH_CHK := $(filter rtl/chk/oxl_refresh% rtl/chk/oxl_ram_1r1w_chk.sv,$(shell
 REFRESH_SOURCES := $(REFRESH_RTL) $(REFRESH_CHK) dv/refresh/oxl_refresh_tb.sv
 REFRESH_TESTS := refresh refresh_same_bank hammer hammer_same_bank hammer_saturated raa guard_reset \
 	guard_power_up guard_mode_change sampler refresh_behind_drfm rfm_behind_refresh drfm_yield drfm_reset_cold refresh_same_bank_block refresh_same_bank_limit_one \
-	refresh_recovery_same_bank postpone_lowered
+	refresh_recovery_same_bank postpone_lowered ref_enable_drain ref_enable_drain_same_bank ref_enable_timer \
+	ref_enable_take
 REFRESH_SEED ?= 1
 
 # Known issues: tests that fail and stay in the list without failing the run
