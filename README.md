@@ -443,11 +443,13 @@ does. This tree is not a release.
   command or a bubble.
 - The tests listed in `dv/tests/known_issues.txt` fail on this tree, each
   with its reason there.
-- A clear and set of REF_ENABLE drops every owed refresh with no count,
-  status or interrupt, and software cannot issue a refresh, so the DRAM can
-  go less than (2 x POSTPONE + 4) x tREFI plus the time REF_ENABLE reads 0
-  without one, 12 intervals at the reset values (design review R139, found
-  by review and by reasoning, not shown by a test).
+- While REF_ENABLE reads 0 no refresh falls due, so a DRAM that holds data
+  and does not refresh itself loses the refreshes of that time. Software
+  must keep it inside the devices' refresh requirement, and nothing counts
+  or reports the time. The drain bound of the interface specification (a
+  rank pays what it owed at the clear within t_close + tM + k x t_ref) is
+  checked by no test, because the refresh unit testbench has no DRAM
+  timing.
 - A CNT_CLEAR write loses an event of the cycle after it in the
   statistics counters CNT_REFAB, CNT_REFSB, CNT_RFM, CNT_DRFM, CNT_DRAIN,
   CNT_BLACKLIST, CNT_POST_RESET and CNT_BUBBLE, while the error counters
@@ -478,13 +480,10 @@ does. This tree is not a release.
   also with the early close removed, so the test passes without showing the
   case. The early close itself is checked by `a_early_close` in the refresh
   checker.
-- The interface specification leaves three points of the last review
-  open (design review R152, R153 and R158): the early close has no row in
-  the ACT block table, a take of a new refresh mode has no stated bound
-  after a clear of REF_ENABLE in the middle of a same-bank round, and the
-  depth from the tree's choice to the PHY is not given in one table. No
-  test drives an event drop or a table saturation into the cycle of a
-  CNT_CLEAR (R155).
+- The interface specification leaves one point of the last review open
+  (design review R158): the depth from the tree's choice to the PHY is not
+  given in one table. No test drives an event drop or a table saturation
+  into the cycle of a CNT_CLEAR (R155).
 - The DRAM model's exact refresh checks (owed count, refresh only while
   owed, the ACT blocks of a refresh and RAAMMT) are written but run only
   with `+EXACT_REFRESH_CHECKS`, because on their first run they fired in
