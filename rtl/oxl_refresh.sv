@@ -276,13 +276,16 @@ module oxl_refresh
     // owed count, because the rank shows its urgent refresh from the first
     // cycle after reset and would otherwise keep the old mode until it owes
     // nothing.
+    // In the drain the take also waits until nothing is owed. The rank can
+    // show no refresh for a cycle there (after each payment, in a commit, or
+    // behind an RFM or DRFM shown at the clear) while it still owes.
     always_comb begin
       set_d = set_q;
       same_bank_d = same_bank_q;
       if (same_bank_q && set_seen) begin
         set_d = (set_q == SET_W'(SETS - 1)) ? '0 : set_q + SET_W'(1);
       end
-      if (set_q == '0 && sel_now != SEL_REF) begin
+      if (set_q == '0 && sel_now != SEL_REF && !draining) begin
         same_bank_d = cfg.cfg.ref_same_bank;
       end
     end

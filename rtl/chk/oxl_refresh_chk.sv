@@ -16,6 +16,7 @@ module oxl_refresh_chk
     input logic                                 rst_n,
     input logic                                 ref_enable,
     input logic                                 commit_req,
+    input logic                                 timer_started,
     input logic   [   REFI_W-1:0]               refi_left,
     input logic                                 ref_same_bank,
     input logic   [          3:0]               ref_postpone,
@@ -107,7 +108,8 @@ module oxl_refresh_chk
 
   // Timer held while refresh is off
   a_disabled_timer_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !ref_enable |=> $stable(refi_left))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timer_started && !ref_enable |=> $stable(refi_left))
   else $error("refresh timer moved while REF_ENABLE was clear");
 
   // Early close before a take of all-bank mode
@@ -272,9 +274,23 @@ module oxl_refresh_chk
     else $error("rank %0d chose %s ahead of its owed refresh while REF_ENABLE is clear", r,
                 req[r].cmd.name());
 
+    // A timing commit shows nothing new but an urgent refresh. In the drain
+    // the count cannot rise, so a refresh below the limit stays shown and
+    // unpaid until the swap, and the commit does not wait for it.
+    a_commit_holds_new :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_req && req[r].level != MAINT_IDLE && !(shows_ref && req[r].level == MAINT_URGENT)
+        |-> $past(req[r].level) != MAINT_IDLE && !seen_q && $past(req[r].cmd) == req[r].cmd)
+    else $error("rank %0d showed %s anew during a timing commit", r, req[r].cmd.name());
+
     // Mode take. The count falls only with the REFsb of set 3, so a rank
     // that owes nothing has finished its round, and the take then waits for
-    // nothing but a shown refresh.
+    // nothing but a shown refresh. In the drain it waits for the count to
+    // reach 0 as well.
+    logic take_free;
+
+    assign take_free = ref_set[r] == '0 && !shows_ref && !(!ref_enable && ref_active[r]);
+
     a_round_done_when_paid :
     assert property (@(posedge clk) disable iff (!rst_n) owed[r] == '0 |-> ref_set[r] == '0)
     else $error("rank %0d owes nothing in the middle of a same-bank round, set %0d", r,
@@ -282,15 +298,15 @@ module oxl_refresh_chk
 
     a_take_when_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        same_bank[r] != ref_same_bank && ref_set[r] == '0 && !shows_ref
-        |=> same_bank[r] == $past(ref_same_bank))
+        same_bank[r] != ref_same_bank && take_free |=> same_bank[r] == $past(ref_same_bank))
     else $error("rank %0d did not take REF_SAME_BANK %0d although it was free", r,
                 $past(ref_same_bank));
 
     a_take_only_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(ref_set[r] == '0 && !shows_ref) |=> $stable(same_bank[r]))
-    else $error("rank %0d changed its refresh mode in the middle of a round or a shown refresh", r);
+        !take_free |=> $stable(same_bank[r]))
+    else $error("rank %0d changed its refresh mode in the middle of a round, a shown refresh or its drain",
+                r);
 
     // A posted request keeps its command until that command issues, except
     // a DRFM that gives way to an urgent refresh
@@ -435,6 +451,7 @@ bind oxl_refresh oxl_refresh_chk #(
     .rst_n       (rst_n),
     .ref_enable  (cfg.cfg.ref_enable),
     .commit_req  (cfg.commit_req),
+    .timer_started(started_q),
     .refi_left   (refi_left_q),
     .ref_same_bank(cfg.cfg.ref_same_bank),
     .ref_postpone(cfg.cfg.ref_postpone),
