@@ -89,6 +89,7 @@ module oxl_refresh_tb;
   cfg_t cfg;
   timing_t tim;
   cfg_pulse_t pulse;
+  bit commit_req = 1'b0;
 
   function automatic void default_config();
     cfg = '0;
@@ -117,7 +118,7 @@ module oxl_refresh_tb;
     cfg_bus.cfg = cfg;
     cfg_bus.tim = tim;
     cfg_bus.pulse = pulse;
-    cfg_bus.commit_req = 1'b0;
+    cfg_bus.commit_req = commit_req;
   end
 
   // Reference state and the bench scheduler, all from the specification. They live in a class
@@ -655,6 +656,8 @@ module oxl_refresh_tb;
     int unsigned drfm_delay = 0;
     int unsigned drfm_yields = 0;
     bit lazy_refresh = 1'b0;
+    bit hold_refresh = 1'b0;
+    bit commit = 1'b0;
     bit check_choice = 1'b1;
     bit trust_dut_posts = 1'b0;
     int unsigned spacing = SPACING;
@@ -965,6 +968,9 @@ module oxl_refresh_tb;
         if (lazy_refresh && (q.cmd == CMD_REFAB || q.cmd == CMD_REFSB)
             && req[r].level != MAINT_URGENT)
           continue;
+        if (hold_refresh && (q.cmd == CMD_REFAB || q.cmd == CMD_REFSB)) continue;
+        // A timing commit presents a shown request only once it is urgent
+        if (commit && req[r].level != MAINT_URGENT) continue;
         c.valid = 1'b1;
         c.cmd = q.cmd;
         c.rank = r;
@@ -1047,6 +1053,7 @@ module oxl_refresh_tb;
       for (int unsigned r = 0; r < RANKS; r++) bench.req[r] = maint_bus.req[r];
       bench.act_block = maint_bus.act_block;
       bench.st = cfg_bus.refresh_st;
+      bench.commit = commit_req;
       bench.observe();
       if (!cfg.ref_enable) bench.disabled_cycles++;
       have = bench.maint_command(c);
@@ -2247,6 +2254,296 @@ module oxl_refresh_tb;
     bench.check_posts();
   endtask
 
+  // Timing commit in the refresh drain. While COMMIT reads 1 the bench presents a shown request
+  // only once it is urgent, sends no ACT, and swaps after three cycles in a row with nothing
+  // issued and no urgent request shown. A drain refresh below the limit must stay shown and
+  // unpaid through the commit without holding it up, no RFM or DRFM may be shown anew, and the
+  // drain must go on after the swap. With urgent set, both ranks are at the limit at the clear
+  // and each pays one refresh during the commit.
+  task automatic test_ref_enable_commit(bit same_bank, bit urgent);
+    int unsigned guard = 0;
+    int unsigned owed_at_commit[RANKS];
+    int unsigned owed_at_swap[RANKS];
+    int unsigned refresh_commands[RANKS];
+    int unsigned new_shows = 0;
+    int unsigned open_cycles = 0;
+    int unsigned quiet = 0;
+    bit was_shown[RANKS];
+    longint commit_start;
+    longint swap_at = -1;
+    longint paid_after[RANKS];
+    default_config();
+    tim.refi = 16'd800;
+    reset_unit(1'b1);
+    bench.maint_delay_max = 0;
+    run(2);
+    drain_reset_counts();
+    if (same_bank) begin
+      cfg.ref_same_bank = 1'b1;
+      while (!(bench.mode_settled(0) && bench.mode_settled(1)) && guard < 5000) begin
+        step();
+        guard++;
+      end
+      if (guard == 5000) bench.fail("the ranks never took same-bank mode");
+    end
+
+    // Owed refreshes before the clear
+    bench.background_pct = 30;
+    bench.maint_delay_max = 40;
+    bench.hold_refresh = urgent;
+    guard = 0;
+    while (!(urgent ? owed_now(0) == bench.limit_of_postpone()
+             : same_bank ? owed_now(0) == 1 && bench.refsb_next[0] == 2 : owed_now(0) >= 1)
+           && guard < 50_000) begin
+      step();
+      guard++;
+    end
+    if (guard == 50_000) bench.fail("rank 0 never reached the owed count wanted for the clear");
+
+    // Clear, and write COMMIT once rank 0 shows its refresh
+    cfg.ref_enable = 1'b0;
+    bench.hold_refresh = 1'b1;
+    bench.maint_delay_max = 2;
+    guard = 0;
+    step();
+    while (!shows_refresh(0) && guard < 200) begin
+      step();
+      guard++;
+    end
+    if (guard == 200) bench.fail("rank 0 showed no refresh after the clear");
+    bench.background_pct = 0;
+    bench.hold_refresh = 1'b0;
+    commit_req = 1'b1;
+    commit_start = now;
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      owed_at_commit[r] = owed_now(r);
+      refresh_commands[r] = 0;
+      was_shown[r] = maint_bus.req[r].level != MAINT_IDLE;
+      paid_after[r] = -1;
+    end
+
+    // Commit, until three quiet cycles in a row
+    for (int unsigned i = 0; i < 2000 && swap_at < 0; i++) begin
+      issue_t c;
+      bit urgent_shown = 1'b0;
+      step();
+      c = issue_bus.slot[0];
+      for (int unsigned r = 0; r < RANKS; r++) begin
+        bit shown_now = maint_bus.req[r].level != MAINT_IDLE;
+        if (c.valid && int'(c.rank) == int'(r) && (c.cmd == CMD_REFAB || c.cmd == CMD_REFSB))
+          refresh_commands[r]++;
+        if (shown_now && !was_shown[r] && maint_bus.req[r].cmd inside {CMD_RFM, CMD_DRFM}) begin
+          new_shows++;
+          bench.fail($sformatf("rank %0d showed %s anew during the commit", r,
+                               bench.request_text(maint_bus.req[r])));
+        end
+        was_shown[r] = shown_now;
+        urgent_shown |= maint_bus.req[r].level == MAINT_URGENT;
+      end
+      quiet = (c.valid || urgent_shown) ? 0 : quiet + 1;
+      if (quiet == 3) begin
+        commit_req = 1'b0;
+        swap_at = now;
+      end
+    end
+    for (int unsigned r = 0; r < RANKS; r++) owed_at_swap[r] = owed_now(r);
+    if (swap_at < 0) begin
+      commit_req = 1'b0;
+      bench.fail($sformatf("the commit never settled, rank 0 shows %s with %0d owed",
+                           bench.request_text(maint_bus.req[0]), owed_now(0)));
+    end
+
+    // The drain goes on after the swap
+    bench.release_maint();
+    for (int unsigned i = 0; i < 3000; i++) begin
+      step();
+      for (int unsigned r = 0; r < RANKS; r++) begin
+        if (owed_now(r) != 0 && banks_blocked(r) != BANKS_PER_RANK) open_cycles++;
+        if (owed_now(r) == 0 && paid_after[r] < 0) paid_after[r] = now;
+      end
+    end
+    $display("RESULT %s: owed %0d and %0d at the commit, %0d and %0d at the swap %0d cycles later, %0d and %0d refresh commands during it, paid %0d and %0d cycles after the swap",
+             test_name, owed_at_commit[0], owed_at_commit[1], owed_at_swap[0], owed_at_swap[1],
+             swap_at - commit_start, refresh_commands[0], refresh_commands[1],
+             paid_after[0] - swap_at, paid_after[1] - swap_at);
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      int unsigned expected = owed_at_commit[r];
+      if (owed_at_commit[r] >= bench.limit_of_postpone()) expected = owed_at_commit[r] - 1;
+      if (owed_at_swap[r] != expected)
+        bench.fail($sformatf("rank %0d owed %0d at the commit and %0d at the swap, expected %0d", r,
+                             owed_at_commit[r], owed_at_swap[r], expected));
+      if (paid_after[r] < 0) bench.fail($sformatf("rank %0d never paid what it owed after the swap", r));
+    end
+    if (urgent && owed_at_commit[0] < bench.limit_of_postpone())
+      bench.fail("rank 0 was below the limit at the commit, so the stimulus missed its purpose");
+    if (!urgent && refresh_commands[0] != 0)
+      bench.fail($sformatf("rank 0 issued %0d refresh commands during the commit below the limit",
+                           refresh_commands[0]));
+    if (open_cycles != 0)
+      bench.fail($sformatf("%0d cycles with a bank open to ACTs while its rank paid with REF_ENABLE clear",
+                           open_cycles));
+
+    cfg.ref_enable = 1'b1;
+    run(2000);
+    bench.background_pct = 0;
+    drain();
+  endtask
+
+  // A refresh that falls due in the last cycle before REF_ENABLE reads 0 is owed from the first
+  // cycle at 0 and paid in the drain, with all 32 banks of the rank closed from that cycle in
+  // either mode. The bench clears the bit as soon as a rise of rank 0's count is visible, so the
+  // due was in the cycle before.
+  task automatic test_ref_enable_due_at_clear(bit same_bank);
+    int unsigned guard = 0;
+    int unsigned owed_last;
+    int unsigned paid_before;
+    int unsigned blocked_first;
+    longint cleared = -1;
+    longint paid_at = -1;
+    default_config();
+    tim.refi = 16'd800;
+    reset_unit(1'b1);
+    bench.maint_delay_max = 0;
+    run(2);
+    drain_reset_counts();
+    if (same_bank) begin
+      cfg.ref_same_bank = 1'b1;
+      while (!(bench.mode_settled(0) && bench.mode_settled(1)) && guard < 5000) begin
+        step();
+        guard++;
+      end
+      if (guard == 5000) bench.fail("the ranks never took same-bank mode");
+    end
+
+    // Wait with nothing owed for the next due
+    guard = 0;
+    while (owed_now(0) != 0 && guard < 5000) begin
+      step();
+      guard++;
+    end
+    owed_last = owed_now(0);
+    guard = 0;
+    while (cleared < 0 && guard < 5000) begin
+      step();
+      guard++;
+      if (owed_now(0) > owed_last) begin
+        cfg.ref_enable = 1'b0;
+        cleared = now;
+        paid_before = bench.refreshes_paid(0);
+      end
+      owed_last = owed_now(0);
+    end
+    if (cleared < 0) begin
+      bench.fail("no refresh fell due");
+      return;
+    end
+    #1;
+    blocked_first = banks_blocked(0);
+    if (owed_now(0) != 1) bench.fail($sformatf("rank 0 owes %0d in the first cycle at 0, expected 1",
+                                               owed_now(0)));
+    if (blocked_first != BANKS_PER_RANK)
+      bench.fail($sformatf("%0d banks of rank 0 closed in the first cycle at 0, expected %0d",
+                           blocked_first, BANKS_PER_RANK));
+
+    // The drain pays it, and nothing falls due after
+    for (int unsigned i = 0; i < 2000; i++) begin
+      step();
+      if (owed_now(0) != 0 && banks_blocked(0) != BANKS_PER_RANK)
+        bench.fail("a bank of rank 0 opened to ACTs before the drain paid");
+      if (owed_now(0) == 0 && paid_at < 0) paid_at = now;
+      if (paid_at >= 0 && owed_now(0) != 0) bench.fail("rank 0 owes again with REF_ENABLE clear");
+    end
+    $display("RESULT %s: %0d banks closed in the first cycle at 0, paid %0d cycles after it",
+             test_name, blocked_first, paid_at - cleared);
+    if (paid_at < 0) bench.fail("rank 0 never paid the refresh due at the clear");
+    else if (bench.refreshes_paid(0) != paid_before + 1)
+      bench.fail($sformatf("rank 0 paid %0d refreshes in the drain, expected 1",
+                           bench.refreshes_paid(0) - paid_before));
+
+    cfg.ref_enable = 1'b1;
+    run(1000);
+  endtask
+
+  // Mode take in a drain that starts with two owed. One CTRL write clears REF_ENABLE and changes
+  // REF_SAME_BANK while each rank owes two refreshes at the start of a round. A rank must pay both
+  // in its old mode and take the new one two cycles after the command that brings its count to 0,
+  // although it shows no refresh in the cycle after each payment.
+  task automatic test_ref_enable_take_owed(bit same_bank);
+    int unsigned guard = 0;
+    int unsigned owed_at_clear[RANKS];
+    longint written;
+    longint last_refresh[RANKS];
+    longint take_at[RANKS];
+    cmd_e old_cmd = same_bank ? CMD_REFSB : CMD_REFAB;
+    default_config();
+    tim.refi = 16'd800;
+    reset_unit(1'b0);
+    bench.maint_delay_max = 0;
+    if (same_bank) begin
+      cfg.ref_same_bank = 1'b1;
+      while (!(bench.mode_settled(0) && bench.mode_settled(1)) && guard < 5000) begin
+        step();
+        guard++;
+      end
+      if (guard == 5000) bench.fail("the ranks never took same-bank mode");
+    end
+
+    bench.lazy_refresh = 1'b1;
+    guard = 0;
+    while (!(owed_now(0) >= 2 && owed_now(1) >= 2 && (!same_bank || bench.refsb_next[0] == 0))
+           && guard < 50_000) begin
+      step();
+      guard++;
+    end
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      owed_at_clear[r] = owed_now(r);
+      last_refresh[r] = -1;
+      take_at[r] = -1;
+    end
+
+    cfg.ref_enable = 1'b0;
+    cfg.ref_same_bank = !same_bank;
+    bench.lazy_refresh = 1'b0;
+    bench.maint_delay_max = 2;
+    written = now;
+    for (int unsigned i = 0; i < 3000 && (take_at[0] < 0 || take_at[1] < 0); i++) begin
+      issue_t c;
+      step();
+      c = issue_bus.slot[0];
+      for (int unsigned r = 0; r < RANKS; r++) begin
+        if (c.valid && int'(c.rank) == int'(r) && (c.cmd == CMD_REFAB || c.cmd == CMD_REFSB)) begin
+          if (take_at[r] >= 0 || c.cmd != old_cmd)
+            bench.fail($sformatf("rank %0d issued %s in cycle %0d, after its take", r, c.cmd.name(),
+                                 now - 1));
+          last_refresh[r] = now - 1;
+        end
+        if (take_at[r] < 0 && cfg_bus.ref_mode[r] != same_bank) begin
+          take_at[r] = now;
+          if (owed_now(r) != 0)
+            bench.fail($sformatf("rank %0d took the new mode in cycle %0d owing %0d", r, now,
+                                 owed_now(r)));
+          else if (now != last_refresh[r] + 2)
+            bench.fail($sformatf("rank %0d took the new mode in cycle %0d, its last refresh command was in cycle %0d",
+                                 r, now, last_refresh[r]));
+          bench.take_mode(r);
+        end
+      end
+    end
+    $display("RESULT %s: owed %0d and %0d at the clear, takes %0d and %0d cycles after the write, last refresh commands %0d and %0d",
+             test_name, owed_at_clear[0], owed_at_clear[1], take_at[0] - written,
+             take_at[1] - written, last_refresh[0] - written, last_refresh[1] - written);
+    for (int unsigned r = 0; r < RANKS; r++) begin
+      if (owed_at_clear[r] < 2)
+        bench.fail($sformatf("rank %0d owed %0d at the clear, so the stimulus missed its purpose", r,
+                             owed_at_clear[r]));
+      if (take_at[r] < 0) bench.fail($sformatf("rank %0d never took the new mode", r));
+    end
+
+    cfg.ref_enable = 1'b1;
+    run(3000);
+    drain();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "refresh";
     bench.name = test_name;
@@ -2278,6 +2575,14 @@ module oxl_refresh_tb;
       "ref_enable_drain_same_bank": test_ref_enable_drain(1);
       "ref_enable_timer": test_ref_enable_timer();
       "ref_enable_take": test_ref_enable_take();
+      "ref_enable_take_owed": test_ref_enable_take_owed(0);
+      "ref_enable_take_owed_same_bank": test_ref_enable_take_owed(1);
+      "ref_enable_commit": test_ref_enable_commit(0, 0);
+      "ref_enable_commit_same_bank": test_ref_enable_commit(1, 0);
+      "ref_enable_commit_urgent": test_ref_enable_commit(0, 1);
+      "ref_enable_commit_urgent_same_bank": test_ref_enable_commit(1, 1);
+      "ref_enable_due_at_clear": test_ref_enable_due_at_clear(0);
+      "ref_enable_due_at_clear_same_bank": test_ref_enable_due_at_clear(1);
       default: bench.fail("unknown test");
     endcase
     if (bench.errors == 0) $display("PASS %s", test_name);
