@@ -443,13 +443,23 @@ does. This tree is not a release.
   command or a bubble.
 - The tests listed in `dv/tests/known_issues.txt` fail on this tree, each
   with its reason there.
-- While REF_ENABLE reads 0 no refresh falls due, so a DRAM that holds data
-  and does not refresh itself loses the refreshes of that time. Software
-  must keep it inside the devices' refresh requirement, and nothing counts
-  or reports the time. The drain bound of the interface specification (a
-  rank pays what it owed at the clear within t_close + tM + k x t_ref) is
-  checked by no test, because the refresh unit testbench has no DRAM
-  timing.
+- A clear of REF_ENABLE keeps the owed refreshes and pays them, but no
+  refresh falls due while the bit reads 0. Those refreshes are never issued,
+  so two payments of a rank are less than (POSTPONE + 2) x tREFI / 4 cycles
+  apart plus the cycles between them in which REF_ENABLE reads 0, and no
+  programming limit bounds those cycles. While the DRAM holds data and does
+  not refresh itself, software must keep the time at 0 short enough for the
+  devices' own refresh requirement (design review R163).
+- While REF_ENABLE reads 0, a rank that still owes a refresh takes a new
+  REF_SAME_BANK only two cycles after the command that brings its count to
+  0, as the REF_ENABLE sentence of the mode take passage of the interface
+  specification (Refresh) states. The general take sentence of that passage
+  does not name this wait yet, and read alone it would let such a rank take
+  the mode in a cycle in which it shows no refresh (the cycle after each
+  payment, a timing commit, or an RFM or DRFM shown at the clear).
+- The refresh unit testbench has no DRAM timing, so it does not check the
+  drain bound of the interface specification (the k refreshes owed at a
+  clear of REF_ENABLE are paid within t_close + tM + k x t_ref nCK).
 - A CNT_CLEAR write loses an event of the cycle after it in the
   statistics counters CNT_REFAB, CNT_REFSB, CNT_RFM, CNT_DRFM, CNT_DRAIN,
   CNT_BLACKLIST, CNT_POST_RESET and CNT_BUBBLE, while the error counters
@@ -480,10 +490,8 @@ does. This tree is not a release.
   also with the early close removed, so the test passes without showing the
   case. The early close itself is checked by `a_early_close` in the refresh
   checker.
-- The interface specification leaves one point of the last review open
-  (design review R158): the depth from the tree's choice to the PHY is not
-  given in one table. No test drives an event drop or a table saturation
-  into the cycle of a CNT_CLEAR (R155).
+- No test drives an event drop or a table saturation into the cycle of a
+  CNT_CLEAR (design review R155).
 - The DRAM model's exact refresh checks (owed count, refresh only while
   owed, the ACT blocks of a refresh and RAAMMT) are written but run only
   with `+EXACT_REFRESH_CHECKS`, because on their first run they fired in
