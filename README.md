@@ -451,17 +451,23 @@ does. This tree is not a release.
   command or a bubble.
 - The tests listed in `dv/tests/known_issues.txt` fail on this tree, each
   with its reason there.
-- A clear and set of REF_ENABLE drops every owed refresh with no count,
-  status or interrupt, and software cannot issue a refresh, so the DRAM can
-  go less than (2 x POSTPONE + 4) x tREFI plus the time REF_ENABLE reads 0
-  without one, 12 intervals at the reset values (design review R139, found
-  by review and by reasoning, not shown by a test).
-- A MARK write with CLEAR empties the rank's buckets in the cycle after
-  the write and loses a bucket rise of that cycle, but the crossing that
-  the rise gave is still decided a cycle later. A corrected line reported
-  in the last cycle of the write can therefore mark the rank again at once
-  while every bucket of the rank reads 0 (found by reasoning, not shown by
-  a test).
+- A clear of REF_ENABLE keeps the owed refreshes and pays them, but no
+  refresh falls due while the bit reads 0. Those refreshes are never issued,
+  so two payments of a rank are less than (POSTPONE + 2) x tREFI / 4 cycles
+  apart plus the cycles between them in which REF_ENABLE reads 0, and no
+  programming limit bounds those cycles. While the DRAM holds data and does
+  not refresh itself, software must keep the time at 0 short enough for the
+  devices' own refresh requirement (design review R163).
+- While REF_ENABLE reads 0, a rank that still owes a refresh takes a new
+  REF_SAME_BANK only two cycles after the command that brings its count to
+  0, as the REF_ENABLE sentence of the mode take passage of the interface
+  specification (Refresh) states. The general take sentence of that passage
+  does not name this wait yet, and read alone it would let such a rank take
+  the mode in a cycle in which it shows no refresh (the cycle after each
+  payment, a timing commit, or an RFM or DRFM shown at the clear).
+- The refresh unit testbench has no DRAM timing, so it does not check the
+  drain bound of the interface specification (the k refreshes owed at a
+  clear of REF_ENABLE are paid within t_close + tM + k x t_ref nCK).
 - The blacklist bound B of the interface specification does not bound the
   slots a read loses to the other rank. Full ties between the ranks' column
   finalists alternate, but a rank-1 read whose bank is offered only in the
@@ -485,13 +491,8 @@ does. This tree is not a release.
   also with the early close removed, so the test passes without showing the
   case. The early close itself is checked by `a_early_close` in the refresh
   checker.
-- The interface specification leaves three points of the last review
-  open (design review R152, R153 and R158): the early close has no row in
-  the ACT block table, a take of a new refresh mode has no stated bound
-  after a clear of REF_ENABLE in the middle of a same-bank round, and the
-  depth from the tree's choice to the PHY is not given in one table. No
-  test drives an event drop or a table saturation into the cycle of a
-  CNT_CLEAR (R155).
+- No test drives an event drop or a table saturation into the cycle of a
+  CNT_CLEAR (design review R155).
 - The DRAM model's exact refresh checks (owed count, refresh only while
   owed, the ACT blocks of a refresh and RAAMMT) are written but run only
   with `+EXACT_REFRESH_CHECKS`, because on their first run they fired in
