@@ -279,10 +279,9 @@ module oxl_dram_model
     longint ref_clear_cycle = -16;
     reg_event_t reg_events[$];
     bit reset_with_init = 1'b0;
-    // The refresh-count, ACT-block and RAAMMT checks below fired on their
-    // first run one cycle after the lag they allow, which is not traced yet,
-    // so they run only with +EXACT_REFRESH_CHECKS.
-    bit exact_enabled = 1'b0;
+    // A stream that is not a controller's, such as the self-test's timing streams, turns these
+    // checks off with set_exact_checks(0) before phy_init_done rises.
+    bit exact_enabled = 1'b1;
     bit exact_on = 1'b0;
     bit exact_known = 1'b0;
     longint exact_next_nck = 0;
@@ -455,6 +454,11 @@ module oxl_dram_model
 
     function void set_victim_limit(int unsigned n);
       victim_limit = n;
+    endfunction
+
+    function void set_exact_checks(bit on);
+      exact_enabled = on;
+      if (!on) exact_on = 1'b0;
     endfunction
 
     function void set_dead_device(int unsigned rank, int unsigned dev, bit is_dead);
@@ -1079,8 +1083,11 @@ module oxl_dram_model
     endfunction
 
     // Refresh bound. Ticks fall at nCK t0 + k * tREFI from the rise of phy_init_done, and the
-    // commands of a tick's own cycle are counted before it. A fall of phy_init_done is taken as
-    // a new initialization, so the count starts again at the next rise.
+    // commands of a tick's own cycle are counted before it. A tick whose nCK is not a cycle
+    // boundary falls due in the next cycle, the first one that starts at or after it, as the
+    // ceil(tREFI / 4) of a set of REF_ENABLE has it, and the intervals keep their exact length in
+    // nCK. A fall of phy_init_done is taken as a new initialization, so the count starts again at
+    // the next rise.
     function void start_refresh();
       if (ref_enable && !ref_started && init_done) begin
         ref_started = 1'b1;
@@ -1107,7 +1114,7 @@ module oxl_dram_model
 
     function void check_refresh();
       if (!ref_enable || !ref_started) return;
-      while (ref_next_tick < (cycle + 1) * NCK_PER_CYCLE) begin
+      while (ref_next_tick <= cycle * NCK_PER_CYCLE) begin
         ref_ticks++;
         if (in_reset || ref_next_tick <= recovery_end) window_ticks++;
         for (int r = 0; r < RANKS; r++) begin
@@ -1192,12 +1199,12 @@ module oxl_dram_model
       return exact_base[r] + exact_ticks - longint'(paid);
     endfunction
 
-    // A restart of the timer, with the first due cycle and the owed count it starts from
-    function void exact_restart(longint first_due_cycle, longint owed_start);
+    // A restart of the timer in cycle start, with the owed count it starts from
+    function void exact_restart(longint start, longint owed_start);
       exact_on = reg_ref_enable && exact_enabled;
       exact_known = 1'b1;
       exact_refi_next = 0;
-      exact_next_nck = first_due_cycle * NCK_PER_CYCLE;
+      exact_next_nck = start * NCK_PER_CYCLE + ((exact_refi == 0) ? 1 : exact_refi);
       exact_ticks = 0;
       for (int r = 0; r < RANKS; r++) begin
         exact_base[r] = owed_start;
@@ -1239,12 +1246,11 @@ module oxl_dram_model
 
     function void exact_reset_ended();
       if (reset_with_init && init_done)
-        exact_restart(cycle + (exact_refi + longint'(NCK_PER_CYCLE) - 1) / longint'(NCK_PER_CYCLE),
-                      longint'(RESET_OWED_START));
+        exact_restart(cycle, longint'(RESET_OWED_START));
     endfunction
 
     function void exact_init_rose();
-      if (!in_reset) exact_restart(cycle + (exact_refi + longint'(NCK_PER_CYCLE) - 1) / longint'(NCK_PER_CYCLE), 0);
+      if (!in_reset) exact_restart(cycle, 0);
     endfunction
 
     // Register writes take effect in the cycle after their access phase
@@ -1264,7 +1270,7 @@ module oxl_dram_model
           end else if (!reg_ref_enable && enable) begin
             reg_ref_enable = 1'b1;
             if (init_done)
-              exact_restart(e.cycle + (exact_refi + longint'(NCK_PER_CYCLE) - 1) / longint'(NCK_PER_CYCLE), 0);
+              exact_restart(e.cycle, 0);
           end
           if (reg_same_bank != same_bank)
             for (int r = 0; r < RANKS; r++) exact_same_bank[r] = 1'b0;
@@ -1296,7 +1302,7 @@ module oxl_dram_model
     // are counted before it, so the bound is judged here, once in each cycle that can raise it.
     function void exact_tick();
       if (!exact_enabled || !exact_on) return;
-      while (exact_next_nck < (cycle + 1) * NCK_PER_CYCLE) begin
+      while (exact_next_nck <= cycle * NCK_PER_CYCLE) begin
         for (int r = 0; r < RANKS; r++) if (exact_owed(r) <= 0) exact_run_start[r] = cycle;
         exact_ticks++;
         exact_last_due = cycle;
@@ -1659,6 +1665,10 @@ module oxl_dram_model
     channel.set_victim_limit(n);
   endfunction
 
+  function automatic void set_exact_checks(bit on);
+    channel.set_exact_checks(on);
+  endfunction
+
   function automatic void register_written(longint at, logic [11:0] offset, logic [31:0] data,
                                            logic [3:0] strb);
     channel.register_written(at, offset, data, strb);
@@ -1738,7 +1748,6 @@ module oxl_dram_model
   initial begin
     phy_rd_valid = 1'b0;
     phy_rd_data  = '0;
-    channel.exact_enabled = $test$plusargs("EXACT_REFRESH_CHECKS");
   end
 
   always @(posedge clk) begin

@@ -307,6 +307,7 @@ module oxl_dram_model_tb;
   string start_name;
   timing_t start_timing;
   bit start_init;
+  bit start_exact;
 
   task automatic play(int tail = 0);
     play_tail = tail;
@@ -314,10 +315,14 @@ module oxl_dram_model_tb;
     @(play_done);
   endtask
 
-  task automatic start(string name, timing_t t = TIMING_DEFAULT, bit init = 1'b1);
+  // Most streams here are hand-made for the DRAM timing rules and pay no heed to the
+  // controller's refresh count, so the exact refresh checks run only where a scenario asks.
+  task automatic start(string name, timing_t t = TIMING_DEFAULT, bit init = 1'b1,
+                       bit exact = 1'b0);
     start_name   = name;
     start_timing = t;
     start_init   = init;
+    start_exact  = exact;
     ->start_go;
     @(start_done);
   endtask
@@ -371,6 +376,7 @@ module oxl_dram_model_tb;
       repeat (2) @(posedge clk);
       #1;
       dram.power_on();
+      dram.set_exact_checks(start_exact);
       dram.set_timing(start_timing);
       dram.set_rd_latency(16);
       dram.set_refresh(1'b1, 1'b0, 4);
@@ -1459,6 +1465,124 @@ module oxl_dram_model_tb;
     expect_flags(10, "refresh bound");
   endtask
 
+  // The controller's refresh count, ACT blocks and RAAMMT block. The count follows the
+  // controller's own tREFI, which is the reset value here, so a refresh falls due every 2,340
+  // cycles from the rise of phy_init_done. Register writes are handed to the model as the
+  // top-level bench does, with the last cycle of the access phase.
+  localparam longint EXACT_INTERVAL = TIMING_DEFAULT.refi / NCK_PER_CYCLE;
+
+  function automatic timing_t exact_timing();
+    return fast_timing();
+  endfunction
+
+  // First due cycle from now, in cycles from the start of the next play()
+  function automatic longint first_due();
+    return dram.channel.exact_next_nck / longint'(NCK_PER_CYCLE) - tb_cycle;
+  endfunction
+
+  task automatic exact_refresh_checks();
+    longint due;
+    longint base;
+
+    start("exact checks, ACT two cycles after the due cycle and refreshes paid", exact_timing(),
+          1'b1, 1'b1);
+    due = first_due();
+    add(4 * (due + 2), CMD_ACT, 0, 0, 1);
+    add(4 * (due + 3), CMD_REFAB, 1);
+    add(4 * (due + 4), CMD_PRE, 0, 0);
+    add(4 * (due + 5), CMD_REFAB, 0);
+    add(4 * (due + 9), CMD_ACT, 0, 0, 2);
+    play();
+    expect_flags(0);
+
+    start("exact checks, ACT three cycles after the due cycle", exact_timing(), 1'b1, 1'b1);
+    due = first_due();
+    add(4 * (due + 3), CMD_ACT, 0, 0, 1);
+    add(4 * (due + 5), CMD_PRE, 0, 0);
+    add(4 * (due + 6), CMD_REFAB, 0);
+    play();
+    expect_flags(1, "ACT with refresh pending");
+
+    // At tREFI 9,361 nCK after a swap the second refresh falls due at nCK 18,721 from the rise,
+    // which is a quarter cycle into cycle 4,680, so the due cycle is 4,681
+    for (int late = 0; late <= 1; late++) begin
+      timing_t longer;
+      longint  second;
+      longer = exact_timing();
+      longer.refi = 16'd9361;
+      start(late ? "exact checks, ACT three cycles after a due cycle that rounds up" :
+            "exact checks, ACT two cycles after a due cycle that rounds up", exact_timing(), 1'b1,
+            1'b1);
+      dram.begin_timing_change(longer);
+      dram.end_timing_change(tb_cycle - 1);
+      due = first_due();
+      second = due + 2341;
+      add(4 * (due + 4), CMD_REFAB, 0);
+      add(4 * (due + 5), CMD_REFAB, 1);
+      add(4 * (second + 2 + late), CMD_ACT, 0, 0, 1);
+      add(4 * (second + 4 + late), CMD_PRE, 0, 0);
+      add(4 * (second + 6 + late), CMD_REFAB, 0);
+      add(4 * (second + 7 + late), CMD_REFAB, 1);
+      play();
+      if (late) expect_flags(1, "ACT with refresh pending");
+      else expect_flags(0);
+    end
+
+    start("exact checks, REFab before the first due cycle", exact_timing(), 1'b1, 1'b1);
+    due = first_due();
+    add(4 * (due - 10), CMD_REFAB, 0);
+    play();
+    expect_flags(1, "refresh with none owed");
+
+    // The coarse bound is off here, so only the owed count can flag at the sixth tick
+    start("exact checks, owed count past POSTPONE + 1", exact_timing(), 1'b1, 1'b1);
+    dram.set_refresh(1'b0, 1'b0, 4);
+    base = tb_cycle + first_due();
+    idle_until(base + 5 * EXACT_INTERVAL - 5);
+    expect_flags(0);
+    idle_until(base + 5 * EXACT_INTERVAL + 5);
+    expect_flags(2, "refresh bound, owed count");
+
+    // A refresh chosen before the clear may still reach the PHY three cycles after the write
+    start("exact checks, refresh after REF_ENABLE is cleared", exact_timing(), 1'b1, 1'b1);
+    base = tb_cycle;
+    dram.register_written(base + 10, 12'h004, 32'h0000_01BC, 4'hF);
+    add(4 * 13, CMD_REFAB, 0);
+    add(4 * 15, CMD_REFAB, 1);
+    play();
+    expect_flags(1, "refresh with REF_ENABLE clear");
+    dram.register_written(tb_cycle, 12'h004, 32'h0000_01BD, 4'hF);
+    idle(2);
+
+    // RAAIMT 1 and RAAMMT 2, so the second ACT of a bank blocks it until a refresh or RFM
+    start("exact checks, third ACT of a bank at RAAMMT", exact_timing(), 1'b1, 1'b1);
+    base = tb_cycle;
+    dram.register_written(base + 2, 12'h034, 32'h0002_0001, 4'hF);
+    add(40, CMD_ACT, 0, 0, 1);
+    add(48, CMD_PRE, 0, 0);
+    add(52, CMD_ACT, 0, 0, 2);
+    add(60, CMD_PRE, 0, 0);
+    add(64, CMD_ACT, 0, 0, 3);
+    add(72, CMD_PRE, 0, 0);
+    play();
+    expect_flags(1, "ACT at RAAMMT");
+
+    start("exact checks, RFM below RAAMMT before the third ACT", exact_timing(), 1'b1, 1'b1);
+    base = tb_cycle;
+    dram.register_written(base + 2, 12'h034, 32'h0002_0001, 4'hF);
+    add(40, CMD_ACT, 0, 0, 1);
+    add(48, CMD_PRE, 0, 0);
+    add(52, CMD_ACT, 0, 0, 2);
+    add(60, CMD_PRE, 0, 0);
+    add(64, CMD_RFM, 0, 0);
+    add(80, CMD_ACT, 0, 0, 3);
+    add(88, CMD_PRE, 0, 0);
+    play();
+    expect_flags(0);
+    dram.register_written(tb_cycle, 12'h034, 32'h00C0_0040, 4'hF);
+    idle(2);
+  endtask
+
   // One ACT every 8 nCK round all 32 banks of rank 0 (tRRD_S and tFAW exactly), each followed
   // by a RD with auto-precharge 42 nCK later, so the model runs at its busiest legal rate.
   task automatic long_stream();
@@ -1491,6 +1615,7 @@ module oxl_dram_model_tb;
     data_path();
     hammer_oracle();
     reset_carry();
+    exact_refresh_checks();
     long_stream();
     dram.final_report();
     if (results.failed() == 0) $display("PASS oxl_dram_model_tb (%0d checks)", results.checked());
