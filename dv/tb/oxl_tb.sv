@@ -1177,12 +1177,16 @@ module oxl_tb;
   `include "sampler_draw.svh"
   // Register writes that meet an event in one cycle
   `include "regs_race.svh"
+  `include "clear_race.svh"
+  // Refresh due cycles and refreshes owed at a clear of REF_ENABLE
+  `include "refresh_due.svh"
+  `include "ref_enable_owed.svh"
 
   // Each initial block below dispatches a handful of tests. Verilator inlines
   // the tests into the block's coroutine, and the compile time of one such
   // function grows faster than its size, so many small groups build much
   // faster than a few large ones and can be compiled in parallel.
-  localparam int unsigned DISPATCH_GROUPS = 26;
+  localparam int unsigned DISPATCH_GROUPS = 27;
   bit          dispatch_ready;
   int unsigned dispatch_done;
   int unsigned dispatch_missed;
@@ -1555,6 +1559,18 @@ module oxl_tb;
       "rank_tie_bound": test_rank_tie_bound();
       "sampler_draw_fresh": test_sampler_draw_fresh();
       "regs_race": test_regs_race();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "cnt_clear_race": test_cnt_clear_race();
+      "refresh_due_cycle": test_refresh_due_cycle();
+      "ref_enable_keep_owed": test_ref_enable_keep_owed();
+      "ref_enable_mode_take": test_ref_enable_mode_take();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
