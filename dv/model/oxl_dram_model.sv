@@ -75,7 +75,6 @@ module oxl_dram_model
   localparam logic [11:0] REG_CTRL_OFFSET = 12'h004;
   localparam logic [11:0] REG_REF_CFG_OFFSET = 12'h030;
   localparam int unsigned POSTPONE_RESET = 4;
-  localparam longint REF_CHOSEN_CYCLES = 3;
   localparam logic [11:0] REG_RAA_CFG_OFFSET = 12'h034;
   localparam int unsigned RAA_MAX = 1023;
   localparam int unsigned RAAIMT_RESET = 64;
@@ -272,11 +271,14 @@ module oxl_dram_model
     // block takes, with the last cycle of its access phase, and its effect starts in the cycle
     // after. exact_known falls when a due cycle may lie in the window of a tREFI swap, because the
     // interval that starts at it may then take either tREFI, and it rises again at the next
-    // restart of the timer.
+    // restart of the timer. While REF_ENABLE holds 0 the timer is held (exact_held) from the
+    // last cycle it counted, and the set moves the next due cycle on by the cycles it was held.
     bit reg_ref_enable = 1'b1;
     bit reg_same_bank = 1'b0;
     int unsigned reg_postpone = 4;
     longint ref_clear_cycle = -16;
+    bit exact_held = 1'b0;
+    longint exact_hold_from = 0;
     reg_event_t reg_events[$];
     bit reset_with_init = 1'b0;
     // A stream that is not a controller's, such as the self-test's timing streams, turns these
@@ -1201,7 +1203,9 @@ module oxl_dram_model
 
     // A restart of the timer in cycle start, with the owed count it starts from
     function void exact_restart(longint start, longint owed_start);
-      exact_on = reg_ref_enable && exact_enabled;
+      exact_on = exact_enabled;
+      exact_held = !reg_ref_enable;
+      exact_hold_from = start;
       exact_known = 1'b1;
       exact_refi_next = 0;
       exact_next_nck = start * NCK_PER_CYCLE + ((exact_refi == 0) ? 1 : exact_refi);
@@ -1217,6 +1221,7 @@ module oxl_dram_model
 
     function void exact_stop();
       exact_on = 1'b0;
+      exact_held = 1'b0;
       exact_ticks = 0;
       for (int r = 0; r < RANKS; r++) begin
         exact_base[r] = 0;
@@ -1266,11 +1271,12 @@ module oxl_dram_model
           if (reg_ref_enable && !enable) begin
             ref_clear_cycle = e.cycle;
             reg_ref_enable = 1'b0;
-            exact_stop();
+            exact_held = 1'b1;
+            exact_hold_from = e.cycle;
           end else if (!reg_ref_enable && enable) begin
             reg_ref_enable = 1'b1;
-            if (init_done)
-              exact_restart(e.cycle, 0);
+            if (exact_held) exact_next_nck += (e.cycle - exact_hold_from) * longint'(NCK_PER_CYCLE);
+            exact_held = 1'b0;
           end
           if (reg_same_bank != same_bank)
             for (int r = 0; r < RANKS; r++) exact_same_bank[r] = 1'b0;
@@ -1301,7 +1307,7 @@ module oxl_dram_model
     // A due cycle adds one to the owed count from the next cycle. The commands of the due cycle
     // are counted before it, so the bound is judged here, once in each cycle that can raise it.
     function void exact_tick();
-      if (!exact_enabled || !exact_on) return;
+      if (!exact_enabled || !exact_on || exact_held) return;
       while (exact_next_nck <= cycle * NCK_PER_CYCLE) begin
         for (int r = 0; r < RANKS; r++) if (exact_owed(r) <= 0) exact_run_start[r] = cycle;
         exact_ticks++;
@@ -1336,21 +1342,16 @@ module oxl_dram_model
       else exact_refi = after;
     endfunction
 
-    // A REFab or REFsb pays only while a refresh is owed. One chosen before a clear of
-    // REF_ENABLE can still reach the PHY up to three cycles after the write and pays nothing.
+    // A REFab or REFsb pays only while a refresh is owed, also in the refresh drain while
+    // REF_ENABLE holds 0
     function void exact_refresh(rec_t c);
       int unsigned r;
       if (!exact_enabled) return;
       r = 32'(c.rank);
-      if (!reg_ref_enable && c.cycle <= ref_clear_cycle + REF_CHOSEN_CYCLES) return;
-      if (!reg_ref_enable && !in_reset && init_done) begin
-        violation("refresh with REF_ENABLE clear", c, last_refab[r], $sformatf(
-                  ", REF_ENABLE cleared by the write ending in cycle %0d", ref_clear_cycle));
-        return;
-      end
       if (!exact_on) return;
       if (exact_known && exact_owed(r) <= 0)
-        violation("refresh with none owed", c, last_refab[r], "");
+        violation("refresh with none owed", c, last_refab[r], (!reg_ref_enable) ? $sformatf(
+                  ", REF_ENABLE cleared by the write ending in cycle %0d", ref_clear_cycle) : "");
       if (c.cmd == CMD_REFAB) begin
         for (int s = 0; s < BANK_SETS; s++) exact_paid[r][s]++;
       end else begin
@@ -1388,14 +1389,16 @@ module oxl_dram_model
     // ACT chosen before it can reach the PHY up to two cycles later. With REF_SAME_BANK at 0 the
     // whole rank is blocked while it owes a refresh, in all-bank mode and in the early close of
     // a rank still in same-bank mode. With REF_SAME_BANK at 1 a rank counts as in same-bank mode
-    // from its first REFsb after the write, and until then it is not judged.
+    // from its first REFsb after the write, and until then it is not judged. The refresh drain
+    // blocks the whole rank in either mode while REF_ENABLE holds 0 and a refresh is owed, from
+    // the last cycle of the clear's access phase.
     function void exact_blocks(int unsigned r, longint at);
       bit want[BANK_SETS];
       longint owed;
       owed = exact_owed(r);
       for (int s = 0; s < BANK_SETS; s++) want[s] = 1'b0;
       if (exact_on && exact_known && !in_reset) begin
-        if (!reg_same_bank) begin
+        if (!reg_same_bank || !reg_ref_enable) begin
           if (owed >= 1) for (int s = 0; s < BANK_SETS; s++) want[s] = 1'b1;
         end else if (exact_same_bank[r]) begin
           if (owed >= 2 || (owed >= 1 && reg_postpone == 0))

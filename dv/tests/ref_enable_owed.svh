@@ -101,8 +101,6 @@ task automatic test_ref_enable_keep_owed();
   watchdog_limit = 4 * interval + 40_000;
   start();
 
-  // The model follows the Refresh text of this tree, which drops the owed count at a clear
-  u_dram.set_exact_checks(0);
   owed_refreshes.delete();
   owed_watch = 1;
   first_due = init_cycle + interval;
@@ -170,7 +168,6 @@ task automatic test_ref_enable_mode_take();
 
   watchdog_limit = 5 * interval + 40_000;
   start();
-  u_dram.set_exact_checks(0);
   owed_refreshes.delete();
   owed_watch = 1;
   first_due = init_cycle + interval;
