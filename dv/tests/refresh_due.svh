@@ -68,7 +68,11 @@ task automatic test_refresh_due_cycle();
   localparam int unsigned ODD_REFI = TIMING_DEFAULT.refi + 1;
   timing_t         odd = TIMING_DEFAULT;
   longint unsigned dues[$];
+  longint unsigned interval = TIMING_DEFAULT.refi / NCK_PER_CYCLE;
   longint unsigned last_nck;
+  longint unsigned clear_end;
+  longint unsigned set_end;
+  longint unsigned next_due;
   logic     [31:0] ctrl;
 
   watchdog_limit = 4 * (DUE_INTERVALS + 2) * (TIMING_DEFAULT.refi / NCK_PER_CYCLE) + 20_000;
@@ -78,24 +82,31 @@ task automatic test_refresh_due_cycle();
   due_cycles(NCK_PER_CYCLE * init_cycle, TIMING_DEFAULT.refi, DUE_INTERVALS, dues);
   due_probe(dues, "after the rise of phy_init_done");
 
-  // From the write that sets REF_ENABLE again
+  // Across a clear and a set of REF_ENABLE the timer holds its count, so every due cycle after
+  // the set moves on by the cycles between the two writes
   wait_cycles(1000);
-  set_refresh(0, 0, ref_postpone);
-  wait_cycles(100);
   race_offset = REG_CTRL;
+  race_write_end = 0;
+  set_refresh(0, 0, ref_postpone);
+  clear_end = race_write_end;
+  wait_cycles(100);
   race_write_end = 0;
   reg_read(REG_CTRL, ctrl);
   ctrl[CTRL_REF_ENABLE] = 1'b1;
   reg_write_taken(REG_CTRL, ctrl, "CTRL.REF_ENABLE set");
   ref_enable = 1;
   u_dram.set_refresh(1, ref_same_bank, ref_postpone);
-  if (race_write_end == 0) fail("CTRL write not seen on the APB pins");
-  due_cycles(NCK_PER_CYCLE * race_write_end, TIMING_DEFAULT.refi, DUE_INTERVALS, dues);
-  due_probe(dues, "after the write that sets REF_ENABLE");
+  set_end = race_write_end;
+  if (clear_end == 0 || set_end == 0) fail("CTRL write not seen on the APB pins");
+  next_due = init_cycle + interval;
+  while (next_due <= clear_end) next_due += interval;
+  next_due += set_end - clear_end;
+  due_cycles(NCK_PER_CYCLE * (next_due - interval), TIMING_DEFAULT.refi, DUE_INTERVALS, dues);
+  due_probe(dues, "after a clear and a set of REF_ENABLE");
 
   // At a tREFI one nCK above a multiple of 4 the due cycles round up. The interval running at
   // the swap keeps its length, and every later one takes the new tREFI.
-  last_nck = NCK_PER_CYCLE * race_write_end + DUE_INTERVALS * TIMING_DEFAULT.refi;
+  last_nck = NCK_PER_CYCLE * (next_due + (DUE_INTERVALS - 1) * interval);
   wait_cycles(500);
   odd.refi = 16'(ODD_REFI);
   commit_timing(odd);
