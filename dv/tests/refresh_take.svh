@@ -5,10 +5,6 @@ localparam int unsigned ADJACENT_PAIRS = 64;
 localparam int unsigned ADJACENT_MAX_READS = 80_000;
 localparam int unsigned ADJACENT_MAX_GAP = 2;
 
-localparam int unsigned TAKE_TRIALS = 400;
-localparam int unsigned TAKE_POSTPONE = 4;
-localparam int unsigned TAKE_HITS = 24;
-
 // Slot-0 log of the sampler test. With the table kept from posting, every DRFM on the pins was
 // posted by the sampler for the last ACT of its bank, because the bank takes no ACT between the
 // post and its DRFM.
@@ -94,98 +90,341 @@ task automatic test_sampler_adjacent_draws();
                    hits, pairs, ADJACENT_MAX_GAP, ADJACENT_PROB, limit));
 endtask
 
-// Take monitor. A rank takes all-bank mode in the cycle its mode flag falls. When it owed a
-// refresh in the cycle before, its whole rank is blocked in that cycle already, so no ACT of
-// the rank may be on the pins in the cycle after the take.
-bit          take_monitor = 0;
-bit          take_same_bank_last[RANKS];
-int unsigned take_owed_last     [RANKS];
-bit          take_check         [RANKS];
-int unsigned take_hits = 0;
-int unsigned take_acts_near = 0;
-int unsigned take_errors = 0;
-string       take_first_error = "";
+// Take test. A CTRL write that clears REF_SAME_BANK while a rank in same-bank mode owes a
+// refresh closes the whole rank to ACTs from the cycle after its access phase, by the early
+// close before the take and by the all-bank refresh block after it. With the access phase ending
+// in cycle W, no ACT of the rank may reach the pins from W + 3 until the REFab that brings its
+// owed count to zero. Everything here is taken from the pins and the APB bus.
+localparam int unsigned TAKE_TRIALS = 120;
+localparam int unsigned TAKE_POSTPONE = 4;
+localparam int unsigned TAKE_HITS = 24;
+localparam int unsigned TAKE_FOCUS_PCT = 60;
+
+// A CTRL write takes 16 wait states, so its access phase ends about 18 cycles after the call and
+// the first cycle of the block is about TAKE_LEAD cycles ahead
+localparam int unsigned TAKE_LEAD = 21;
+localparam int unsigned TAKE_READY_BANKS = 2;
+
+// Due cycles are placed from init_cycle, which may sit a cycle or two off the rise that the
+// controller counts from. A write whose W + 1 lies this close to a due cycle is left unchecked
+// and counted as skipped, so that such an offset cannot change an owed count.
+localparam int unsigned TAKE_DUE_MARGIN = 4;
+
+bit              take_monitor = 0;
+int              take_focus_rank = -1;
+longint unsigned take_act_recent[RANKS][4];
+longint unsigned take_group_act [RANKS][BANKS_PER_RANK / BANKS_PER_GROUP];
+bit              take_open      [RANKS][BANKS_PER_RANK];
+bit              take_drfm_owed [RANKS][BANKS_PER_RANK];
+longint unsigned take_ready_at  [RANKS][BANKS_PER_RANK];
+int unsigned     take_reads     [RANKS][BANKS_PER_RANK];
+int unsigned     take_refsb     [RANKS][BANKS_PER_GROUP];
+int unsigned     take_refab     [RANKS];
+bit              take_same_bank [RANKS];
+bit              take_mode_known[RANKS];
+bit              take_guard     [RANKS];
+
+// Open check windows, one per rank
+bit              take_window      [RANKS];
+longint unsigned take_window_write[RANKS];
+longint unsigned take_window_from [RANKS];
+int unsigned     take_window_owed [RANKS];
+bit              take_window_case [RANKS];
+bit              take_window_refsb[RANKS];
+
+int unsigned     take_windows = 0;
+int unsigned     take_reached = 0;
+int unsigned     take_skipped = 0;
+int unsigned     take_let_through = 0;
+int unsigned     take_errors = 0;
+string           take_first_error = "";
+
+function automatic longint unsigned take_interval();
+  return longint'(cycles_of(timing_active.refi));
+endfunction
+
+// Refreshes due before cycle at
+function automatic longint unsigned take_dues_before(longint unsigned at);
+  if (at <= init_cycle + take_interval()) return 0;
+  return (at - init_cycle - 1) / take_interval();
+endfunction
+
+function automatic bit take_near_due(longint unsigned at);
+  longint unsigned offset;
+  if (at + TAKE_DUE_MARGIN < init_cycle + take_interval()) return 0;
+  offset = (at + TAKE_DUE_MARGIN - init_cycle) % take_interval();
+  return offset <= 2 * TAKE_DUE_MARGIN;
+endfunction
+
+function automatic int unsigned take_paid(int unsigned rank);
+  int unsigned least = take_refsb[rank][0];
+  for (int unsigned set = 1; set < BANKS_PER_GROUP; set++)
+    if (take_refsb[rank][set] < least) least = take_refsb[rank][set];
+  return take_refab[rank] + least;
+endfunction
+
+// Owed count in cycle at, with every command up to the current cycle counted
+function automatic int take_owed(int unsigned rank, longint unsigned at);
+  return int'(take_dues_before(at)) - int'(take_paid(rank));
+endfunction
+
+function automatic bit take_round_done(int unsigned rank);
+  for (int unsigned set = 1; set < BANKS_PER_GROUP; set++)
+    if (take_refsb[rank][set] != take_refsb[rank][0]) return 0;
+  return 1;
+endfunction
+
+// Banks of sets 1 to 3 whose ACT the pin view allows in cycle at and for which a read waits.
+// The readiness of a bank in the controller is not visible at the pins, so this is the test's
+// measure of an ACT ready across the take.
+function automatic int unsigned take_ready_banks(int unsigned rank, longint unsigned at);
+  int unsigned count = 0;
+  if (take_act_recent[rank][0] + longint'(cycles_of(timing_active.rrd_s)) > at) return 0;
+  if (take_act_recent[rank][3] + longint'(cycles_of(timing_active.faw)) > at) return 0;
+  for (int unsigned bank = 0; bank < BANKS_PER_RANK; bank++) begin
+    if (bank % BANKS_PER_GROUP == 0) continue;
+    if (take_open[rank][bank] || take_drfm_owed[rank][bank] || take_reads[rank][bank] == 0)
+      continue;
+    if (take_ready_at[rank][bank] > at) continue;
+    if (take_group_act[rank][bank / BANKS_PER_GROUP] + longint'(cycles_of(timing_active.rrd_l)) > at)
+      continue;
+    count++;
+  end
+  return count;
+endfunction
+
+function automatic void take_busy(int unsigned rank, int unsigned bank, longint unsigned ready_from);
+  if (take_ready_at[rank][bank] < ready_from) take_ready_at[rank][bank] = ready_from;
+endfunction
+
+function automatic void take_command(logic valid, logic [3:0] command, logic [RANK_W-1:0] rank_bits,
+                                     logic [BANK_W-1:0] bank_bits, logic ap);
+  int unsigned rank = int'(rank_bits);
+  int unsigned bank = int'(bank_bits);
+  if (valid !== 1'b1) return;
+  case (cmd_e'(command))
+    CMD_ACT: begin
+      if (take_window[rank] && cycle >= take_window_from[rank]) begin
+        if (take_errors == 0)
+          take_first_error = $sformatf(
+              "ACT of rank %0d bank %0d in cycle %0d after the CTRL write clearing REF_SAME_BANK that ended in cycle %0d, with %0d refreshes owed",
+              rank, bank, cycle, take_window_write[rank], take_window_owed[rank]);
+        take_errors++;
+        $display("[%0d] take: ACT of rank %0d bank %0d inside the block", cycle, rank, bank);
+      end
+      if (take_window[rank] && cycle < take_window_from[rank] && bank % BANKS_PER_GROUP != 0)
+        take_let_through++;
+      for (int i = 3; i > 0; i--) take_act_recent[rank][i] = take_act_recent[rank][i-1];
+      take_act_recent[rank][0] = cycle;
+      take_group_act[rank][bank / BANKS_PER_GROUP] = cycle;
+      take_open[rank][bank] = 1;
+      take_drfm_owed[rank][bank] = take_guard[rank];
+      take_busy(rank, bank, cycle + longint'(cycles_of(timing_active.rc)));
+    end
+    CMD_RD, CMD_WR: begin
+      if (cmd_e'(command) == CMD_RD && take_reads[rank][bank] != 0) take_reads[rank][bank]--;
+      if (ap) take_open[rank][bank] = 0;
+    end
+    CMD_PRE: begin
+      take_open[rank][bank] = 0;
+      take_busy(rank, bank, cycle + longint'(cycles_of(timing_active.rp)));
+    end
+    CMD_DRFM: begin
+      take_drfm_owed[rank][bank] = 0;
+      take_busy(rank, bank, cycle + longint'(cycles_of(timing_active.drfm)));
+    end
+    CMD_REFSB: begin
+      int unsigned paid = take_paid(rank);
+      take_refsb[rank][bank % BANKS_PER_GROUP]++;
+      if (take_window[rank] && take_paid(rank) != paid) take_window_owed[rank]--;
+      for (int unsigned other = bank % BANKS_PER_GROUP; other < BANKS_PER_RANK; other += BANKS_PER_GROUP)
+        take_busy(rank, other, cycle + longint'(cycles_of(timing_active.rfcsb)));
+      if (take_window[rank]) take_window_refsb[rank] = 1;
+    end
+    CMD_REFAB: begin
+      take_refab[rank]++;
+      if (take_window[rank]) take_window_owed[rank]--;
+      for (int unsigned other = 0; other < BANKS_PER_RANK; other++)
+        take_busy(rank, other, cycle + longint'(cycles_of(timing_active.rfc)));
+    end
+    default: ;
+  endcase
+endfunction
 
 always @(posedge clk) begin
   if (take_monitor && rst_n === 1'b1) begin
+    take_command(phy_cmd0_valid, phy_cmd0_cmd, phy_cmd0_rank, phy_cmd0_bank, phy_cmd0_ap);
+    take_command(phy_cmd1_valid, phy_cmd1_cmd, phy_cmd1_rank, phy_cmd1_bank, phy_cmd1_ap);
+
+    // A window closes with the command that pays the last refresh owed at the write. Refreshes
+    // that fall due later keep the rank blocked, but they are not judged here.
     for (int unsigned r = 0; r < RANKS; r++) begin
-      bit          same_bank;
-      int unsigned owed;
-      bit          act;
-
-      same_bank = u_dut.u_refresh.same_bank[r];
-      owed = int'(u_dut.u_refresh.owed_q[r]);
-      act = phy_cmd0_valid === 1'b1 && cmd_e'(phy_cmd0_cmd) == CMD_ACT &&
-          int'(phy_cmd0_rank) == int'(r);
-
-      if (take_check[r] && act) begin
-        if (take_errors == 0)
-          take_first_error = $sformatf(
-              "ACT of rank %0d bank %0d in cycle %0d, the cycle after the rank took all-bank mode owing a refresh",
-              r, phy_cmd0_bank, cycle);
-        take_errors++;
-        $display("[%0d] take: ACT of rank %0d bank %0d after the take", cycle, r, phy_cmd0_bank);
+      if (take_window[r] && take_window_owed[r] == 0) begin
+        take_window[r] = 0;
+        if (take_window_case[r] && !take_window_refsb[r]) take_reached++;
       end
-      if ((take_check[r] || (take_same_bank_last[r] && !same_bank)) && act) take_acts_near++;
-
-      take_check[r] = take_same_bank_last[r] && !same_bank && take_owed_last[r] != 0;
-      if (take_check[r]) take_hits++;
-      take_same_bank_last[r] = same_bank;
-      take_owed_last[r] = owed;
     end
-  end else begin
-    foreach (take_check[r]) take_check[r] = 0;
+
+    // CTRL writes as the register block takes them
+    if (psel && penable && pready && pwrite && !pslverr && paddr == REG_CTRL && pstrb[0]) begin
+      bit same_bank;
+      same_bank = pwdata[CTRL_REF_SAME_BANK];
+      for (int unsigned r = 0; r < RANKS; r++) begin
+        int owed;
+        owed = take_owed(r, cycle + 1);
+        if (take_same_bank[r] && !same_bank) begin
+          if (take_near_due(cycle + 1)) begin
+            take_skipped++;
+          end else if (owed >= 1) begin
+            take_windows++;
+            take_window[r] = 1;
+            take_window_write[r] = cycle;
+            take_window_from[r] = cycle + 3;
+            take_window_owed[r] = owed;
+            take_window_refsb[r] = 0;
+            take_window_case[r] = take_mode_known[r] && owed == 1 && take_round_done(r) &&
+                                  take_ready_banks(r, cycle + 3) != 0;
+          end
+          take_mode_known[r] = 0;
+        end else if (!take_same_bank[r] && same_bank) begin
+          take_mode_known[r] = owed == 0 && !take_near_due(cycle + 1);
+        end
+        take_same_bank[r] = same_bank;
+      end
+    end
   end
 end
 
-task automatic take_wait_mode(bit same_bank, string what);
-  longint unsigned deadline = cycle + 60_000;
-  while (cycle < deadline && u_dut.u_refresh.same_bank != (same_bank ? '1 : '0)) @(posedge clk);
-  if (u_dut.u_refresh.same_bank != (same_bank ? '1 : '0))
-    fail($sformatf("the ranks did not take %s", what));
+task automatic take_write_mode(logic [31:0] ctrl, bit same_bank);
+  ctrl[CTRL_REF_SAME_BANK] = same_bank;
+  reg_write_taken(REG_CTRL, ctrl, "CTRL.REF_SAME_BANK");
+  ref_same_bank = same_bank;
+  u_dram.set_refresh(1, same_bank, TAKE_POSTPONE);
 endtask
 
-// Both ranks run random reads while REF_SAME_BANK goes back and forth. Each change after
-// traffic starts the hammer guard, so from the first change on every ACT posts a DRFM, and a
-// rank that owes a refresh in same-bank mode mostly shows a DRFM ahead of it.
+// Wait until neither rank owes a refresh and no due cycle is near
+task automatic take_wait_paid(longint unsigned limit);
+  longint unsigned deadline = cycle + limit;
+  while (cycle < deadline &&
+         (take_window[0] || take_window[1] || take_owed(0, cycle + 1) > 0 ||
+          take_owed(1, cycle + 1) > 0 || take_near_due(cycle + 1) ||
+          take_near_due(cycle + TAKE_LEAD - 2)))
+    @(posedge clk);
+  if (cycle >= deadline) fail($sformatf("refreshes still owed %0d cycles after the write clearing REF_SAME_BANK", limit));
+endtask
+
+// The owed count of the pin view against STATUS, which also gives the guard of each rank
+task automatic take_compare_status(int unsigned rank);
+  logic [31:0] status;
+  int unsigned paid = take_paid(rank);
+  int          expected;
+  reg_read(REG_STATUS, status);
+  foreach (take_guard[r]) take_guard[r] = status[STATUS_GUARD_R0+r];
+  expected = take_owed(rank, cycle);
+  if (take_paid(rank) == paid && !take_near_due(cycle) && int'(status[STATUS_OWED_R0+4*rank+:4]) != expected)
+    fail($sformatf("STATUS.OWED_R%0d reads %0d in cycle %0d, where the pins give %0d", rank,
+                   status[STATUS_OWED_R0+4*rank+:4], cycle, expected));
+endtask
+
+// Both ranks run random reads, with most of them on the trial's rank outside bank set 0. In each
+// trial the ranks take same-bank mode with nothing owed, and the write that clears REF_SAME_BANK
+// goes out after the next refresh falls due, while the rank still owes it with its round
+// complete and the pins show a bank of sets 1 to 3 free for an ACT with a read waiting. The hammer
+// guard that the mode changes start makes every ACT post a DRFM, so the rank mostly shows a
+// DRFM ahead of the refresh and takes all-bank mode in W + 2. A take reaches the case when the
+// rank pays the refresh with a REFab and issues no REFsb after the write.
 task automatic test_mode_take_act_block();
-  bit traffic_done = 0;
+  bit          traffic_done = 0;
+  logic [31:0] ctrl;
+  int unsigned chances = 0;
 
   watchdog_limit = 4_000_000;
   start();
   set_refresh(1, 1, TAKE_POSTPONE);
-  take_wait_mode(1, "same-bank mode");
-  foreach (take_same_bank_last[r]) take_same_bank_last[r] = 1;
+  reg_read(REG_CTRL, ctrl);
+  wait_cycles(20);
+
+  foreach (take_act_recent[r, i]) take_act_recent[r][i] = 0;
+  foreach (take_group_act[r, g]) take_group_act[r][g] = 0;
+  foreach (take_open[r, b]) begin
+    take_open[r][b] = 0;
+    take_drfm_owed[r][b] = 0;
+    take_ready_at[r][b] = 0;
+    take_reads[r][b] = 0;
+  end
+  foreach (take_refsb[r, s]) take_refsb[r][s] = refsb_since_reset[r][s];
+  foreach (take_refab[r]) begin
+    take_refab[r] = refab_since_reset[r];
+    take_same_bank[r] = 1;
+    take_mode_known[r] = 1;
+    take_window[r] = 0;
+    take_guard[r] = 0;
+  end
   take_monitor = 1;
 
   fork
     begin
       while (!traffic_done) begin
-        throttle(12);
-        read_line(8'(rand_below(64)), line_t'(rand32()));
+        line_t     line;
+        dram_loc_t loc;
+        throttle(16);
+        line = line_t'(rand32());
+        if (take_focus_rank >= 0 && rand_pct(TAKE_FOCUS_PCT)) begin
+          loc = line_to_loc(line);
+          loc.rank = RANK_W'(take_focus_rank);
+          if (loc.bank % BANKS_PER_GROUP == 0) loc.bank = loc.bank + BANK_W'(1 + rand_below(3));
+          line = loc_to_line(loc);
+        end
+        loc = line_to_loc(line);
+        take_reads[loc.rank][loc.bank]++;
+        read_line(8'(rand_below(64)), line);
       end
     end
     begin
-      for (int unsigned trial = 0; trial < TAKE_TRIALS && take_hits < TAKE_HITS; trial++) begin
-        wait_cycles(200 + rand_below(2400));
-        set_refresh(1, 0, TAKE_POSTPONE);
-        take_wait_mode(0, "all-bank mode");
-        wait_cycles(200 + rand_below(1200));
-        set_refresh(1, 1, TAKE_POSTPONE);
-        take_wait_mode(1, "same-bank mode");
+      for (int unsigned trial = 0; trial < TAKE_TRIALS && take_reached < TAKE_HITS; trial++) begin
+        int unsigned     rank = trial % RANKS;
+        longint unsigned due;
+        longint unsigned close;
+        bit              chance = 0;
+
+        take_wait_paid(4 * take_interval());
+        wait_cycles(20 + rand_below(200));
+        take_wait_paid(4 * take_interval());
+        take_write_mode(ctrl, 1);
+
+        // The next refresh falls due in the interval that is running
+        due = init_cycle + take_interval() * (take_dues_before(cycle + 1) + 1);
+        close = due + take_interval() - 8 * TAKE_DUE_MARGIN;
+        take_focus_rank = int'(rank);
+        while (cycle < due + 2 * TAKE_DUE_MARGIN) @(posedge clk);
+        take_compare_status(rank);
+        while (cycle < close && take_owed(rank, cycle + 1) == 1 && take_round_done(rank)) begin
+          if (take_ready_banks(rank, cycle + TAKE_LEAD) >= TAKE_READY_BANKS) begin
+            chance = 1;
+            break;
+          end
+          @(posedge clk);
+          #1;
+        end
+        if (chance) chances++;
+        if (take_near_due(cycle + TAKE_LEAD - 2)) wait_cycles(4 * TAKE_DUE_MARGIN);
+        take_write_mode(ctrl, 0);
+        take_focus_rank = -1;
       end
+      take_wait_paid(4 * take_interval());
       traffic_done = 1;
     end
   join
   wait_host_idle(100_000);
   take_monitor = 0;
 
-  $display("RESULT %s: %0d takes of all-bank mode owing a refresh, %0d ACT of the rank in the take cycle or the one after, %0d after the take",
-           test_name, take_hits, take_acts_near, take_errors);
+  $display("RESULT %s: %0d writes clearing REF_SAME_BANK with a refresh owed, %0d of them a take in W + 2 owing one refresh with a bank of sets 1 to 3 ready for an ACT in W + 3 (%0d trials found such a bank), %0d ACT to sets 1 to 3 in W + 1 or W + 2, %0d writes near a due cycle unchecked, %0d ACT inside the block",
+           test_name, take_windows, take_reached, chances, take_let_through, take_skipped,
+           take_errors);
   if (take_errors != 0)
-    fail($sformatf("%0d ACT after a take of all-bank mode, first: %s", take_errors,
-                   take_first_error));
-  else if (take_hits < TAKE_HITS)
-    fail($sformatf("only %0d takes of all-bank mode owing a refresh, so the stimulus missed its purpose",
-                   take_hits));
+    fail($sformatf("%0d ACT inside the block after a write clearing REF_SAME_BANK, first: %s",
+                   take_errors, take_first_error));
+  else if (take_reached < TAKE_HITS)
+    fail($sformatf("only %0d takes owing one refresh with an ACT ready in the cycle after, so the stimulus missed its purpose",
+                   take_reached));
 endtask
