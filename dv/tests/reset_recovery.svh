@@ -8,19 +8,17 @@
 // are in flight, the monitor resets the controller in the cycle after that REFab.
 //
 // The refresh of the busy rank falls due in the same cycle and blocks its ACTs, so its rows
-// would all close within a few cycles. HIT_LIMIT.MAINT_HIT is therefore raised to its top, and
-// in the quiet time the busy rank takes bursts of 16 reads along its hot rows, so that an open
-// row keeps its queued hits well past the due cycle.
+// would all close within a few cycles. HIT_LIMIT is therefore written with MAINT_HIT 255, which
+// the register block refuses at the default set, so the rounds run at the reset MAINT_HIT. In
+// the quiet time the busy rank takes bursts of 16 reads along its hot rows, so that an open row
+// keeps its queued hits past the due cycle.
 //
-// After the first reset the hammer guard is on, so every ACT is followed by a DRFM of its bank,
-// a bank takes no further ACT until that DRFM has issued, and a REFab must wait tDRFM (144
-// cycles at the default set) after the last DRFM of its rank. A hot bank then serves about
-// MAINT_HIT + 1 reads every 175 cycles, so hot rows leave the quiet rank with a backlog that
-// outlasts a short quiet time, and they keep most banks of the busy rank closed at the due
-// cycle. While the guard of the quiet rank is on, both ranks therefore take single lines
-// spread over every bank, and the quiet time starts RESET_QUIET_LEAD_GUARD cycles ahead.
+// Each round starts from a power-up reset, because the warm reset of the round before starts
+// the hammer guard. Under the guard every ACT is followed by a DRFM, and a REFab must wait tDRFM
+// (144 cycles at the default set) after the last DRFM of its rank, so the REFab of the quiet
+// rank came 67 to 169 cycles after the due cycle, by when the busy rank had closed every row
+// for its own refresh.
 localparam int unsigned RESET_QUIET_LEAD = 600;
-localparam int unsigned RESET_QUIET_LEAD_GUARD = 1200;
 localparam int unsigned RESET_HIT_LIMIT = 32'hFF10;
 localparam int unsigned RESET_BURST_LINES = 16;
 localparam int unsigned RESET_TICK_WAIT = 300;
@@ -51,23 +49,21 @@ task automatic reset_mid_refresh(int unsigned round);
   bit              quiet = 0;
   record_t         records      [$];
   bit              stop = 0;
-  bit              guard;
-  int unsigned     lead;
+  int unsigned     lead = RESET_QUIET_LEAD;
   logic [31:0]     status;
 
   reg_read(REG_STATUS, status);
-  guard = status[STATUS_GUARD_R0+quiet_rank];
-  lead = guard ? RESET_QUIET_LEAD_GUARD : RESET_QUIET_LEAD;
-  $display("[%0d] reset %0d: quiet rank %0d, guard %0d, quiet time %0d cycles ahead of the refresh", cycle,
-           round, quiet_rank, guard, lead);
+  if (status[STATUS_GUARD_R0+quiet_rank])
+    fail($sformatf("reset %0d: hammer guard of rank %0d on after a power-up reset", round, quiet_rank));
+  $display("[%0d] reset %0d: quiet rank %0d, quiet time %0d cycles ahead of the refresh", cycle,
+           round, quiet_rank, lead);
   foreach (is_open[r, b]) is_open[r][b] = 0;
   cmd_log.delete();
   log_enable = 1;
 
   fork
-    // Single-line reads and writes, 70% to the hot rows of each rank, or all to random lines
-    // under the guard. The quiet rank takes reads only, so that no write of it waits in the
-    // queue to issue in its quiet time.
+    // Single-line reads and writes, 70% to the hot rows of each rank. The quiet rank takes reads
+    // only, so that no write of it waits in the queue to issue in its quiet time.
     begin
       while (!stop) begin
         int unsigned rank = quiet ? busy_rank : rand_below(RANKS);
@@ -75,12 +71,6 @@ task automatic reset_mid_refresh(int unsigned round);
         line_t line;
         throttle(12);
         if (stop) break;
-        if (guard) begin
-          do line = line_t'(rand32()); while (line_to_loc(line).rank != rank);
-          if (write) write_line(8'h11 + 8'(rand_below(4)), line, random_data());
-          else read_line(8'h21 + 8'(rand_below(8)), line);
-          continue;
-        end
         if (quiet && rand_pct(50)) begin
           dram_loc_t loc = line_to_loc(reset_hot_lines[rank][rand_below(reset_hot_lines[rank].size())]);
           loc.col = COL_W'(RESET_BURST_LINES * rand_below(128 / RESET_BURST_LINES));
@@ -248,13 +238,19 @@ task automatic reset_after_wr();
   wait_quiet();
 endtask
 
-task automatic test_reset_recovery();
-  watchdog_limit = 150_000;
-  recovery_cold_check = 1;
+// Power-up start with the PHY trained to RESET_RD_LATENCY
+task automatic reset_power_up();
+  dut_started = 0;
   start(0);
   set_rd_latency(RESET_RD_LATENCY);
   init_phy();
   wait_recovered();
+endtask
+
+task automatic test_reset_recovery();
+  watchdog_limit = 150_000;
+  recovery_cold_check = 1;
+  reset_power_up();
   foreach (reset_hot_lines[rank]) begin
     reset_hot_lines[rank].delete();
     for (int unsigned r = 0; r < 3; r++) begin
@@ -269,7 +265,13 @@ task automatic test_reset_recovery();
   reg_write(REG_HIT_LIMIT, RESET_HIT_LIMIT);
   reset_refab_delay.delete();
 
-  for (int unsigned round = 0; round < 2; round++) reset_mid_refresh(round);
+  for (int unsigned round = 0; round < 2; round++) begin
+    if (round != 0) begin
+      reset_power_up();
+      reg_write(REG_HIT_LIMIT, RESET_HIT_LIMIT);
+    end
+    reset_mid_refresh(round);
+  end
   reset_after_wr();
 
   u_axi.r_ready_pct = 100;
