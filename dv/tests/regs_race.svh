@@ -1,11 +1,10 @@
 // Register writes that meet an interrupt, a counter step or a record in one cycle
 
-// Cycles seen on the pins: AR handshakes, the rise of irq, the last access cycle of the
-// watched APB write and the REFab commands
+// Cycles seen on the pins: AR handshakes, the rise of irq and the last access cycle of the
+// watched APB write
 longint unsigned race_ar_cycle;
 longint unsigned race_irq_rise;
 longint unsigned race_write_end;
-longint unsigned race_refab[$];
 logic [11:0]     race_offset;
 bit              race_irq_last;
 
@@ -14,8 +13,131 @@ always @(posedge clk) begin : race_monitor
   if (irq && !race_irq_last && race_irq_rise == 0) race_irq_rise = cycle;
   race_irq_last = irq;
   if (psel && penable && pready && pwrite && paddr == race_offset) race_write_end = cycle;
-  if (phy_cmd0_valid && phy_cmd0_cmd == CMD_REFAB) race_refab.push_back(cycle);
 end
+
+// Statistics counter steps at the ports. A command counter steps with its command on the PHY,
+// CNT_POST_RESET with a read-data valid while no RD has issued since the reset, and
+// CNT_BLACKLIST with the column command that lists its requester. The blacklist step is known
+// only in the test's own trials, where the RDs of one requester are the only column commands and
+// the race_threshold-th of them lists it.
+typedef enum int unsigned {
+  RACE_REFAB,
+  RACE_REFSB,
+  RACE_RFM,
+  RACE_DRFM,
+  RACE_POST_RESET,
+  RACE_BLACKLIST,
+  RACE_KINDS
+} race_kind_e;
+
+longint unsigned race_steps   [RACE_KINDS][$];
+int unsigned     race_next_hits[RACE_KINDS];
+int unsigned     race_same_hits[RACE_KINDS];
+bit              race_rd_seen = 0;
+int unsigned     race_threshold = 0;
+int unsigned     race_trial_rds = 0;
+longint unsigned race_clear_end = 0;
+longint unsigned race_read_end = 0;
+
+function automatic void race_slot(logic valid, logic [3:0] command);
+  if (valid !== 1'b1) return;
+  case (cmd_e'(command))
+    CMD_REFAB: race_steps[RACE_REFAB].push_back(cycle);
+    CMD_REFSB: race_steps[RACE_REFSB].push_back(cycle);
+    CMD_RFM:   race_steps[RACE_RFM].push_back(cycle);
+    CMD_DRFM:  race_steps[RACE_DRFM].push_back(cycle);
+    CMD_RD: begin
+      race_rd_seen = 1;
+      if (race_threshold != 0) begin
+        race_trial_rds++;
+        if (race_trial_rds == race_threshold) race_steps[RACE_BLACKLIST].push_back(cycle);
+      end
+    end
+    default: ;
+  endcase
+endfunction
+
+always @(posedge clk) begin : race_step_monitor
+  if (rst_n !== 1'b1) begin
+    race_rd_seen = 0;
+  end else begin
+    if (phy_rd_valid === 1'b1 && !race_rd_seen) race_steps[RACE_POST_RESET].push_back(cycle);
+    race_slot(phy_cmd0_valid, phy_cmd0_cmd);
+    race_slot(phy_cmd1_valid, phy_cmd1_cmd);
+    if (psel && penable && pready) begin
+      if (pwrite && paddr == REG_CNT_CLEAR) race_clear_end = cycle;
+      if (!pwrite) race_read_end = cycle;
+    end
+  end
+end
+
+function automatic string race_name(race_kind_e kind);
+  case (kind)
+    RACE_REFAB:      return "CNT_REFAB";
+    RACE_REFSB:      return "CNT_REFSB";
+    RACE_RFM:        return "CNT_RFM";
+    RACE_DRFM:       return "CNT_DRFM";
+    RACE_POST_RESET: return "CNT_POST_RESET";
+    default:         return "CNT_BLACKLIST";
+  endcase
+endfunction
+
+function automatic logic [11:0] race_register(race_kind_e kind);
+  case (kind)
+    RACE_REFAB:      return REG_CNT_REFAB;
+    RACE_REFSB:      return REG_CNT_REFSB;
+    RACE_RFM:        return REG_CNT_RFM;
+    RACE_DRFM:       return REG_CNT_DRFM;
+    RACE_POST_RESET: return REG_CNT_POST_RESET;
+    default:         return REG_CNT_BLACKLIST;
+  endcase
+endfunction
+
+function automatic int unsigned race_count(race_kind_e kind, longint unsigned first,
+                                           longint unsigned last);
+  int unsigned count = 0;
+  for (int i = 0; i < race_steps[kind].size(); i++)
+    if (race_steps[kind][i] >= first && race_steps[kind][i] <= last) count++;
+  return count;
+endfunction
+
+// One CNT_CLEAR, then a read of each counter given. Every counter restarts from its steps of
+// cycle W + 1, so a read whose access phase ends in cycle a returns the steps of cycles W + 1 to
+// a - 1.
+task automatic race_clear_round(race_kind_e kinds[$]);
+  longint unsigned clear_end;
+  logic [31:0]     value;
+  reg_write(REG_CNT_CLEAR, 32'h0);
+  clear_end = race_clear_end;
+  foreach (kinds[i]) begin
+    race_kind_e  kind = kinds[i];
+    int unsigned expected;
+    reg_read(race_register(kind), value);
+    expected = race_count(kind, clear_end + 1, race_read_end - 1);
+    if (value[15:0] !== 16'(expected))
+      fail($sformatf(
+           "CNT_CLEAR ending in cycle %0d: %s read in cycle %0d reads %0d, expected %0d (steps in cycles %0d to %0d: %0d, in cycle W + 1: %0d, in cycle W: %0d)",
+           clear_end, race_name(kind), race_read_end, value[15:0], expected, clear_end + 1,
+           race_read_end - 1, expected, race_count(kind, clear_end + 1, clear_end + 1),
+           race_count(kind, clear_end, clear_end)));
+    if (race_count(kind, clear_end + 1, clear_end + 1) != 0) race_next_hits[kind]++;
+    if (race_count(kind, clear_end, clear_end) != 0) race_same_hits[kind]++;
+  end
+
+  // Old steps are no longer needed
+  for (int k = 0; k < RACE_KINDS; k++)
+    while (race_steps[k].size() != 0 && race_steps[k][0] + 64 < clear_end)
+      void'(race_steps[k].pop_front());
+endtask
+
+// Rounds of CNT_CLEAR and counter reads for the given number of cycles
+task automatic race_clear_rounds(race_kind_e kinds[$], longint unsigned cycles);
+  longint unsigned stop = cycle + cycles;
+  while (cycle < stop && !verdict_given) begin
+    race_clear_round(kinds);
+    wait_cycles(rand_below(4));
+  end
+endtask
 
 task automatic race_wait_until(longint unsigned at);
   while (cycle < at) begin
@@ -55,6 +177,134 @@ task automatic race_trial(logic [11:0] offset, logic [31:0] data, int skew,
   if (irq_rise == 0) fail("DECERR read raised no irq");
 endtask
 
+localparam int unsigned RACE_RD_LATENCY = 40;
+localparam int unsigned RACE_RESETS = 3;
+localparam int unsigned RACE_TRAFFIC_CYCLES = 1000;
+localparam int unsigned RACE_RETURN_CYCLES = 60;
+localparam int unsigned RACE_RECOVERY_CYCLES = 6000;
+localparam int unsigned RACE_SAME_BANK_CYCLES = 15_000;
+localparam int unsigned RACE_BL_THRESHOLD = 4;
+localparam int unsigned RACE_BL_TRIALS = 12;
+
+// Reads over both ranks, and a reset with the DRAM initialized while their RDs are in flight.
+// At RD_LATENCY 40 the data of the last RDs returns after the reset, and the recovery that
+// follows pays 16 refreshes per rank with REFabs and ends with RFMs, because the RAA counts
+// start at their top.
+task automatic race_reset_round();
+  bit stop = 0;
+  race_kind_e returns[$] = '{RACE_POST_RESET};
+  race_kind_e recovery[$] = '{RACE_POST_RESET, RACE_REFAB, RACE_RFM};
+
+  fork
+    begin
+      while (!stop) begin
+        throttle(16);
+        if (stop) break;
+        read_line(8'h20 + 8'(rand_below(8)), line_t'(rand32()));
+      end
+    end
+    begin
+      wait_cycles(RACE_TRAFFIC_CYCLES);
+      stop = 1;
+      reset_dut(WRDATA_DELAY + 2);
+    end
+  join
+
+  // Short rounds while the returns come in, then rounds over the recovery commands
+  race_clear_rounds(returns, RACE_RETURN_CYCLES);
+  race_clear_rounds(recovery, RACE_RECOVERY_CYCLES);
+  restore_after_reset();
+  wait_recovered();
+  wait_rfm_quiet();
+endtask
+
+// Same-bank mode under the hammer guard that the reset started, so every ACT posts a DRFM and
+// each refresh due brings four REFsb per rank
+task automatic race_same_bank_rounds();
+  bit stop = 0;
+  race_kind_e kinds[$] = '{RACE_REFSB, RACE_DRFM};
+
+  set_refresh(1, 1, ref_postpone);
+  fork
+    begin
+      while (!stop) begin
+        throttle(8);
+        if (stop) break;
+        read_line(8'h20 + 8'(rand_below(8)), line_t'(rand32()));
+      end
+    end
+    begin
+      race_clear_rounds(kinds, RACE_SAME_BANK_CYCLES);
+      stop = 1;
+    end
+  join
+  wait_quiet();
+  set_refresh(1, 0, ref_postpone);
+endtask
+
+// Each trial sends RACE_BL_THRESHOLD reads of a requester that is not listed, one to each of
+// as many banks, into an idle controller, so their RDs are the only column commands and the
+// last one lists the requester. The first trial has no clear and gives the lag from the launch
+// to that RD. The later ones launch the CNT_CLEAR around it.
+task automatic race_blacklist_rounds();
+  race_kind_e      kinds[$] = '{RACE_BLACKLIST};
+  longint unsigned lag = 0;
+  logic [31:0]     status;
+
+  reg_write_taken(REG_BLACKLIST, (BLACKLIST_RESET & ~32'hFF) | RACE_BL_THRESHOLD,
+                  "BLACKLIST threshold");
+
+  // A read of requester 0 ends any run left by the traffic before
+  read_line(req_id(0), make_line(1, 2, rand_below(65536), 0));
+  wait_quiet();
+  for (int unsigned trial = 0; trial <= RACE_BL_TRIALS && !verdict_given; trial++) begin
+    int unsigned     requester = 1 + trial % (REQUESTERS - 1);
+    longint unsigned launch;
+    longint unsigned deadline = cycle + 20_000;
+    int              skew = int'(lag) - 8 + int'(trial);
+
+    do reg_read(REG_STATUS, status);
+    while (status[STATUS_BLACKLIST+requester] && cycle < deadline);
+    if (status[STATUS_BLACKLIST+requester]) begin
+      fail($sformatf("requester %0d still listed before its blacklist trial", requester));
+      return;
+    end
+    // The DRFMs of the last trial's ACTs and their tDRFM are over by then
+    wait_cycles(400 + rand_below(8));
+    race_trial_rds = 0;
+    race_threshold = RACE_BL_THRESHOLD;
+    @(posedge clk);
+    #1;
+    launch = cycle;
+    fork
+      begin
+        for (int unsigned i = 0; i < RACE_BL_THRESHOLD; i++)
+          read_line(req_id(requester, i), make_line(0, 4 * i + 1, rand_below(65536), 0));
+      end
+      begin
+        if (trial != 0) begin
+          if (skew > 0) race_wait_until(launch + longint'(skew));
+          race_clear_round(kinds);
+        end
+      end
+    join
+    wait_quiet();
+    wait_cycles(8);
+    race_threshold = 0;
+    if (race_trial_rds != RACE_BL_THRESHOLD) begin
+      fail($sformatf("blacklist trial %0d: %0d RDs at the PHY, expected %0d", trial,
+                     race_trial_rds, RACE_BL_THRESHOLD));
+      return;
+    end
+    if (trial == 0) lag = race_steps[RACE_BLACKLIST][race_steps[RACE_BLACKLIST].size() - 1] - launch;
+    reg_read(REG_STATUS, status);
+    if (!status[STATUS_BLACKLIST+requester])
+      fail($sformatf("blacklist trial %0d: requester %0d not listed after %0d column commands",
+                     trial, requester, RACE_BL_THRESHOLD));
+  end
+  reg_write_taken(REG_BLACKLIST, BLACKLIST_RESET, "BLACKLIST reset value");
+endtask
+
 task automatic test_regs_race();
   record_t         records[$];
   logic     [31:0] value;
@@ -67,6 +317,7 @@ task automatic test_regs_race();
   bit              seen_close[int];
   int unsigned     drops;
 
+  watchdog_limit = 400_000;
   start();
   reg_write(REG_INT_ENABLE, 32'h1 << IRQ_AXI_DECERR);
   clear_interrupts();
@@ -113,38 +364,7 @@ task automatic test_regs_race();
     fail("CNT_CLEAR sweep missed the count step in cycle W or W + 1");
   pop_records(records);
 
-  // CNT_CLEAR against CNT_REFAB, where the clear of cycle W + 1 wins. REFabs of an idle
-  // controller come at one offset from each tick, so the next pair is one interval on.
-  race_refab.delete();
-  wait_cycles(2 * timing_active.refi / 4 + 400);
-  seen_close.delete();
-  for (int skew = -4; skew <= 2; skew++) begin
-    longint unsigned next;
-    int unsigned     expected = 0;
-    if (race_refab.size() == 0) fail("no REFab seen in two refresh intervals");
-    next = race_refab[race_refab.size() - 1] + timing_active.refi / 4;
-    race_refab.delete();
-    race_wait_until(next - 300);
-    race_offset = REG_CNT_CLEAR;
-    race_write_end = 0;
-    race_wait_until(longint'(next) + skew - 2);
-    reg_write(REG_CNT_CLEAR, 32'h0);
-    wait_cycles(40);
-    reg_read(REG_CNT_REFAB, value);
-    if (race_refab.size() == 0) fail("no REFab seen after the CNT_CLEAR write");
-    foreach (race_refab[i]) begin
-      if (race_refab[i] >= race_write_end + 2) expected++;
-      seen_close[int'(race_refab[i]) - int'(race_write_end)] = 1;
-    end
-    if (value[15:0] !== 16'(expected))
-      fail($sformatf(
-           "CNT_CLEAR ending in cycle %0d, REFab in cycles %p: CNT_REFAB reads %0d, expected %0d",
-           race_write_end, race_refab, value[15:0], expected));
-    wait_cycles(200);
-  end
-  if (!seen_close.exists(1)) fail("CNT_CLEAR sweep missed a REFab in cycle W + 1");
-
-  // REC_POP on a full FIFO: a record in cycle W + 1 finds no room and is dropped
+  // REC_POP on a full FIFO: a record in cycle W + 1 sees the occupancy after the pop and is placed
   seen_close.delete();
   for (int skew = int'(calibrate) - 7; skew <= int'(calibrate) + 2; skew++) begin
     logic [AXI_ADDR_W-1:0] last = decerr + 40'(64 * (serial + 16));
@@ -163,28 +383,55 @@ task automatic test_regs_race();
     serial++;
     lag = int'(irq_rise) - int'(write_end);
     seen_close[lag] = 1;
-    // A drop before the pop's own cycle sets OVERFLOW, which the pop then clears
-    dropped = lag <= 2;
+
+    // Only a record of cycle W or earlier finds the FIFO full. Its drop sets OVERFLOW, which
+    // the pop then clears.
+    dropped = lag <= 1;
     reg_read(REG_REC_STATUS, value);
     drops = value[31:16] - status_full[31:16];
-    if (value[1] !== (lag == 2) || drops != int'(dropped))
+    if (value[1] !== 1'b0 || drops != int'(dropped))
       fail($sformatf(
-           "REC_POP ending in cycle %0d, record in cycle %0d: OVERFLOW %0b and %0d drops, expected %0b and %0d",
-           write_end, irq_rise - 1, value[1], drops, lag == 2, dropped));
+           "REC_POP ending in cycle %0d, record in cycle %0d: OVERFLOW %0b and %0d drops, expected 0 and %0d",
+           write_end, irq_rise - 1, value[1], drops, dropped));
     reg_read(REG_INT_STATUS, value);
     if (value[IRQ_REC_OVERFLOW] !== dropped)
-      fail($sformatf("REC_POP race: IRQ_REC_OVERFLOW reads %0b, expected %0b",
-                     value[IRQ_REC_OVERFLOW], dropped));
+      fail($sformatf("REC_POP ending in cycle %0d, record in cycle %0d: IRQ_REC_OVERFLOW reads %0b, expected %0b",
+                     write_end, irq_rise - 1, value[IRQ_REC_OVERFLOW], dropped));
     pop_records(records);
     if (records.size() != (dropped ? 15 : 16))
-      fail($sformatf("REC_POP race: %0d records left, expected %0d", records.size(),
-                     dropped ? 15 : 16));
-    if (!dropped && records[records.size() - 1].addr != last)
-      fail($sformatf("REC_POP race: last record at 0x%010h, expected 0x%010h",
-                     records[records.size() - 1].addr, last));
+      fail($sformatf("REC_POP ending in cycle %0d, record in cycle %0d: %0d records left, expected %0d",
+                     write_end, irq_rise - 1, records.size(), dropped ? 15 : 16));
+    else if (!dropped && records[records.size() - 1].addr != last)
+      fail($sformatf("REC_POP ending in cycle %0d, record in cycle %0d: last record at 0x%010h, expected 0x%010h",
+                     write_end, irq_rise - 1, records[records.size() - 1].addr, last));
   end
-  if (!seen_close.exists(2) || !seen_close.exists(3))
-    fail("REC_POP sweep missed the record in cycle W + 1 or W + 2");
+  if (!seen_close.exists(1) || !seen_close.exists(2))
+    fail("REC_POP sweep missed the record in cycle W or W + 1");
+  pop_records(records);
+
+  // Statistics counters. Each round is a CNT_CLEAR and reads of the counters, and the rounds run
+  // while the events come, so that some of them fall into cycle W or W + 1.
+  foreach (race_next_hits[k]) begin
+    race_next_hits[k] = 0;
+    race_same_hits[k] = 0;
+  end
+  set_rd_latency(RACE_RD_LATENCY);
+  for (int unsigned round = 0; round < RACE_RESETS && !verdict_given; round++) race_reset_round();
+  race_same_bank_rounds();
+  race_blacklist_rounds();
+
+  begin
+    string summary = "";
+    for (int k = 0; k < RACE_KINDS; k++)
+      summary = {summary, $sformatf(" %s %0d/%0d", race_name(race_kind_e'(k)), race_next_hits[k],
+                                    race_same_hits[k])};
+    $display("RESULT %s: CNT_CLEAR rounds with a step in cycle W + 1 / in cycle W:%s", test_name,
+             summary);
+  end
+  for (int k = 0; k < RACE_KINDS; k++)
+    if (race_next_hits[k] == 0)
+      fail($sformatf("no CNT_CLEAR round met a step of %s in cycle W + 1, so the stimulus missed its purpose",
+                     race_name(race_kind_e'(k))));
 
   pass();
 endtask
