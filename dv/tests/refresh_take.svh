@@ -95,15 +95,18 @@ endtask
 // close before the take and by the all-bank refresh block after it. With the access phase ending
 // in cycle W, no ACT of the rank may reach the pins from W + 3 until the REFab that brings its
 // owed count to zero. Everything here is taken from the pins and the APB bus.
-localparam int unsigned TAKE_TRIALS = 120;
+localparam int unsigned TAKE_TRIALS = 160;
 localparam int unsigned TAKE_POSTPONE = 4;
 localparam int unsigned TAKE_HITS = 24;
 localparam int unsigned TAKE_FOCUS_PCT = 60;
 
-// A CTRL write takes 16 wait states, so its access phase ends about 18 cycles after the call and
-// the first cycle of the block is about TAKE_LEAD cycles ahead
+// Every TAKE_CONTROL_EVERY-th trial is a control. At its chance it writes CTRL with
+// REF_SAME_BANK still set, and we count whether the ACT that the pins predict for W + 3 comes.
+localparam int unsigned TAKE_CONTROL_EVERY = 4;
+
+// A CTRL write takes 16 wait states, so its access phase ends about 18 cycles after the call.
+// The first write of the test measures the distance from the call to W + 3.
 localparam int unsigned TAKE_LEAD = 21;
-localparam int unsigned TAKE_READY_BANKS = 2;
 
 // Due cycles are placed from init_cycle, which may sit a cycle or two off the rise that the
 // controller counts from. A write whose W + 1 lies this close to a due cycle is left unchecked
@@ -131,6 +134,13 @@ longint unsigned take_window_from [RANKS];
 int unsigned     take_window_owed [RANKS];
 bit              take_window_case [RANKS];
 bit              take_window_refsb[RANKS];
+
+longint unsigned take_write_seen = 0;
+int unsigned     take_lead = TAKE_LEAD;
+bit              take_control = 0;
+longint unsigned take_control_at = 0;
+int unsigned     take_controls = 0;
+int unsigned     take_control_hits = 0;
 
 int unsigned     take_windows = 0;
 int unsigned     take_reached = 0;
@@ -174,23 +184,23 @@ function automatic bit take_round_done(int unsigned rank);
   return 1;
 endfunction
 
-// Banks of sets 1 to 3 whose ACT the pin view allows in cycle at and for which a read waits.
-// The readiness of a bank in the controller is not visible at the pins, so this is the test's
-// measure of an ACT ready across the take.
-function automatic int unsigned take_ready_banks(int unsigned rank, longint unsigned at);
-  int unsigned count = 0;
-  if (take_act_recent[rank][0] + longint'(cycles_of(timing_active.rrd_s)) > at) return 0;
-  if (take_act_recent[rank][3] + longint'(cycles_of(timing_active.faw)) > at) return 0;
+// A bank of sets 1 to 3 with a read waiting whose ACT the pin view allows first in cycle at,
+// or -1. A bank that was free earlier would mostly have taken its ACT already, so only the
+// first legal cycle predicts an ACT in cycle at. Its readiness in the controller is not visible
+// at the pins, and the control trials measure how often the prediction holds.
+function automatic int take_exact_bank(int unsigned rank, longint unsigned at);
+  if (take_act_recent[rank][0] + longint'(cycles_of(timing_active.rrd_s)) > at) return -1;
+  if (take_act_recent[rank][3] + longint'(cycles_of(timing_active.faw)) > at) return -1;
   for (int unsigned bank = 0; bank < BANKS_PER_RANK; bank++) begin
     if (bank % BANKS_PER_GROUP == 0) continue;
     if (take_open[rank][bank] || take_drfm_owed[rank][bank] || take_reads[rank][bank] == 0)
       continue;
-    if (take_ready_at[rank][bank] > at) continue;
+    if (take_ready_at[rank][bank] != at) continue;
     if (take_group_act[rank][bank / BANKS_PER_GROUP] + longint'(cycles_of(timing_active.rrd_l)) > at)
       continue;
-    count++;
+    return int'(bank);
   end
-  return count;
+  return -1;
 endfunction
 
 function automatic void take_busy(int unsigned rank, int unsigned bank, longint unsigned ready_from);
@@ -214,6 +224,8 @@ function automatic void take_command(logic valid, logic [3:0] command, logic [RA
       end
       if (take_window[rank] && cycle < take_window_from[rank] && bank % BANKS_PER_GROUP != 0)
         take_let_through++;
+      if (cycle == take_control_at && rank == take_focus_rank && bank % BANKS_PER_GROUP != 0)
+        take_control_hits++;
       for (int i = 3; i > 0; i--) take_act_recent[rank][i] = take_act_recent[rank][i-1];
       take_act_recent[rank][0] = cycle;
       take_group_act[rank][bank / BANKS_PER_GROUP] = cycle;
@@ -269,6 +281,15 @@ always @(posedge clk) begin
     if (psel && penable && pready && pwrite && !pslverr && paddr == REG_CTRL && pstrb[0]) begin
       bit same_bank;
       same_bank = pwdata[CTRL_REF_SAME_BANK];
+      take_write_seen = cycle;
+      if (take_control && take_focus_rank >= 0 && same_bank) begin
+        int unsigned focus = take_focus_rank;
+        if (take_same_bank[focus] && take_owed(focus, cycle + 1) == 1 && take_round_done(focus) &&
+            take_exact_bank(focus, cycle + 3) >= 0) begin
+          take_controls++;
+          take_control_at = cycle + 3;
+        end
+      end
       for (int unsigned r = 0; r < RANKS; r++) begin
         int owed;
         owed = take_owed(r, cycle + 1);
@@ -283,7 +304,7 @@ always @(posedge clk) begin
             take_window_owed[r] = owed;
             take_window_refsb[r] = 0;
             take_window_case[r] = take_mode_known[r] && owed == 1 && take_round_done(r) &&
-                                  take_ready_banks(r, cycle + 3) != 0;
+                                  take_exact_bank(r, cycle + 3) >= 0;
           end
           take_mode_known[r] = 0;
         end else if (!take_same_bank[r] && same_bank) begin
@@ -295,9 +316,15 @@ always @(posedge clk) begin
   end
 end
 
+// Every write starts one cycle after a clock edge, so the lead from the call to W is the same
 task automatic take_write_mode(logic [31:0] ctrl, bit same_bank);
+  longint unsigned called;
+  @(posedge clk);
+  #1;
+  called = cycle;
   ctrl[CTRL_REF_SAME_BANK] = same_bank;
   reg_write_taken(REG_CTRL, ctrl, "CTRL.REF_SAME_BANK");
+  take_lead = int'(take_write_seen - called) + 3;
   ref_same_bank = same_bank;
   u_dram.set_refresh(1, same_bank, TAKE_POSTPONE);
 endtask
@@ -329,10 +356,11 @@ endtask
 // Both ranks run random reads, with most of them on the trial's rank outside bank set 0. In each
 // trial the ranks take same-bank mode with nothing owed, and the write that clears REF_SAME_BANK
 // goes out after the next refresh falls due, while the rank still owes it with its round
-// complete and the pins show a bank of sets 1 to 3 free for an ACT with a read waiting. The hammer
-// guard that the mode changes start makes every ACT post a DRFM, so the rank mostly shows a
-// DRFM ahead of the refresh and takes all-bank mode in W + 2. A take reaches the case when the
-// rank pays the refresh with a REFab and issues no REFsb after the write.
+// complete and the pins show a bank of sets 1 to 3 whose ACT becomes legal in W + 3 with a read
+// waiting. The hammer guard that the mode changes start makes every ACT post a DRFM, so such a
+// bank is mostly one whose tDRFM ends then, and the rank mostly shows a DRFM ahead of the
+// refresh and takes all-bank mode in W + 2. A take reaches the case when the rank pays the
+// refresh with a REFab and issues no REFsb after the write.
 task automatic test_mode_take_act_block();
   bit          traffic_done = 0;
   logic [31:0] ctrl;
@@ -398,8 +426,10 @@ task automatic test_mode_take_act_block();
         take_focus_rank = int'(rank);
         while (cycle < due + 2 * TAKE_DUE_MARGIN) @(posedge clk);
         take_compare_status(rank);
+        @(posedge clk);
+        #1;
         while (cycle < close && take_owed(rank, cycle + 1) == 1 && take_round_done(rank)) begin
-          if (take_ready_banks(rank, cycle + TAKE_LEAD) >= TAKE_READY_BANKS) begin
+          if (take_exact_bank(rank, cycle + 1 + longint'(take_lead)) >= 0) begin
             chance = 1;
             break;
           end
@@ -407,7 +437,15 @@ task automatic test_mode_take_act_block();
           #1;
         end
         if (chance) chances++;
-        if (take_near_due(cycle + TAKE_LEAD - 2)) wait_cycles(4 * TAKE_DUE_MARGIN);
+
+        // A control writes the mode it is in and clears it only afterwards
+        if (chance && trial % TAKE_CONTROL_EVERY == TAKE_CONTROL_EVERY - 1) begin
+          take_control = 1;
+          take_write_mode(ctrl, 1);
+          take_control = 0;
+          wait_cycles(4);
+        end
+        if (take_near_due(cycle + longint'(take_lead) - 2)) wait_cycles(4 * TAKE_DUE_MARGIN);
         take_write_mode(ctrl, 0);
         take_focus_rank = -1;
       end
@@ -418,13 +456,16 @@ task automatic test_mode_take_act_block();
   wait_host_idle(100_000);
   take_monitor = 0;
 
-  $display("RESULT %s: %0d writes clearing REF_SAME_BANK with a refresh owed, %0d of them a take in W + 2 owing one refresh with a bank of sets 1 to 3 ready for an ACT in W + 3 (%0d trials found such a bank), %0d ACT to sets 1 to 3 in W + 1 or W + 2, %0d writes near a due cycle unchecked, %0d ACT inside the block",
+  $display("RESULT %s: %0d writes clearing REF_SAME_BANK with a refresh owed, %0d of them a take in W + 2 owing one refresh with the ACT of a bank of sets 1 to 3 first legal in W + 3 (%0d trials found such a bank), %0d ACT to sets 1 to 3 in W + 1 or W + 2, %0d writes near a due cycle unchecked, %0d ACT inside the block; control writes keeping same-bank mode: %0d of %0d predicted ACTs in W + 3 seen",
            test_name, take_windows, take_reached, chances, take_let_through, take_skipped,
-           take_errors);
+           take_errors, take_control_hits, take_controls);
   if (take_errors != 0)
     fail($sformatf("%0d ACT inside the block after a write clearing REF_SAME_BANK, first: %s",
                    take_errors, take_first_error));
   else if (take_reached < TAKE_HITS)
-    fail($sformatf("only %0d takes owing one refresh with an ACT ready in the cycle after, so the stimulus missed its purpose",
+    fail($sformatf("only %0d takes owing one refresh with an ACT first legal in the cycle after, so the stimulus missed its purpose",
                    take_reached));
+  else if (take_control_hits == 0)
+    fail($sformatf("no ACT came in W + 3 after any of %0d control writes, so the stimulus missed its purpose",
+                   take_controls));
 endtask
