@@ -1555,6 +1555,7 @@ module oxl_tb;
       "rank_tie_bound": test_rank_tie_bound();
       "sampler_draw_fresh": test_sampler_draw_fresh();
       "regs_race": test_regs_race();
+      "mark_clear_race": test_mark_clear_race();
       default: dispatch_missed++;
     endcase
     dispatch_done++;

@@ -5,12 +5,14 @@
 longint unsigned race_ar_cycle;
 longint unsigned race_irq_rise;
 longint unsigned race_write_end;
+longint unsigned race_data_cycle;
 logic [11:0]     race_offset;
 bit              race_irq_last;
 
 always @(posedge clk) begin : race_monitor
   if (s_axi_arvalid && s_axi_arready) race_ar_cycle = cycle;
   if (irq && !race_irq_last && race_irq_rise == 0) race_irq_rise = cycle;
+  if (phy_rd_valid === 1'b1) race_data_cycle = cycle;
   race_irq_last = irq;
   if (psel && penable && pready && pwrite && paddr == race_offset) race_write_end = cycle;
 end
@@ -146,12 +148,12 @@ task automatic race_wait_until(longint unsigned at);
   end
 endtask
 
-// One DECERR read, and a write to offset launched in the cycle skew after it. A skew below
-// zero launches the write first. Returns the last access cycle of the write and the first
-// cycle in which irq is high.
+// One read, and a write to offset launched in the cycle skew after it. A skew below zero
+// launches the write first. Returns the last access cycle of the write and the first cycle in
+// which irq is high, or 0 where the trial may raise none.
 task automatic race_trial(logic [11:0] offset, logic [31:0] data, int skew,
                           logic [AXI_ADDR_W-1:0] addr, output longint unsigned write_end,
-                          output longint unsigned irq_rise);
+                          output longint unsigned irq_rise, input bit irq_needed = 1);
   longint unsigned base;
   @(posedge clk);
   #1;
@@ -159,6 +161,7 @@ task automatic race_trial(logic [11:0] offset, logic [31:0] data, int skew,
   race_offset = offset;
   race_irq_rise = 0;
   race_write_end = 0;
+  race_data_cycle = 0;
   fork
     begin
       race_wait_until(base);
@@ -174,7 +177,7 @@ task automatic race_trial(logic [11:0] offset, logic [31:0] data, int skew,
   write_end = race_write_end;
   irq_rise  = race_irq_rise;
   if (write_end == 0) fail($sformatf("write to 0x%03h not seen on the APB pins", offset));
-  if (irq_rise == 0) fail("DECERR read raised no irq");
+  if (irq_rise == 0 && irq_needed) fail("read raised no irq");
 endtask
 
 localparam int unsigned RACE_RD_LATENCY = 40;
@@ -434,4 +437,113 @@ task automatic test_regs_race();
                      race_name(race_kind_e'(k))));
 
   pass();
+endtask
+
+// MARK CLEAR against a crossing. At BUCKET_THRESHOLD 2 the second corrected line of a device
+// crosses. A line reported to scrub in cycle r raises its bucket in r + 1 and has its crossing
+// decided in r + 2, so IRQ_DEV_MARKED rises in r + 3. We take r from the cycle of its read data
+// at the PHY and the decoder lag that a trial with no write in the way gives.
+localparam int unsigned MARK_RACE_THRESHOLD = 2;
+localparam int unsigned MARK_RACE_SPREAD = 6;
+localparam logic [31:0] MARK_RACE_CLEAR = 32'h1 << MARK_CLEAR;
+
+// Three fresh lines of rank 0 with one symbol error in the device, and the first of them read,
+// so the device's bucket holds 1 and the rank has no mark
+task automatic mark_race_prepare(int unsigned device, ref line_t lines[$]);
+  record_t records[$];
+  reg_write(REG_MARK, MARK_RACE_CLEAR);
+  leak_lines(0, device, 3, lines);
+  read_line(8'h22, lines[0]);
+  wait_quiet();
+  wait_cycles(20);
+  pop_records(records);
+  clear_interrupts();
+endtask
+
+task automatic test_mark_clear_race();
+  int unsigned     device;
+  line_t           lines[$];
+  record_t         records[$];
+  longint unsigned write_end;
+  longint unsigned irq_rise;
+  longint unsigned report_lag;
+  int              center;
+  bit              seen_offset[int];
+  bit              valid;
+  int unsigned     marked;
+  logic [31:0]     status;
+
+  watchdog_limit = 400_000;
+  start();
+  device = rand_below(DEVICES);
+  set_ctrl_bit(CTRL_DEMAND_ENABLE, 0);
+  program_buckets(MARK_RACE_THRESHOLD);
+  reg_write(REG_INT_ENABLE, 32'h1 << IRQ_DEV_MARKED);
+
+  // Decoder lag, and the skew that puts W on the report cycle
+  mark_race_prepare(device, lines);
+  race_trial(REG_INT_ENABLE, 32'h1 << IRQ_DEV_MARKED, 200, line_addr(lines[1]), write_end,
+             irq_rise);
+  if (race_data_cycle == 0) begin
+    fail("calibration read gave no read data at the PHY");
+    return;
+  end
+  expect_mark(0, device, "second corrected line with no write in the way");
+  report_lag = irq_rise - 3 - race_data_cycle;
+  center = int'(irq_rise - 3 - race_ar_cycle) - (int'(write_end - race_ar_cycle) - 200);
+  $display("[%0d] MARK race: device %0d, report %0d cycles after the read data, sweep around skew %0d",
+           cycle, device, report_lag, center);
+
+  // Sweep. With o = r - W: o <= -2 marks the device before the write, which then clears the
+  // mark. At o = -1 the crossing of W + 1 is dropped and the rise of W is emptied. From o = 0 the
+  // rise is counted in the emptied bucket, so the third line crosses.
+  for (int skew = center - int'(MARK_RACE_SPREAD);
+       skew <= center + int'(MARK_RACE_SPREAD) && !verdict_given; skew++) begin
+    int offset;
+    bit marked_before;
+    bit rise_kept;
+
+    mark_race_prepare(device, lines);
+    race_trial(REG_MARK, MARK_RACE_CLEAR, skew, line_addr(lines[1]), write_end, irq_rise, 0);
+    if (race_data_cycle == 0) begin
+      fail("race read gave no read data at the PHY");
+      return;
+    end
+    offset = int'(race_data_cycle + report_lag) - int'(write_end);
+    seen_offset[offset] = 1;
+    marked_before = offset <= -2;
+    rise_kept = offset >= 0;
+
+    read_mark(0, valid, marked);
+    pop_records(records);
+    reg_read(REG_INT_STATUS, status);
+    $display("[%0d] MARK race: CLEAR ending in cycle %0d, second line reported in cycle %0d (r - W = %0d): mark %0b, %0d DEV_MARKED",
+             cycle, write_end, race_data_cycle + report_lag, offset, valid,
+             count_records(records, EV_DEV_MARKED));
+    if (valid)
+      fail($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: rank 0 has device %0d marked after the write",
+                     write_end, race_data_cycle + report_lag, marked));
+    if (count_records(records, EV_DEV_MARKED) != int'(marked_before) ||
+        status[IRQ_DEV_MARKED] !== marked_before)
+      fail($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: %0d DEV_MARKED records and IRQ_DEV_MARKED %0b, expected %0d and %0b",
+                     write_end, race_data_cycle + report_lag,
+                     count_records(records, EV_DEV_MARKED), status[IRQ_DEV_MARKED],
+                     marked_before, marked_before));
+    clear_interrupts();
+
+    // The third line crosses only if the bucket kept the second line's rise
+    read_line(8'h22, lines[2]);
+    wait_quiet();
+    wait_cycles(20);
+    read_mark(0, valid, marked);
+    if (valid !== rise_kept || (valid && marked != device))
+      fail($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: after a third line rank 0 mark %0b device %0d, expected mark %0b device %0d",
+                     write_end, race_data_cycle + report_lag, valid, marked, rise_kept, device));
+    pop_records(records);
+    clear_interrupts();
+  end
+  if (!seen_offset.exists(-2) || !seen_offset.exists(-1) || !seen_offset.exists(0))
+    fail("MARK sweep missed a report in cycle W - 2, W - 1 or W, so the stimulus missed its purpose");
+
+  reg_write(REG_MARK, MARK_RACE_CLEAR);
 endtask
