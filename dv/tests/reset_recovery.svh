@@ -238,10 +238,19 @@ task automatic reset_after_wr();
   wait_quiet();
 endtask
 
-// Power-up start with the PHY trained to RESET_RD_LATENCY
+// Power-up start with the PHY trained to RESET_RD_LATENCY. We lower phy_init_done with the reset
+// request ourselves instead of clearing dut_started, because the bench counts the commands on the
+// PHY at the first edge of a reset only once the controller has started, and a WR there still
+// gets its data beat.
 task automatic reset_power_up();
-  dut_started = 0;
-  start(0);
+  fork
+    reset_dut();
+    begin
+      @(posedge clk);
+      phy_init_done <= 1'b0;
+    end
+  join
+  enable_scheduling();
   set_rd_latency(RESET_RD_LATENCY);
   init_phy();
   wait_recovered();
