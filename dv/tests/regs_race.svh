@@ -447,6 +447,16 @@ localparam int unsigned MARK_RACE_THRESHOLD = 2;
 localparam int unsigned MARK_RACE_SPREAD = 6;
 localparam logic [31:0] MARK_RACE_CLEAR = 32'h1 << MARK_CLEAR;
 
+// The sweep goes on past a mismatch, so that every offset is judged, and fails with the first
+string       mark_race_first = "";
+int unsigned mark_race_errors = 0;
+
+function automatic void mark_race_error(string message);
+  if (mark_race_errors == 0) mark_race_first = message;
+  mark_race_errors++;
+  $display("[%0d] MARK race mismatch: %s", cycle, message);
+endfunction
+
 // Three fresh lines of rank 0 with one symbol error in the device, and the first of them read,
 // so the device's bucket holds 1 and the rank has no mark
 task automatic mark_race_prepare(int unsigned device, ref line_t lines[$]);
@@ -521,11 +531,11 @@ task automatic test_mark_clear_race();
              cycle, write_end, race_data_cycle + report_lag, offset, valid,
              count_records(records, EV_DEV_MARKED));
     if (valid)
-      fail($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: rank 0 has device %0d marked after the write",
+      mark_race_error($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: rank 0 has device %0d marked after the write",
                      write_end, race_data_cycle + report_lag, marked));
     if (count_records(records, EV_DEV_MARKED) != int'(marked_before) ||
         status[IRQ_DEV_MARKED] !== marked_before)
-      fail($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: %0d DEV_MARKED records and IRQ_DEV_MARKED %0b, expected %0d and %0b",
+      mark_race_error($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: %0d DEV_MARKED records and IRQ_DEV_MARKED %0b, expected %0d and %0b",
                      write_end, race_data_cycle + report_lag,
                      count_records(records, EV_DEV_MARKED), status[IRQ_DEV_MARKED],
                      marked_before, marked_before));
@@ -537,12 +547,13 @@ task automatic test_mark_clear_race();
     wait_cycles(20);
     read_mark(0, valid, marked);
     if (valid !== rise_kept || (valid && marked != device))
-      fail($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: after a third line rank 0 mark %0b device %0d, expected mark %0b device %0d",
+      mark_race_error($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: after a third line rank 0 mark %0b device %0d, expected mark %0b device %0d",
                      write_end, race_data_cycle + report_lag, valid, marked, rise_kept, device));
     pop_records(records);
     clear_interrupts();
   end
-  if (!seen_offset.exists(-2) || !seen_offset.exists(-1) || !seen_offset.exists(0))
+  if (mark_race_errors != 0) fail(mark_race_first);
+  else if (!seen_offset.exists(-2) || !seen_offset.exists(-1) || !seen_offset.exists(0))
     fail("MARK sweep missed a report in cycle W - 2, W - 1 or W, so the stimulus missed its purpose");
 
   reg_write(REG_MARK, MARK_RACE_CLEAR);
