@@ -1,4 +1,4 @@
-// Register writes that meet an interrupt, a counter step or a record in one cycle
+// Register writes that meet an interrupt, a counter step, a record or a bucket crossing in one cycle
 
 // Cycles seen on the pins: AR handshakes, the rise of irq and the last access cycle of the
 // watched APB write
