@@ -1114,7 +1114,7 @@ module oxl_tb;
   `include "rfm_top.svh"
   `include "reset_raa.svh"
   `include "bucket_leak.svh"
-  `include "mark_clear_race.svh"
+  `include "mark_clear_bucket.svh"
   `include "shared_write_bank.svh"
   `include "wr_lock_sweep.svh"
   `include "counter_requester.svh"
@@ -1502,7 +1502,7 @@ module oxl_tb;
     case (test_name)
       "bucket_leak": test_bucket_leak();
       "bucket_no_automark": test_bucket_no_automark();
-      "mark_clear_race": test_mark_clear_race();
+      "mark_clear_bucket": test_mark_clear_bucket();
       "blacklist_shared_write": test_blacklist_shared_write();
       "wr_lock_sweep": test_wr_lock_sweep();
       "scrub_write_counter_clear": test_scrub_write_counter_clear();
@@ -1561,6 +1561,7 @@ module oxl_tb;
       "rank_tie_bound": test_rank_tie_bound();
       "sampler_draw_fresh": test_sampler_draw_fresh();
       "regs_race": test_regs_race();
+      "mark_clear_race": test_mark_clear_race();
       default: dispatch_missed++;
     endcase
     dispatch_done++;

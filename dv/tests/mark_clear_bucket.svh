@@ -96,7 +96,7 @@ task automatic mark_race_trial(line_t line, int unsigned skew, output mark_race_
   else if (race_marked == 0 && probe_marked == 0) outcome = MARK_RACE_DROPPED;
   else if (race_marked == 0 && probe_marked == 1) outcome = MARK_RACE_COUNTED;
   else outcome = MARK_RACE_OTHER;
-  $display("[%0d] mark_clear_race skew %0d: write end %0d cycles after the valid, %s", cycle,
+  $display("[%0d] mark_clear_bucket skew %0d: write end %0d cycles after the valid, %s", cycle,
            skew, distance, mark_race_name(outcome));
   if (outcome == MARK_RACE_OTHER)
     fail($sformatf(
@@ -108,7 +108,7 @@ endtask
 // must give one distance with the dropped crossing, the counted rise at every smaller distance
 // and the crossing at every larger one. The distance just below the dropped one is the race
 // itself, a line reported in the last cycle of the write.
-task automatic test_mark_clear_race();
+task automatic test_mark_clear_bucket();
   line_t           line;
   mark_race_e      outcomes [longint signed];
   mark_race_e      outcome;
@@ -155,6 +155,6 @@ task automatic test_mark_clear_race();
   if (verdict_given) return;
 
   $display(
-      "RESULT mark_clear_race: %0d distances, crossing dropped at a write end %0d cycles after the valid, rise counted in the emptied bucket at %0d and below",
+      "RESULT mark_clear_bucket: %0d distances, crossing dropped at a write end %0d cycles after the valid, rise counted in the emptied bucket at %0d and below",
       outcomes.num(), dropped_at, dropped_at - 1);
 endtask
