@@ -287,10 +287,6 @@ module oxl_refresh_chk
     // that owes nothing has finished its round, and the take then waits for
     // nothing but a shown refresh. In the drain it waits for the count to
     // reach 0 as well.
-    logic take_free;
-
-    assign take_free = ref_set[r] == '0 && !shows_ref && !(!ref_enable && ref_active[r]);
-
     a_round_done_when_paid :
     assert property (@(posedge clk) disable iff (!rst_n) owed[r] == '0 |-> ref_set[r] == '0)
     else $error("rank %0d owes nothing in the middle of a same-bank round, set %0d", r,
@@ -298,13 +294,15 @@ module oxl_refresh_chk
 
     a_take_when_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        same_bank[r] != ref_same_bank && take_free |=> same_bank[r] == $past(ref_same_bank))
+        same_bank[r] != ref_same_bank && ref_set[r] == '0 && !shows_ref &&
+        (ref_enable || !ref_active[r])
+        |=> same_bank[r] == $past(ref_same_bank))
     else $error("rank %0d did not take REF_SAME_BANK %0d although it was free", r,
                 $past(ref_same_bank));
 
     a_take_only_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !take_free |=> $stable(same_bank[r]))
+        !(ref_set[r] == '0 && !shows_ref && (ref_enable || !ref_active[r])) |=> $stable(same_bank[r]))
     else $error("rank %0d changed its refresh mode in the middle of a round, a shown refresh or its drain",
                 r);
 
