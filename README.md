@@ -450,16 +450,6 @@ does. This tree is not a release.
   programming limit bounds those cycles. While the DRAM holds data and does
   not refresh itself, software must keep the time at 0 short enough for the
   devices' own refresh requirement (design review R163).
-- While REF_ENABLE reads 0, a rank that still owes a refresh takes a new
-  REF_SAME_BANK only two cycles after the command that brings its count to
-  0, as the REF_ENABLE sentence of the mode take passage of the interface
-  specification (Refresh) states. The general take sentence of that passage
-  does not name this wait yet, and read alone it would let such a rank take
-  the mode in a cycle in which it shows no refresh (the cycle after each
-  payment, a timing commit, or an RFM or DRFM shown at the clear).
-- The refresh unit testbench has no DRAM timing, so it does not check the
-  drain bound of the interface specification (the k refreshes owed at a
-  clear of REF_ENABLE are paid within t_close + tM + k x t_ref nCK).
 - A CNT_CLEAR write loses an event of the cycle after it in the
   statistics counters CNT_REFAB, CNT_REFSB, CNT_RFM, CNT_DRFM, CNT_DRAIN,
   CNT_BLACKLIST, CNT_POST_RESET and CNT_BUBBLE, while the error counters
@@ -490,8 +480,13 @@ does. This tree is not a release.
   also with the early close removed, so the test passes without showing the
   case. The early close itself is checked by `a_early_close` in the refresh
   checker.
-- No test drives an event drop or a table saturation into the cycle of a
-  CNT_CLEAR (design review R155).
+- The interface specification leaves three points of the last review
+  open (design review R152, R153 and R158): the early close has no row in
+  the ACT block table, a take of a new refresh mode has no stated bound
+  after a clear of REF_ENABLE in the middle of a same-bank round, and the
+  depth from the tree's choice to the PHY is not given in one table. No
+  test drives an event drop or a table saturation into the cycle of a
+  CNT_CLEAR (R155).
 - The DRAM model's exact refresh checks (owed count, refresh only while
   owed, the ACT blocks of a refresh and RAAMMT) are written but run only
   with `+EXACT_REFRESH_CHECKS`, because on their first run they fired in
