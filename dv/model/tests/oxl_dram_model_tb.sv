@@ -1475,9 +1475,11 @@ module oxl_dram_model_tb;
     return fast_timing();
   endfunction
 
-  // First due cycle from now, in cycles from the start of the next play()
+  // First due cycle from now, in cycles from the start of the next play(). An earlier scenario
+  // can leave the model at tREFI 9,361, so the due nCK is rounded up to its cycle.
   function automatic longint first_due();
-    return dram.channel.exact_next_nck / longint'(NCK_PER_CYCLE) - tb_cycle;
+    return (dram.channel.exact_next_nck + longint'(NCK_PER_CYCLE) - 1) / longint'(NCK_PER_CYCLE) -
+        tb_cycle;
   endfunction
 
   task automatic exact_refresh_checks();
@@ -1543,16 +1545,66 @@ module oxl_dram_model_tb;
     idle_until(base + 5 * EXACT_INTERVAL + 5);
     expect_flags(2, "refresh bound, owed count");
 
-    // A refresh chosen before the clear may still reach the PHY three cycles after the write
-    start("exact checks, refresh after REF_ENABLE is cleared", exact_timing(), 1'b1, 1'b1);
+    // The clear's access phase ends in the due cycle, so each rank owes one refresh in the drain
+    start("exact checks, refresh drain after REF_ENABLE is cleared", exact_timing(), 1'b1, 1'b1);
+    base = tb_cycle;
+    due = first_due();
+    dram.register_written(base + due, 12'h004, 32'h0000_01BC, 4'hF);
+    add(4 * (due + 10), CMD_REFAB, 0);
+    add(4 * (due + 20), CMD_REFAB, 1);
+    play();
+    expect_flags(0);
+
+    // The timer holds from the clear and runs on from the set
+    begin
+      longint held_next;
+      longint set_end;
+      held_next = dram.channel.exact_next_nck;
+      set_end = tb_cycle;
+      dram.register_written(set_end, 12'h004, 32'h0000_01BD, 4'hF);
+      idle(2);
+      expect_true(dram.channel.exact_next_nck ==
+                  held_next + (set_end - (base + due)) * longint'(NCK_PER_CYCLE),
+                  $sformatf("next due nCK %0d after the set, expected %0d held by %0d cycles",
+                            dram.channel.exact_next_nck,
+                            held_next + (set_end - (base + due)) * longint'(NCK_PER_CYCLE),
+                            set_end - (base + due)));
+    end
+
+    start("exact checks, refresh with none owed while REF_ENABLE is clear", exact_timing(), 1'b1,
+          1'b1);
     base = tb_cycle;
     dram.register_written(base + 10, 12'h004, 32'h0000_01BC, 4'hF);
-    add(4 * 13, CMD_REFAB, 0);
-    add(4 * 15, CMD_REFAB, 1);
+    add(4 * 20, CMD_REFAB, 0);
     play();
-    expect_flags(1, "refresh with REF_ENABLE clear");
+    expect_flags(1, "refresh with none owed");
     dram.register_written(tb_cycle, 12'h004, 32'h0000_01BD, 4'hF);
     idle(2);
+
+    // Rank 0 in same-bank mode owes one refresh and has taken the REFsb of set 0, so only set 1
+    // is closed until the clear, whose drain closes set 2 from the last cycle of its access phase
+    for (int late = 0; late <= 1; late++) begin
+      longint clear_end;
+      start(late ? "exact checks, ACT three cycles after the refresh drain starts" :
+            "exact checks, ACT two cycles after the refresh drain starts", exact_timing(), 1'b1,
+            1'b1);
+      base = tb_cycle;
+      dram.register_written(base + 2, 12'h004, 32'h0000_01BF, 4'hF);
+      due = first_due();
+      clear_end = due + 10;
+      add(4 * (due + 4), CMD_REFSB, 0, 0);
+      dram.register_written(base + clear_end, 12'h004, 32'h0000_01BE, 4'hF);
+      add(4 * (clear_end + 2 + late), CMD_ACT, 0, 2, 1);
+      add(4 * (clear_end + 5 + late), CMD_PRE, 0, 2);
+      add(4 * (clear_end + 8), CMD_REFSB, 0, 1);
+      add(4 * (clear_end + 12), CMD_REFSB, 0, 2);
+      add(4 * (clear_end + 16), CMD_REFSB, 0, 3);
+      play();
+      if (late) expect_flags(1, "ACT with refresh pending");
+      else expect_flags(0);
+      dram.register_written(tb_cycle, 12'h004, 32'h0000_01BD, 4'hF);
+      idle(2);
+    end
 
     // RAAIMT 1 and RAAMMT 2, so the second ACT of a bank blocks it until a refresh or RFM
     start("exact checks, third ACT of a bank at RAAMMT", exact_timing(), 1'b1, 1'b1);
