@@ -1075,7 +1075,8 @@ Known issues
 
 A test that fails stays in ``dv/tests/tests.txt`` and gets a line in
 ``dv/tests/known_issues.txt`` for each seed that fails. The line gives the
-test, the seed, the failure and the reason, separated by `` | ``, for
+test, the seed, the failure and the reason, separated by ``|`` with a
+space on each side, for
 example::
 
    reset_raa_commit 2 | FAIL reset_raa_commit: no bank reached RAAMMT after the reset, so the stimulus missed its purpose | the stimulus misses its case on this seed, because no bank reaches RAAMMT after the reset (seed 1 passes); not traced
