@@ -1820,6 +1820,13 @@ open are listed in the README's known issues.
      - Scheduling counts a lost slot from the tree's choice three cycles
        before the PHY, while the stop and mode-take passages imply two.
      - medium
-     - Open. The two counts measure different stages, and the depth of
-       each stage is not given in one table.
+     - Command pipeline gives one table of the stages for a command on the
+       PHY in cycle P: candidate in P - 4, group step in P - 3, rank step in
+       P - 2 and issue in P - 1. The lost slot counts from the candidate
+       register that the group step reads, three cycles ahead. Stops,
+       act_block and the shown maintenance request act at the rank step,
+       two cycles ahead, and a request's PRE at the candidate stage, four
+       ahead. The depths follow from the Read latency table and the lags
+       that the stop, ACT block, REF_ENABLE and commit passages state, and
+       those passages now cite the table.
      - none

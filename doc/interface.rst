@@ -605,6 +605,68 @@ this budget less those registers, and its maximum is the minimum plus tRFC and o
 ACT phase, which fits a read that met a REFab as it arrived. How much of the
 mean each cause carries has not been traced.
 
+Command pipeline
+----------------
+
+Every request command and every maintenance command passes the same
+stages on its way to the PHY, one cycle each. The table gives the cycle in
+which each stage works for a command that is on the PHY in cycle ``P``.
+A stage reads the registers that the stage before it filled and fills its
+own at the end of its cycle, so the register holds the result in the next
+cycle. The ACT of the read in `Read latency`_ is an example with ``P`` = 8,
+whose bank candidate register holds it in cycle 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - unit
+     - works in cycle
+     - fills
+     - what the stage applies
+   * - candidate
+     - oxl_sched
+     - ``P - 4``
+     - bank candidate register
+     - the bank state left by commands on the broadcast up to ``P - 5``,
+       the bank's queue heads, the overdue state, the row-hit limits, the
+       write-slot eligibility of ``P - 5`` and the offer of a request's PRE
+   * - group step
+     - oxl_sched
+     - ``P - 3``
+     - group registers
+     - the choice among the candidates of a bank group
+   * - rank step
+     - oxl_sched
+     - ``P - 2``
+     - finalist registers
+     - the choice among bank groups, the maintenance command that the rank
+       shows, act_block and the stops of SCHED_ENABLE and COMMIT
+   * - issue
+     - oxl_timing
+     - ``P - 1``
+     - broadcast register
+     - the DRAM timing rules and phases, the choice between the ranks'
+       finalists and column bubbles
+   * - broadcast
+     - oxl_timing
+     - ``P``
+     -
+     - the command on ``phy_cmd0_*`` or ``phy_cmd1_*``, seen by the bank
+       state, the host and the refresh unit on the issued-command broadcast
+
+A finalist is presented in the cycle in which the issue stage works on it,
+and it is on the PHY in the next cycle unless it is rejected. A rule that a
+stage applies holds back the commands that reach the stage once the rule is
+in force, and a command already past the stage can still issue. For example, a
+block that is in act_block from cycle ``X`` on stops every ACT at the rank
+step from ``X`` on, so the last ACT that it lets through is on the PHY in
+cycle ``X + 1``. A stop that the register holds from cycle ``X`` on acts in
+the same way, and a maintenance request that the rank shows for the last
+time in cycle ``X`` can still put its command on the PHY in cycle ``X + 2``.
+A request's PRE is held back at the candidate stage instead, so one offered
+in cycle ``X`` can still reach the PHY in cycle ``X + 4``.
+
 Refresh
 -------
 
@@ -756,24 +818,25 @@ No ACT, RD or WR is issued for a request while ``CTRL.SCHED_ENABLE`` is
 clear. Maintenance commands and the PREs that they and recovery need are
 issued either way.
 
-A command that a stop holds back can still issue up to two cycles after
-the stop if it was chosen before it, and never later. A CTRL write that
+A stop acts at the rank step (see `Command pipeline`_), so a command that
+it holds back can still issue up to two cycles after the stop if it was
+chosen before it, and never later. A CTRL write that
 clears SCHED_ENABLE holds back ACT, RD and WR for requests, and a COMMIT
 write that starts a commit holds back the commands that `Timing commit`_
 names, both counted from the last cycle of the write's access phase. For
 example, after a CTRL write whose access phase ends in cycle 10, an RD can
 still issue in cycle 12 but not in cycle 13. The PRE of a request is the one
 exception. It is not held back at the rank step, but its bank stops
-offering it from the cycle after the access phase, three stages before the
-issue stage. A PRE offered by then can still reach the PHY up to four
-cycles after the stop (cycle 14 in the example) if the timing rules allow
-it, and otherwise waits until SCHED_ENABLE is set again.
+offering it at the candidate stage from the cycle after the access phase.
+A PRE offered by then can still reach the PHY up to four cycles after the
+stop (cycle 14 in the example) if the timing rules allow it, and otherwise
+waits until SCHED_ENABLE is set again.
 
 Maintenance holds back ACTs to the banks it covers through their act_block
-(see `Hammer management`_). The table gives each block with its cause in
-cycle ``c``, the banks it covers and the last cycle in which an ACT to a
-covered bank can still reach the PHY. Such an ACT was chosen before the
-block. After that cycle no ACT reaches a covered bank while the block
+(see `Hammer management`_), which the rank step applies (see `Command
+pipeline`_). The table gives each block with its cause in cycle ``c``, the
+banks it covers and the last cycle in which an ACT to a covered bank can
+still reach the PHY. Such an ACT passed the rank step before the block. After that cycle no ACT reaches a covered bank while the block
 lasts, and a block that ends with a command on the PHY lets ACTs through
 again from the cycle after that command.
 
@@ -859,10 +922,10 @@ write turn after each such RD (see the blacklist bound below). The WR count
 bounds a drain in commands only, and a bank that takes a WR late in a drain
 needs tWR and tRP before its read can activate, so without this rule the
 read could miss every read window between drains. A column command is
-chosen from the bank candidate formed four cycles before it issues, and the
-overdue state and the hit limits in force in that cycle decide it, so a
-command already chosen when READ_AGE or HIT_LIMIT is written issues under
-the old value.
+chosen from the bank candidate formed four cycles before it issues (see
+`Command pipeline`_), and the overdue state and the hit limits in force in
+that cycle decide it, so a command already chosen when READ_AGE or
+HIT_LIMIT is written issues under the old value.
 
 A write that is not yet eligible (it waits for its merge read, for an older
 read of its line or for a W beat's RAM write) does not hold reads back.
@@ -995,8 +1058,8 @@ from the rules above:
   drain. The drain bound D does not appear, because an overdue bank takes no
   other write.
 - Each command takes 5 cycles from the bank state that it needs to the
-  issue broadcast that updates it: the candidate, the two tree steps, the
-  finalist and the issue cycle.
+  broadcast that updates it, the four stages of `Command pipeline`_ and the
+  broadcast cycle.
 - Each command can also lose its slot to at most N - 1 commands of other
   banks of its rank, one for each bank, by the tie rule above. A bank that
   takes the slot was ahead in the issue order and falls behind when its
@@ -1022,8 +1085,9 @@ does not change the next winner. That happens only at an activation-bound
 set, where the row slot chooses first and a PRE to the winner's bank keeps
 the column slot empty. A cycle in which the slot that the candidate needs
 carries a command of another bank of its rank is counted when the candidate
-was ready in the tree for that slot three cycles earlier, when the tree
-chose the command, and it is one of the lost slots of the last term.
+was in its bank candidate register for that slot three cycles earlier, the
+cycle in which the group step began the choice of that command (see
+`Command pipeline`_), and it is one of the lost slots of the last term.
 Otherwise the cycle is not counted, because the candidate was not there to
 be chosen. Commands of the other rank never count, because the rank's own
 finalist for the slot is then rejected, so B does not bound the slots that a
@@ -2921,8 +2985,8 @@ the postponement bound of `Refresh`_ holds through the commit.
 
 The swap comes after three settle cycles in a row. A settle cycle is a
 cycle in which COMMIT reads 1, every bank is closed, every timing counter
-has expired, both PHY slots are empty and no finalist is presented in it or
-in the cycle before. The swap cycle is the cycle after the third. The active
+has expired, both PHY slots are empty and no finalist is presented (see
+`Command pipeline`_) in it or in the cycle before. The swap cycle is the cycle after the third. The active
 set changes at its end, so the A_* registers show the new set from the next
 cycle, in which COMMIT reads 0, and every command after the swap is placed
 under it. No finalist is presented in the third settle cycle or in the swap
