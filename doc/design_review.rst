@@ -1733,11 +1733,19 @@ open are listed in the README's known issues.
        so it loses on phase every time, no offer is a full tie, and the
        alternation never acts.
      - high
-     - Open. The text states the case and keeps the slots lost to the other
-       rank outside B. A rule that favours a finalist after it lost the
-       slot to the other rank would also undo the earlier-phase choice that
-       keeps the data bus busy, and it is not built.
-     - none
+     - The issue stage counts, per rank and slot, the slots that the rank
+       loses to the other rank while one of its finalists could go, since
+       its last command in that slot. From the cycle after the count
+       reaches K (4) the rank wins the slot within its class until its next
+       command there issues, and the class order is never overridden. B
+       gains K x N per command and M gains N + 1 cycles per urgent
+       maintenance request of the other rank. The row slot uses the same
+       count, which also bounds its priority tie in favour of rank 0. The
+       preference is a register, so it adds no logic between the finalists
+       and the slot register. The postponement limit still counts one
+       other-rank command per closing command.
+     - ``a_col_rank_choice``, ``a_row_rank_choice``, ``a_col_loss_bound``,
+       ``a_row_loss_bound`` (timing checker), ``rank_tie_bound``
    * - R150
      - The alternation text said that only a PRE at an activation-bound set
        leaves a full tie without a column command, but a cycle granted to

@@ -1022,10 +1022,11 @@ bank they share, but only those queued ahead of their own.
 A read of a blacklisted requester that has Q reads ahead of it in its
 bank's read queue when it arrives takes its RD within
 
-  ``B = max(BL_AGE_LIMIT, max(RD_AGE_LIMIT, 120) + 2) + (N + 4) x (6Q + 7)``
+  ``B = max(BL_AGE_LIMIT, max(RD_AGE_LIMIT, 120) + 2) + (N + 4 + K x N) x (6Q + 7)``
 
 cycles, plus the maintenance time M below, where N is the number of banks in
-a rank (32). After a write of READ_AGE or BL_AGE, B holds for each waiting
+a rank (32) and K is the rank-loss limit of the issue stage (4, see the
+choice between the ranks below). With one rank the K x N term is 0. After a write of READ_AGE or BL_AGE, B holds for each waiting
 read with BL_AGE_LIMIT replaced by the later of its age at the write plus 2
 and BL_AGE_LIMIT. The first BL_AGE_LIMIT cycles after its arrival count in full,
 and from then on only the counted cycles described below. The terms come
@@ -1065,51 +1066,86 @@ from the rules above:
   takes the slot was ahead in the issue order and falls behind when its
   command issues, and it stays behind until the read's bank issues its next
   command.
+- Each command can also lose its slot to the other rank, at most K times
+  before each command of its own rank in that slot. The command of the
+  read's bank comes after at most N - 1 commands of other banks of its
+  rank, so it loses at most K x N slots to the other rank.
 
 A cycle is not counted while ``CTRL.SCHED_ENABLE`` is clear, in recovery or
 in a timing commit, nor while the bank's candidate waits for a DRAM timing
-rule (it is not ready, or its finalist is rejected), nor while a finalist
-for the command slot that the candidate needs is rejected. A finalist is
-rejected when a DRAM timing rule forbids it, in a cycle granted to a column
-bubble (column slot only), or when the issue stage gives the slot to a
-finalist of the other rank. Between the two ranks' column finalists that can
-go in the cycle, the issue stage takes the one of the higher class (urgent
-before not urgent, then not demoted before demoted), then the one that can
-go at the earlier phase (see `PHY command slots`_), then the one of higher
-priority. Two such finalists that are equal in all three are a full tie. A
-full tie goes to the rank that did not win the last full tie from which a
-column command issued, and the first full tie after a controller reset goes
-to rank 0. A cycle granted to a column bubble holds no full tie, because no
-column finalist can go in it. A full tie from which no column command issues
-does not change the next winner. That happens only at an activation-bound
-set, where the row slot chooses first and a PRE to the winner's bank keeps
-the column slot empty. A cycle in which the slot that the candidate needs
-carries a command of another bank of its rank is counted when the candidate
-was in its bank candidate register for that slot three cycles earlier, the
-cycle in which the group step began the choice of that command (see
-`Command pipeline`_), and it is one of the lost slots of the last term.
-Otherwise the cycle is not counted, because the candidate was not there to
-be chosen. Commands of the other rank never count, because the rank's own
-finalist for the slot is then rejected, so B does not bound the slots that a
-read loses to the other rank, whether by class, phase, priority or a full
-tie. The alternation only keeps a run of full ties from going to one rank.
-For example, take a set that is not activation-bound, with 4 + tRANK no
-larger than tCCD_S (6 and 8 nCK at the default set). Rank 0 can issue a RD
-at phase 0 every other cycle, and a bank of rank 1 whose RD has no
-auto-precharge is masked in the cycle after each offer. Its RD is then
-offered only in the cycles in which rank 0's RD is also legal at phase 0,
-and it is legal at phase 0 too, so with equal priority (both in the top
-bucket) each offer is a full tie. When rank 1 has no other column finalist,
-no other full tie issues between two of these offers, so of the offers in
-cycles not granted to a bubble the RD loses at most the first and issues at
-the next. When 4 + tRANK is larger than tCCD_S, the RD of rank 1 is legal in
-those cycles only at a later phase than rank 0's, so it loses on phase and
-waits for as long as rank 0 keeps the pattern.
+rule (it is not ready, or its finalist is rejected by a rule), nor while a
+finalist of its rank for the command slot that the candidate needs is
+rejected by a DRAM timing rule or in a cycle granted to a column bubble. The
+2 nCK spacing of the command bus counts as a timing rule here, so a row
+finalist with no phase left beside the column command is rejected by a rule.
+A cycle in which that slot carries a command of another bank of the
+candidate's rank is counted when the candidate was in its bank candidate
+register for that slot three cycles earlier, the cycle in which the group
+step began the choice of that command (see `Command pipeline`_), and it is
+one of the slots lost to other banks. Otherwise the cycle is not counted,
+because the candidate was not there to be chosen. A cycle in which the slot
+carries a command of the other rank is counted when the rank loses the slot
+(see below), and it is one of the slots lost to the other rank. A slot taken
+by a command of a higher class is not counted and is not limited by K. For a
+read that is no longer demoted this happens only in the row slot, against
+the other rank's urgent maintenance, and M accounts for it.
 
-Lost slots depend on the tie rule only. A bank whose finalist wins a tie
-and is then rejected keeps its place, so it can take the slot more than
-once before it issues, but each of those cycles carries a rejected
-finalist and is not counted.
+Each rank offers one column finalist and two row finalists (its best and its
+runner-up), and each slot takes at most one of them. Between the ranks the
+issue stage takes, for either slot, the finalist of the higher class (urgent
+before not urgent, then not demoted before demoted), and this order is never
+overridden. Within one class a finalist of the preferred rank (see below)
+wins. When neither rank is preferred, a column finalist that can go at the
+earlier phase (see `PHY command slots`_) wins, then the one of higher
+priority. A row finalist of higher priority wins, with rank 0 first and the
+best finalist before the runner-up when priorities are equal. Two column
+finalists that are equal in class, phase and priority, in a cycle in which
+neither rank is preferred, are a full tie. A full tie goes to the rank that
+did not win the last full tie from which a column command issued, and the
+first full tie after a controller reset goes to rank 0. A cycle granted to a
+column bubble holds no full tie, because no column finalist can go in it. A
+full tie from which no column command issues does not change the next
+winner. That happens only at an activation-bound set, where the row slot
+chooses first and a PRE to the winner's bank keeps the column slot empty.
+
+A rank loses a slot in a cycle when one of its finalists for that slot can
+go in the cycle and the slot carries a command of the other rank whose class
+is not higher than that finalist's. A column finalist can go when it has a
+legal phase in the cycle, which at an activation-bound set must lie at least
+2 nCK from the row command, and it is not a RD or WR to a bank that a PRE in
+the row slot closes. A row finalist can go when it has a legal phase that
+leaves the chosen column command a legal phase at least 2 nCK away, and it
+is not a PRE to the bank of that column command. At an activation-bound set,
+or when no column command is chosen, any legal phase will do. For each slot
+a rank counts the slots it has lost since its last command in that slot
+issued, and the count starts at 0 after a controller reset. From the cycle
+after the count reaches K (4), the rank is preferred in that slot until its
+next command in that slot issues. A rank loses a slot only to a command of
+the other rank, which sets that rank's count back to 0, so at most one rank
+is preferred in a slot at a time. A rank therefore loses at most K slots to
+the other rank between two of its own commands in a slot, not counting
+slots taken by a higher class.
+
+For example, take a set that is not activation-bound with 4 + tRANK larger
+than tCCD_S (tRANK 6 and tCCD_S 8 nCK, say). Rank 0 can issue a RD at phase
+0 every other cycle, and a bank of rank 1 whose RD has no auto-precharge is
+masked in the cycle after each offer, so its RD is offered only in the
+cycles of rank 0's RDs. It is legal there only from phase 2, so it loses
+each offer on phase. After the fourth such loss rank 1 is preferred, and its
+RD issues at phase 2 at its fifth offer, while rank 0's RD of that cycle
+waits for a later cycle. With 4 + tRANK no larger than tCCD_S (6 and 8 nCK
+at the default set) the rank-1 RD is legal at phase 0 in those cycles as
+well, each offer is a full tie, and of the offers in cycles not granted to a
+bubble the RD loses at most the first and issues at the next. In the row
+slot the same count bounds the case where rank 0 has a legal row command of
+the same priority in every cycle, which rank 0 would otherwise win every
+time.
+
+Slots lost to other banks depend on the tie rule only. A bank whose
+finalist wins a tie and is then rejected keeps its place, so it can take the
+slot more than once before it issues. Each of those cycles carries a
+rejected finalist, and it is either not counted (rejected by a timing rule
+or a bubble) or one of the slots lost to the other rank.
 
 M covers maintenance. A refresh, RFM or DRFM request blocks ACTs in its
 banks from the cycle it is shown until it issues. In that time each open
@@ -1117,13 +1153,19 @@ bank takes at most MAINT_HIT column commands, then its PRE, and the
 command itself follows when tRP and every other rule allow it. The rank or
 bank set is then busy for tRFC1, tRFCsb, tRFM or tDRFM. M is the sum of
 these waits over the requests that fall into B, which for refresh is at
-most ``REF_CFG.POSTPONE`` + 1 plus one per tREFI of the wait.
+most ``REF_CFG.POSTPONE`` + 1 plus one per tREFI of the wait. Only
+maintenance makes a command urgent (the refresh, RFM or DRFM itself and the
+PREs that close its banks), so an urgent maintenance request of the other
+rank takes at most N + 1 slots from the read's rank, one for its command and
+one PRE for each bank it covers. M therefore also holds N + 1 cycles for
+each such request of the other rank that falls into B.
 
 At the reset values (BL_AGE_LIMIT 256, RD_AGE_LIMIT 256) a read with no
-read ahead of it in its bank takes its RD within 256 + 2 + 36 x 7 = 510
-counted cycles, and one with three reads ahead within 256 + 2 + 36 x 25 =
-1,158. Of these, the lost slots of other banks make up 31 x 7 = 217 and
-31 x 25 = 775 cycles.
+read ahead of it in its bank takes its RD within 256 + 2 + 164 x 7 = 1,406
+counted cycles, and one with three reads ahead within 256 + 2 + 164 x 25 =
+4,358. Of these, the slots lost to other banks make up 31 x 7 = 217 and
+31 x 25 = 775 cycles, and the slots lost to the other rank 128 x 7 = 896
+and 128 x 25 = 3,200 cycles.
 
 The top-level tests check B in every run. ``make formal`` checks it by
 bounded model checking to depth 58 at one rank of two banks (N = 2), with
@@ -1161,10 +1203,10 @@ stages around the scheduler: 3 from the W handshake to the merge read's
 arrival in the scheduler (write-queue slot, request register, map), the
 correction path of the decoder (8 cycles, its longest) and 2 from the
 decoded line to ``s_axi_bvalid`` (merge fill, B response register). At the
-reset values (``RD_LATENCY`` 16) that is 539 cycles with no read ahead and
-3,347 with 13 reads ahead. The bank's read queue can hold every reorder-buffer
-read and the other 31 merge reads, so Q is at most 95 and T_B at most
-21,059 cycles. T_B leaves out the cycles that B leaves out, cycles in which
+reset values (``RD_LATENCY`` 16) that is 1,435 cycles with no read ahead
+and 14,227 with 13 reads ahead. The bank's read queue can hold every
+reorder-buffer read and the other 31 merge reads, so Q is at most 95 and
+T_B at most 94,915 cycles. T_B leaves out the cycles that B leaves out, cycles in which
 the merge request waits for the host's request port (AXI reads and other
 merge reads share it), cycles in which ``s_axi_bready`` is low or the B
 response of an earlier AW has not been taken, because B responses return in
@@ -3193,18 +3235,17 @@ the slot at most once in the wait of each closing command, because only one
 bubble is outstanding at a time and the next is asked for after the empty
 entry of the last one has left the decoder, more than RD_LATENCY cycles
 later (see `Ordering contract`_). Scheduling gives the closing banks no
-priority over the other rank. It orders requests by urgent maintenance,
-demotion and age, and it leaves the choice between ranks to the issue
-stage, so a closing command can lose the slot to the other rank more than
-once, for example when its request is demoted or younger than the other
-rank's. The limit counts one such loss per closing command, and longer runs
-of the other rank are outside it. Such a run can last as long as the other
-rank's traffic. For example, in read mode rank 0 can issue a RD every tCCD_S
-across its bank groups, and a closing WR of rank 1 is then legal no earlier
-than rank 0's next RD (tRTW after the RD, 8 nCK at the default set, as is
-tCCD_S), with a lower priority because reads are preferred. The
-postponement bound of rank 1 then needs the scheduler to give its closing
-banks the slot, which it does not do.
+priority over the other rank. A closing column command is not demoted (see
+`Scheduling`_), but it can be younger than the other rank's, or of lower
+priority, so it can lose the slot to the other rank up to K (4) times before
+its rank's next column command issues, by the rank-loss limit of the issue
+stage. The limit counts one such loss per closing command, so runs of two to
+four losses are outside it. For example, in read mode rank 0 can issue a RD
+every tCCD_S across its bank groups, and a closing WR of rank 1 is then
+legal no earlier than rank 0's next RD (tRTW after the RD, 8 nCK at the
+default set, as is tCCD_S), with a lower priority because reads are
+preferred. The WR then loses four slots before rank 1 is preferred, and the
+limit allows for one.
 
 At the default set t_pair is 12 + 66 = 78 nCK, t_other is 8 nCK and t_step is
 102 nCK, so at the reset MAINT_HIT of 4::

@@ -313,14 +313,19 @@ cycles earlier, and ``a_cancel_never_eligible`` that a slot is cancelled
 only before the scheduler has seen it eligible.
 
 The timing checker also judges the issue stage's choice between the two
-ranks' column finalists. It takes the legal phases of each finalist from
-the issue stage, removes the phases next to the row command at an
-activation-bound set, and requires the column command to come from the
-rank that the Scheduling section names (``a_col_rank_choice``). It keeps
-its own turn for full ties, passed on by every full tie that issues a
-column command, and outside an activation-bound set a cycle with a column
-finalist that can go must issue one (``a_col_taken``). The formal harness
-has one rank, so this choice is checked in simulation only.
+ranks. It takes the legal phases of each finalist from the issue stage and
+works out which finalists can go in the cycle, as the Scheduling section of
+the interface specification defines it. It keeps its own count of lost
+slots and its own preference for each rank and slot, and its own turn for
+full ties, passed on by every full tie that issues a column command in a
+cycle with no preferred rank. The column command must come from the rank
+that the Scheduling section names (``a_col_rank_choice``), and so must the
+row command (``a_row_rank_choice``). Outside an activation-bound set a cycle
+with a column finalist that can go must issue one (``a_col_taken``).
+``a_col_loss_bound`` and ``a_row_loss_bound`` require that no rank loses
+more than K slots to the other rank between two of its commands in a slot.
+The formal harness has one rank, so these properties are checked in
+simulation only.
 
 The arbiter checker holds two rules of the rank step at full size. In
 ``a_slot_not_lost`` the column finalist is never empty while the slot is
