@@ -1679,13 +1679,11 @@ open are listed in the README's known issues.
        one cycle. Only the AXI request error has a stated outcome.
      - medium
      - Registers gives each outcome. The set of an interrupt bit wins over
-       the W1C. CNT_CLEAR clears in the cycle after the write, and an event
-       of that cycle is kept by every error counter, CNT_SCRUB_WRITE,
-       STATUS.FRT_SATURATED and DROP_COUNT. Open for the rest: the
-       statistics counters (CNT_REFAB, CNT_REFSB, CNT_RFM, CNT_DRFM,
-       CNT_DRAIN, CNT_BLACKLIST, CNT_POST_RESET, CNT_BUBBLE) lose it, and a
-       record that arrives with a REC_POP on a full FIFO is dropped,
-       although the pop frees an entry.
+       the W1C. CNT_CLEAR clears in the cycle after the write, and every
+       counter and STATUS.FRT_SATURATED restart from the events of that
+       cycle, so such an event is counted. The records of a cycle see the
+       record FIFO's occupancy after that cycle's pop, so a REC_POP on a
+       full FIFO makes room for a record of its own cycle.
      - ``regs_race``
    * - R145
      - After a CTRL write that clears SCHED_ENABLE, "a PRE is not held
@@ -1821,8 +1819,8 @@ open are listed in the README's known issues.
      - medium
      - Timing commit states the outcome by the cycle in which the refresh
        turns urgent, Refresh states that cycle and the count after a write
-       that lowers POSTPONE, and Registers states that the records of a
-       cycle see the FIFO's occupancy before that cycle's pop.
+       that lowers POSTPONE, and Registers states which occupancy the
+       records of a pop's cycle see.
      - ``timing_commit``, ``regs_race``
    * - R158
      - Scheduling counts a lost slot from the tree's choice three cycles

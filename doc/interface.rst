@@ -2914,27 +2914,30 @@ A write that meets an event in one cycle ends as the table gives, with
    * - CNT_CLEAR
      - the counters clear in cycle ``W + 1`` and read their new values from
        cycle ``W + 2``
-     - a counter steps in cycle ``W + 1``
-     - The error counters (CNT_CORRECTED, CNT_UNCORR, CNT_AXI_ERR,
-       CNT_PHY_ERR, CNT_DEMAND_DROP, CNT_EVENT_DROP and CNT_FRT_SAT),
-       CNT_SCRUB_WRITE and STATUS.FRT_SATURATED restart from the events of
-       cycle ``W + 1``, so the event wins and is counted. CNT_REFAB,
-       CNT_REFSB, CNT_RFM, CNT_DRFM, CNT_DRAIN, CNT_BLACKLIST,
-       CNT_POST_RESET and CNT_BUBBLE read 0 from cycle ``W + 2``, so the
-       clear wins and the event is not counted, although its interrupt
-       status bit, where it has one, is still set.
-       DROP_COUNT steps in the cycle after a drop and keeps every drop from
-       cycle ``W`` on
+     - a counter steps in cycle ``W + 1``, or a saturation post is in that
+       cycle
+     - The event wins. Every counter (each CNT_* register and
+       REC_STATUS.DROP_COUNT) restarts from its steps of cycle ``W + 1``
+       and reads their number from cycle ``W + 2``, and
+       STATUS.FRT_SATURATED reads 1 from cycle ``W + 2`` if a saturation
+       post is in cycle ``W + 1``. A step in cycle ``W`` or earlier is
+       cleared. DROP_COUNT steps in the cycle after a drop, so it keeps
+       every drop from cycle ``W`` on. For example, a REFab on the PHY in
+       cycle ``W + 1`` makes CNT_REFAB read 1 from cycle ``W + 2``, and a
+       REFab in cycle ``W`` is cleared
    * - REC_POP
      - the oldest record leaves in cycle ``W + 1``, and the next one is
        shown from cycle ``W + 2``
-     - a record arrives in cycle ``W + 1`` (its event is in that cycle)
+     - records arrive in cycle ``W + 1`` (their events are in that cycle)
        while the FIFO holds 16
-     - the record sees the occupancy before the pop, finds the FIFO full and
-       is dropped, although the pop frees an entry. The drop wins over the pop's clear of OVERFLOW, so OVERFLOW
-       reads 1 from cycle ``W + 2``, DROP_COUNT counts the drop and
-       ``IRQ_REC_OVERFLOW`` is set. The FIFO then holds 15 records. A drop
-       in cycle ``W`` or earlier also sets OVERFLOW, and the pop clears it
+     - The pop wins. The first of the records in the order of the record
+       table takes the entry that the pop frees, so the FIFO holds 16
+       records from cycle ``W + 2``. With one record nothing is dropped,
+       and OVERFLOW reads 0 from cycle ``W + 2``. Each further record of
+       that cycle is dropped, and the drop wins over the pop's clear of
+       OVERFLOW, so OVERFLOW reads 1 from cycle ``W + 2``, DROP_COUNT counts
+       the drop and ``IRQ_REC_OVERFLOW`` is set. A drop in cycle ``W`` or
+       earlier also sets OVERFLOW, and the pop clears it
 
 Error records have the kinds of the ``ev_kind_e`` codes: 1 AXI_SLVERR,
 2 AXI_DECERR, 3 CORRECTED, 4 UNCORR_READ, 5 UNCORR_MERGE, 6 UNCORR_SCRUB,
@@ -2995,11 +2998,12 @@ FIFO has room, in the order of the table above. A record that finds the FIFO
 full is dropped and counted in DROP_COUNT, and it sets OVERFLOW and
 ``IRQ_REC_OVERFLOW``. A record arrives in the cycle of its event and is in
 the FIFO from the next cycle. The records that arrive in a cycle see the
-FIFO's occupancy before that cycle's pop, and the pop removes only a record
-that was in the FIFO before that cycle. A write to REC_POP when the FIFO is
-empty therefore only clears OVERFLOW, and a record that arrives in the
-pop's cycle stays in the FIFO. ``IRQ_SEED_ZERO`` is set by every write of a zero seed to
-SEED_A or SEED_B.
+FIFO's occupancy after that cycle's pop, so a pop of a full FIFO leaves
+room for one of them, and a FIFO that holds 15 records takes two in the
+cycle of a pop. The pop removes only a record that was in the FIFO before
+that cycle. A write to REC_POP when the FIFO is empty therefore only clears
+OVERFLOW, and a record that arrives in the pop's cycle stays in the FIFO.
+``IRQ_SEED_ZERO`` is set by every write of a zero seed to SEED_A or SEED_B.
 
 Timing commit
 ~~~~~~~~~~~~~
