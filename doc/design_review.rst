@@ -1616,14 +1616,16 @@ open are listed in the README's known issues.
        postponed POSTPONE intervals on top, so the DRAM goes about
        POSTPONE + 2 intervals without a refresh and nothing reports it.
      - medium
-     - Open. Refresh states the outcome: the clear drops every owed
-       refresh, the set restarts the timer, and the DRAM can go less than
-       (2 x POSTPONE + 4) x tREFI plus the time REF_ENABLE reads 0 without a
-       refresh (12 intervals at the reset values), with no count, status or
-       interrupt and no way for software to issue a refresh. Keeping the
-       dropped count and paying it as urgent refreshes after the set is
-       not built.
-     - none
+     - A clear stops the refresh timer and keeps the owed count. The rank
+       pays what it owes with its whole rank closed to ACTs, and a set lets
+       the timer run on from where it stopped. Two payments are less than
+       POSTPONE + 2 intervals apart plus the time REF_ENABLE reads 0, and no
+       refresh is lost. Refreshes that would fall due while REF_ENABLE
+       reads 0 are not owed.
+     - refresh unit tests ``ref_enable_drain`` and ``ref_enable_timer``,
+       and ``a_disabled_no_rise``, ``a_disabled_timer_held``,
+       ``a_drain_close`` and ``a_drain_refresh_first`` in the refresh
+       checker
    * - R140
      - At POSTPONE 0 a refresh due at cycle 0 can issue at cycle 2,339
        while the owed count never passes 1, so "owes at most POSTPONE + 1"
@@ -1772,25 +1774,32 @@ open are listed in the README's known issues.
        and the early close of R148 has no row in the ACT block table.
      - medium
      - The take passage gives the one-cycle exception of a refresh that
-       falls due in the cycle before the take. Open: the ACT block table
-       has no row for the early close.
-     - ``a_early_close``
+       falls due in the cycle before the take, and the ACT block table has
+       an early close row (all 32 banks, from the first cycle of same-bank
+       mode with a refresh owed and REF_SAME_BANK at 0, until the take, last
+       ACT one cycle later).
+     - ``a_early_close``, ``mode_take_act_block``
    * - R153
      - A REF_SAME_BANK write made while REF_ENABLE is clear in the middle
        of a same-bank round waits for two more REFsb of the old mode, and a
        take with no refresh on the broadcast is not covered by the take
        timing, so the take has no stated bound.
      - medium
-     - Open. The round is not restarted at set 0 by the clear.
-     - none
+     - A clear keeps the owed count, so a rank that owes nothing
+       has always finished its round. While REF_ENABLE reads 0 the rank pays
+       what it owes within the bound of the refresh drain and takes the new
+       mode two cycles after the command that brings the count to 0, or two
+       cycles after the write when it owes nothing.
+     - refresh unit test ``ref_enable_take``, and
+       ``a_round_done_when_paid``, ``a_take_when_free`` and
+       ``a_take_only_free`` in the refresh checker
    * - R154
      - Two payments could be POSTPONE + 2 intervals apart, one interval
        more than the first statement of the gap, and the REF_ENABLE figure
        built on it was short by the same interval.
      - high
-     - Refresh gives the gap as less than POSTPONE + 2 intervals and the
-       REF_ENABLE figure as (2 x POSTPONE + 4) x tREFI plus the time
-       REF_ENABLE reads 0 (R139).
+     - Refresh gives the gap as less than POSTPONE + 2 intervals, plus the
+       time REF_ENABLE reads 0 between the two payments (R139).
      - ``refresh_bound``
    * - R155
      - A CNT_CLEAR write ending in cycle W wiped an event of cycle W + 1

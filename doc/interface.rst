@@ -658,14 +658,14 @@ whose bank candidate register holds it in cycle 5.
 A finalist is presented in the cycle in which the issue stage works on it,
 and it is on the PHY in the next cycle unless it is rejected. A rule that a
 stage applies holds back the commands that reach the stage once the rule is
-in force, and a command already past the stage can still issue. For example, a
-block that is in act_block from cycle ``X`` on stops every ACT at the rank
-step from ``X`` on, so the last ACT that it lets through is on the PHY in
-cycle ``X + 1``. A stop that the register holds from cycle ``X`` on acts in
-the same way, and a maintenance request that the rank shows for the last
-time in cycle ``X`` can still put its command on the PHY in cycle ``X + 2``.
-A request's PRE is held back at the candidate stage instead, so one offered
-in cycle ``X`` can still reach the PHY in cycle ``X + 4``.
+in force, and a command already past the stage can still issue. For
+example, a block that is in act_block from cycle ``X`` on stops every ACT at
+the rank step from ``X`` on, so the last ACT that it lets through is on the
+PHY in cycle ``X + 1``. A stop that the register holds from cycle ``X`` on
+acts in the same way, and a maintenance request that the rank shows for the
+last time in cycle ``X`` can still put its command on the PHY in cycle
+``X + 2``. A request's PRE is held back at the candidate stage instead, so
+one offered in cycle ``X`` can still reach the PHY in cycle ``X + 4``.
 
 Refresh
 -------
@@ -673,7 +673,8 @@ Refresh
 Each rank owes one refresh per tREFI, counted from the rise of
 ``phy_init_done``. A refresh falls due in the cycle in which the refresh
 timer expires, and the owed count is one higher from the next cycle. The
-first refresh falls due tREFI after the rise. A controller reset restarts
+first refresh falls due tREFI after the rise, and the cycles in which
+REF_ENABLE holds 0 are not counted (see below). A controller reset restarts
 the count at 16 or at 0, and the tREFI count with it (see `Reset and
 recovery`_). STATUS.OWED_R0 and OWED_R1 show the count.
 
@@ -726,27 +727,42 @@ the new ``POSTPONE``, and the bound holds again once the count is at most
 ``POSTPONE`` + 1. The write itself is checked as `Programming limits`_
 describes.
 
-Clearing ``CTRL.REF_ENABLE`` drops every refresh owed and stops the
-refresh timer. From the cycle after the CTRL write's access phase, in which
-the register holds 0, no refresh falls due, and from the cycle after that
-the owed count is 0 and the rank shows no refresh request, so STATUS.OWED_R0
-and OWED_R1 read 0 to every access after the write. A refresh command that
-was chosen before can still reach the PHY up to three cycles after the
-access phase, and it pays nothing. The write that sets REF_ENABLE again
-restarts the timer, and the first refresh then falls due
-``ceil(tREFI / 4)`` cycles after the last cycle of its access phase. The
-dropped refreshes are not made up, and nothing counts or reports them.
-Before the clear a rank can go almost ``(POSTPONE + 2) x tREFI / 4`` cycles
-without a payment, and after the set the first refresh is paid within
-``POSTPONE`` + 1 intervals of falling due. At a tREFI that is a multiple of
-4 nCK, a clear and set can therefore leave the DRAM without a refresh for
-less than ``(2 x POSTPONE + 4) x tREFI / 4`` cycles plus the cycles in
-which REF_ENABLE reads 0. At the reset POSTPONE of 4 and the default tREFI
-that is 28,080 cycles (112,320 nCK, 12 intervals), twice the gap in
-operation, and more than the devices allow. Software cannot issue a
-refresh itself, and a read of STATUS.OWED_R0 or OWED_R1 before the clear
-can miss a refresh that falls due between the read and the write. A clear
-of REF_ENABLE while the DRAM holds data is therefore unsafe.
+Clearing ``CTRL.REF_ENABLE`` stops the refresh timer and keeps every refresh
+that is owed. From the cycle after the CTRL write's access phase, in which
+the register holds 0, no refresh falls due and the timer holds its count,
+but each rank goes on to pay what it owes. While REF_ENABLE holds 0 and a
+rank owes a refresh, all 32 banks of the rank are closed to ACTs in either
+mode, and the rank shows its refresh ahead of any RFM or DRFM that it has
+not shown yet. A request that the rank shows when the clear takes effect is
+issued first. The levels do not change, so a refresh is urgent only at the
+postponement limit, and a timing commit holds back the others as it does
+at any time. Refreshes that would have fallen due while REF_ENABLE holds 0
+are not owed, so a set of REF_ENABLE after self-refresh or a test brings no
+burst of refreshes. Once STATUS.OWED_R0 and OWED_R1 read 0, no refresh
+command reaches the PHY until REF_ENABLE is set again, because the count
+falls only in the cycle after the command that pays.
+
+We call this payment with REF_ENABLE at 0 the refresh drain. A rank that
+owes ``k`` refreshes when the clear takes effect pays the last of them
+within ``t_close + tM + k x t_ref`` nCK, with t_close and t_ref as
+`Programming limits`_ computes them from the active set and tM as in
+`Timing commit`_. The bound leaves out the cycles of a timing commit and the
+runs of the other rank that t_close leaves out. For example, at the reset
+values a rank that owes one refresh in all-bank mode pays it within
+8,608 + 708 + 708 = 10,024 nCK.
+
+The write that sets REF_ENABLE again lets the timer run on from the count it
+held, so the interval that was running at the clear goes on where it
+stopped. For example, at the default tREFI (2,340 cycles) a clear whose
+access phase ends 1,000 cycles after a refresh fell due, and a set 5,000
+cycles later, make the next refresh fall due 1,340 cycles after the last
+cycle of the set's access phase. The postponement bound and the figures of
+the paragraphs above count only the cycles in which REF_ENABLE holds 1. At
+a tREFI that is a multiple of 4 nCK, two payments of a rank are therefore
+less than ``(POSTPONE + 2) x tREFI / 4`` cycles apart plus the cycles
+between them in which REF_ENABLE holds 0. At the reset POSTPONE of 4 and the
+default tREFI, REF_ENABLE held at 0 for 1,000 cycles leaves the DRAM without
+a refresh for less than 15,040 cycles.
 
 A rank takes a new value of REF_SAME_BANK in the cycle after the first
 cycle in which the register holds it, the rank shows no refresh request and
@@ -755,14 +771,24 @@ never turns into a REFsb or back. The register holds the value from the
 cycle after the CTRL write's access phase, so the rank takes it two cycles
 after the last cycle of that phase when it meets the condition then, and
 otherwise two cycles after the broadcast of the first REFab or REFsb after
-which it does. An ACT on the broadcast in the cycle the rank takes the mode
-is the first ACT of the new mode's windows, under the guard that the change
-starts, and an ACT one cycle after the write is not. The ACT block of the
+which it does. In same-bank mode the count falls only with the REFsb of set
+3, so a rank that owes nothing has always finished its round. While
+REF_ENABLE holds 0 a rank pays what it owes (see above), so it takes a new
+REF_SAME_BANK two cycles after the write's access phase when it owes nothing
+then, and otherwise two cycles after the command that brings its count to
+0, within the bound of the refresh drain. For example, a rank in same-bank mode that
+has issued the REFsb of sets 0 and 1 and owes one refresh when REF_ENABLE is
+cleared issues the REFsb of sets 2 and 3 and takes all-bank mode two cycles
+after the second of them, while REF_ENABLE still holds 0. An ACT on the
+broadcast in the cycle the rank takes the mode is the first ACT of the new
+mode's windows, under the guard that the change starts, and an ACT one
+cycle after the write is not. The ACT block of the
 new mode is in act_block from the take cycle on. A rank also closes all of
 its banks to ACTs early, with act_block set for all 32 of them, in every
 cycle in which it is in same-bank mode, it owes a refresh and REF_SAME_BANK
-holds 0. The case this covers is a rank that owes one refresh and takes
-all-bank mode while it shows an RFM or DRFM. Its per-set block leaves sets 1
+holds 0 (the early close row of the ACT block table in `Scheduling`_). The
+case this covers is a rank that owes one refresh and takes all-bank mode
+while it shows an RFM or DRFM. Its per-set block leaves sets 1
 to 3 open up to the take, and an ACT chosen under that block in the cycle
 before the take would otherwise reach the broadcast in the cycle after it.
 The early close is in act_block from the cycle before the take at the
@@ -858,6 +884,20 @@ again from the cycle after that command.
      - the rank takes a new value of REF_SAME_BANK
      - those that the new mode's refresh block covers, as in the row above
      - ``c + 1``
+   * - early close
+     - the first cycle in which the rank is in same-bank mode, owes a
+       refresh and REF_SAME_BANK holds 0 (the cycle after the CTRL write's
+       access phase, or the cycle after a refresh falls due)
+     - all 32 banks of the rank, until the take of all-bank mode, from
+       which the mode take row covers them
+     - ``c + 1``
+   * - refresh drain
+     - the last cycle of the access phase of a CTRL write that clears
+       REF_ENABLE while the rank owes a refresh
+     - all 32 banks of the rank, while REF_ENABLE holds 0 and until the
+       command that brings the count to 0 (in all-bank mode the row
+       "refresh falling due" covers them already)
+     - ``c + 2``
    * - next bank set
      - a REFsb of set ``s`` (0 to 2) on the PHY, in same-bank mode while the
        rank owes one refresh
@@ -1400,7 +1440,8 @@ changes.
 Each rank shows one maintenance request at a time. A free rank takes, in
 this order, an urgent refresh, an urgent RFM, a DRFM of its lowest-numbered
 pending bank, a pending RFM and a pending refresh, and keeps it until its
-command is on the broadcast. A DRFM request is always urgent, and it keeps
+command is on the broadcast. While REF_ENABLE holds 0 a pending refresh goes
+ahead of every RFM and DRFM not yet shown (see `Refresh`_). A DRFM request is always urgent, and it keeps
 its bank and row even if a lower-numbered bank posts while it waits. A post
 can be offered from the sixth cycle after the broadcast cycle of its ACT. A
 held RFM is shown urgent while the rank's refresh is urgent.
@@ -1422,10 +1463,10 @@ shows a DRFM while it owes ``POSTPONE`` + 1 refreshes or more.
 
 A request that waits behind the shown one still closes its banks, because
 the scheduler learns of it only through act_block. In every cycle act_block
-is set for every bank covered by a pending refresh of its rank (the whole
-rank in all-bank mode, and in same-bank mode the next bank set or, from two
-owed refreshes on or at a limit of one, the whole rank, see `Refresh`_), by a requested RFM and by a pending DRFM register, whether or
-not that request is shown. For example, in all-bank mode a refresh that
+is set for every bank covered by a pending refresh of its rank (the banks
+that `Refresh`_ gives for each mode, including the early close and the
+refresh drain), by a requested RFM and by a pending DRFM register, whether
+or not that request is shown. For example, in all-bank mode a refresh that
 falls due while rank 0 shows the DRFM of bank 5 sets act_block for all 32
 banks of rank 0 in the cycle its owed count rises. Blocked banks close as
 `Scheduling`_ describes, so the shown request still issues once its own
@@ -3114,9 +3155,9 @@ RFM_ENABLE decides whether a bank at RAAMMT is blocked while the commit
 holds its RFM back. A COMMIT written while REF_ENABLE is 0 is not checked
 against the limits, and a CTRL write checks the active set, so setting
 REF_ENABLE during the commit would put in force a set that no check has
-seen. Clearing it only drops the refreshes owed, and it is refused by the
-same rule. Software that changes POSTPONE, MAINT_HIT or RFM_ENABLE together
-with a new set writes them before COMMIT, and a change of REF_SAME_BANK
+seen. Clearing it is refused by the same rule. Software that changes
+POSTPONE, MAINT_HIT or RFM_ENABLE together with a new set writes them
+before COMMIT, and a change of REF_SAME_BANK
 follows the order below. A rank then takes the new mode at its own time (see
 `Refresh`_), which may fall into the commit, and tP in T_commit allows for
 either mode. A rank in the new mode runs at the old tREFI until the swap, so
@@ -3140,10 +3181,11 @@ takes the new tREFI. An interval that starts in the swap cycle itself still
 takes the old one. The swap adds no refresh and drops none. For example, a
 swap from tREFI 9,360 to 4,680 nCK that comes 1,000 nCK after a refresh fell
 due makes the next one due 8,360 nCK after the swap, and later ones 4,680 nCK
-apart. While CTRL.REF_ENABLE is 0 the timer holds the active tREFI, and the
-first interval after REF_ENABLE is set has the tREFI active in the cycle
-before. The postponement bound counts intervals as they run, so a rank owes
-at most POSTPONE + 1 refreshes across the swap as at any other time.
+apart. While CTRL.REF_ENABLE is 0 the timer stands still, so the interval
+that is running at the clear keeps the length it started with, as one
+running at a swap does. The postponement bound counts intervals as they
+run, so a rank owes at most POSTPONE + 1 refreshes across the swap as at
+any other time.
 
 Programming limits
 ^^^^^^^^^^^^^^^^^^
