@@ -2958,14 +2958,14 @@ A write that meets an event in one cycle ends as the table gives, with
      - a counter steps in cycle ``W + 1``, or a saturation post is in that
        cycle
      - The event wins. Every counter (each CNT_* register and
-       REC_STATUS.DROP_COUNT) restarts from its steps of cycle ``W + 1``
-       and reads their number from cycle ``W + 2``, and
-       STATUS.FRT_SATURATED reads 1 from cycle ``W + 2`` if a saturation
-       post is in cycle ``W + 1``. A step in cycle ``W`` or earlier is
-       cleared. DROP_COUNT steps in the cycle after a drop, so it keeps
-       every drop from cycle ``W`` on. For example, a REFab on the PHY in
-       cycle ``W + 1`` makes CNT_REFAB read 1 from cycle ``W + 2``, and a
-       REFab in cycle ``W`` is cleared
+       REC_STATUS.DROP_COUNT) restarts from the events with which it steps
+       in cycle ``W + 1``, also when it was saturated, and reads their
+       number from cycle ``W + 2``. STATUS.FRT_SATURATED reads 1 from cycle
+       ``W + 2`` if a saturation post is in cycle ``W + 1``. A step in
+       cycle ``W`` or earlier is cleared. DROP_COUNT steps in the cycle
+       after a drop, so it keeps every drop from cycle ``W`` on. For
+       example, a REFab on the PHY in cycle ``W + 1`` makes CNT_REFAB read
+       1 from cycle ``W + 2``, and a REFab in cycle ``W`` is cleared
    * - REC_POP
      - the oldest record leaves in cycle ``W + 1``, and the next one is
        shown from cycle ``W + 2``
