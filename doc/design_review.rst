@@ -1845,3 +1845,35 @@ open are listed in the README's known issues.
        that the stop, ACT block, REF_ENABLE and commit passages state, and
        those passages now cite the table.
      - none
+   * - R159
+     - BUCKET_THRESHOLD 2, device 3 of rank 0 at 1 in its bucket, and a
+       corrected line of that device reported in the last cycle of a MARK
+       write with CLEAR of rank 0. The outcome was not stated. The unit
+       empties the bucket, loses the rise and still marks device 3 from
+       the bucket before the clear, so the rank is marked with every bucket
+       at 0.
+     - medium
+     - Scrub and marking states the outcome under the rule of CNT_CLEAR. A
+       MARK write acts in the cycle after its access phase, a crossing
+       decided in that cycle is dropped, and a CLEAR restarts the buckets
+       from the rises of that cycle, so the example leaves the bucket at 1
+       and no mark. Open in the scrub unit, which does not follow the CLEAR
+       rule yet.
+     - none
+   * - R160
+     - The CNT_CLEAR rule keys every counter on the cycle in which it
+       steps, but only the command counters had a step cycle tied to a
+       port, so a testbench could not place a drain start, a listing, a
+       bubble or a post-reset return against the clear.
+     - low
+     - Registers gives the step cycle of every statistics counter against
+       the PHY ports or STATUS.DRAIN_MODE, and of DROP_COUNT against its
+       drop.
+     - ``regs_race``
+   * - R161
+     - The REC_POP row said that DROP_COUNT counts a drop of cycle W + 1
+       but gave no cycle, and DROP_COUNT reads it one cycle after OVERFLOW.
+     - low
+     - The row gives cycle W + 2 for OVERFLOW and ``IRQ_REC_OVERFLOW`` and
+       W + 3 for DROP_COUNT.
+     - ``regs_race``

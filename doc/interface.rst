@@ -2929,8 +2929,21 @@ An interrupt status bit is set in the cycle after its event and stays set
 until software writes one to it. An event that writes a record also has its
 record in the FIFO (or dropped) and its counter, where it has one, one
 higher from that cycle. A counter is said to step in the cycle before the
-one in which it first reads one more, and a command counter steps in the
-cycle in which its command is on the PHY. ``irq`` is high while any bit of INT_STATUS AND INT_ENABLE is set. The
+one in which it first reads one more. The statistics counters step in these
+cycles:
+
+- CNT_REFAB, CNT_REFSB, CNT_RFM and CNT_DRFM in the cycle in which their
+  command is on the PHY;
+- CNT_BLACKLIST in the cycle in which the column command that blacklists
+  its requester is on the PHY;
+- CNT_BUBBLE in the cycle in which the bubble's empty column slot is on the
+  PHY;
+- CNT_POST_RESET in the cycle of the dropped read-data valid at the PHY
+  port;
+- CNT_DRAIN in the cycle before STATUS.DRAIN_MODE reads 1 for the drain;
+- REC_STATUS.DROP_COUNT in the cycle after its drop.
+
+``irq`` is high while any bit of INT_STATUS AND INT_ENABLE is set. The
 record, the CNT_AXI_ERR count and the interrupt status bit of an AXI request
 error appear in some cycle from the AR or AW handshake of its burst up to
 the first cycle of its B response or last R beat, so a W1C or CNT_CLEAR
@@ -2962,10 +2975,10 @@ A write that meets an event in one cycle ends as the table gives, with
        in cycle ``W + 1``, also when it was saturated, and reads their
        number from cycle ``W + 2``. STATUS.FRT_SATURATED reads 1 from cycle
        ``W + 2`` if a saturation post is in cycle ``W + 1``. A step in
-       cycle ``W`` or earlier is cleared. DROP_COUNT steps in the cycle
-       after a drop, so it keeps every drop from cycle ``W`` on. For
-       example, a REFab on the PHY in cycle ``W + 1`` makes CNT_REFAB read
-       1 from cycle ``W + 2``, and a REFab in cycle ``W`` is cleared
+       cycle ``W`` or earlier is cleared, and DROP_COUNT therefore keeps
+       every drop from cycle ``W`` on. For example, a REFab on the PHY in
+       cycle ``W + 1`` makes CNT_REFAB read 1 from cycle ``W + 2``, and a
+       REFab in cycle ``W`` is cleared
    * - REC_POP
      - the oldest record leaves in cycle ``W + 1``, and the next one is
        shown from cycle ``W + 2``
@@ -2976,9 +2989,10 @@ A write that meets an event in one cycle ends as the table gives, with
        records from cycle ``W + 2``. With one record nothing is dropped,
        and OVERFLOW reads 0 from cycle ``W + 2``. Each further record of
        that cycle is dropped, and the drop wins over the pop's clear of
-       OVERFLOW, so OVERFLOW reads 1 from cycle ``W + 2``, DROP_COUNT counts
-       the drop and ``IRQ_REC_OVERFLOW`` is set. A drop in cycle ``W`` or
-       earlier also sets OVERFLOW, and the pop clears it
+       OVERFLOW, so OVERFLOW reads 1 and ``IRQ_REC_OVERFLOW`` is set from
+       cycle ``W + 2``, and DROP_COUNT reads the drops from cycle ``W + 3``.
+       A drop in cycle ``W`` or earlier also sets OVERFLOW, and the pop
+       clears it
 
 Error records have the kinds of the ``ev_kind_e`` codes: 1 AXI_SLVERR,
 2 AXI_DECERR, 3 CORRECTED, 4 UNCORR_READ, 5 UNCORR_MERGE, 6 UNCORR_SCRUB,
@@ -3385,4 +3399,18 @@ poisons a line, which says nothing about a second device.
 A MARK write acts when ``pstrb[0]`` is set. SET marks DEVICE in RANK,
 replacing any mark there, and is ignored for a DEVICE above 9. CLEAR removes
 the mark of RANK and empties its ten device buckets and its poisoned-line
-bucket. When both are set, SET wins unless it is ignored. Software marks raise no record or interrupt.
+bucket. When both are set, SET wins unless it is ignored. Software marks
+raise no record or interrupt.
+
+A MARK write acts in cycle ``W + 1``, with ``W`` the last cycle of its
+access phase. A line reported to scrub in cycle ``r`` raises its buckets in
+cycle ``r + 1`` and has its crossing decided in cycle ``r + 2``. A crossing
+of the rank decided in cycle ``W + 1`` of a CLEAR, or of a SET that is not
+ignored, is dropped with no record, because the write can change what it
+means. A CLEAR restarts the rank's buckets from the rises of cycle
+``W + 1``, so a line reported in cycle ``W`` is counted in the emptied
+buckets and crosses only at a BUCKET_THRESHOLD of 1. Every crossing decided
+from cycle ``W + 2`` on is judged against the mark that the write left. For
+example, at BUCKET_THRESHOLD 2 a CLEAR of rank 0 in cycle ``W + 1`` and a
+corrected line of device 3 reported in cycle ``W`` leave device 3's bucket
+at 1 and rank 0 without a mark.
