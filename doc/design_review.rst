@@ -1842,8 +1842,8 @@ open are listed in the README's known issues.
        act_block and the shown maintenance request act at the rank step,
        two cycles ahead, and a request's PRE at the candidate stage, four
        ahead. The depths follow from the Read latency table and the lags
-       that the stop, ACT block, REF_ENABLE and commit passages state, and
-       those passages now cite the table.
+       that the stop, ACT block and commit passages state, and those
+       passages cite the table.
      - none
    * - R159
      - BUCKET_THRESHOLD 2, device 3 of rank 0 at 1 in its bucket, and a
