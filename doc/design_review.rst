@@ -1618,10 +1618,12 @@ open are listed in the README's known issues.
      - medium
      - A clear stops the refresh timer and keeps the owed count. The rank
        pays what it owes with its whole rank closed to ACTs, and a set lets
-       the timer run on from where it stopped. Two payments are less than
-       POSTPONE + 2 intervals apart plus the time REF_ENABLE reads 0, and no
-       refresh is lost. Refreshes that would fall due while REF_ENABLE
-       reads 0 are not owed.
+       the timer run on from where it stopped. No owed refresh is dropped,
+       and two payments are less than POSTPONE + 2 intervals apart plus the
+       time REF_ENABLE reads 0. Refreshes that would fall due while
+       REF_ENABLE reads 0 are not owed and never issued, so Refresh asks
+       software to keep that time inside the devices' refresh requirement
+       while the DRAM holds data and does not refresh itself.
      - refresh unit tests ``ref_enable_drain`` and ``ref_enable_timer``,
        and ``a_disabled_no_rise``, ``a_disabled_timer_held``,
        ``a_drain_close`` and ``a_drain_refresh_first`` in the refresh

@@ -730,35 +730,50 @@ describes.
 Clearing ``CTRL.REF_ENABLE`` stops the refresh timer and keeps every refresh
 that is owed. From the cycle after the CTRL write's access phase, in which
 the register holds 0, no refresh falls due and the timer holds its count,
-but each rank goes on to pay what it owes. While REF_ENABLE holds 0 and a
+but each rank goes on to pay what it owes, which we call the refresh drain.
+A refresh that falls due in the last cycle of the access phase is owed from
+the next cycle and is paid with the others. While REF_ENABLE holds 0 and a
 rank owes a refresh, all 32 banks of the rank are closed to ACTs in either
 mode, and the rank shows its refresh ahead of any RFM or DRFM that it has
 not shown yet. A request that the rank shows when the clear takes effect is
 issued first. The levels do not change, so a refresh is urgent only at the
-postponement limit, and a timing commit holds back the others as it does
-at any time. Refreshes that would have fallen due while REF_ENABLE holds 0
-are not owed, so a set of REF_ENABLE after self-refresh or a test brings no
-burst of refreshes. Once STATUS.OWED_R0 and OWED_R1 read 0, no refresh
-command reaches the PHY until REF_ENABLE is set again, because the count
-falls only in the cycle after the command that pays.
+postponement limit. A timing commit holds back the refreshes that are not
+urgent (see `Timing commit`_) but never waits for them, because it waits
+only for closed banks and an empty command path, not for queued requests.
+The refresh drain goes on after the swap.
 
-We call this payment with REF_ENABLE at 0 the refresh drain. A rank that
-owes ``k`` refreshes when the clear takes effect pays the last of them
-within ``t_close + tM + k x t_ref`` nCK, with t_close and t_ref as
-`Programming limits`_ computes them from the active set and tM as in
-`Timing commit`_. The bound leaves out the cycles of a timing commit and the
-runs of the other rank that t_close leaves out. For example, at the reset
-values a rank that owes one refresh in all-bank mode pays it within
-8,608 + 708 + 708 = 10,024 nCK.
+Refreshes that would have fallen due while REF_ENABLE holds 0 are not owed
+and are never issued, so a set of REF_ENABLE after self-refresh or a test
+brings no burst of refreshes. Those refreshes are missing from the DRAM,
+though. While the DRAM holds data and does not refresh itself, software
+must therefore keep the time in which REF_ENABLE holds 0 short enough that
+the gap given below stays inside the devices' own refresh requirement.
+
+Once STATUS.OWED_R0 and OWED_R1 read 0, no REFab or REFsb reaches the PHY
+until REF_ENABLE is set again, because the count falls only in the cycle
+after the command that pays. This covers refresh only. An RFM or DRFM that
+is pending, or that a later ACT raises, still issues after that, and no
+status bit shows them. Software that wants the command interface quiet (for
+self-refresh, say) clears SCHED_ENABLE as well, and then only the RFMs and
+DRFMs already pending can follow.
+
+A rank that owes ``k`` refreshes when the clear takes effect pays the last
+of them within ``t_close + tM + k x t_ref`` nCK, with t_close and t_ref as
+`Programming limits`_ computes them from the active set and tM as in `Timing
+commit`_. The bound leaves out the cycles of a timing commit and every cycle
+in which a command of the rank loses its slot to a command of the other
+rank, so it holds whatever count of such losses t_close allows for. For
+example, at the reset values a rank that owes one refresh in all-bank mode
+pays it within 8,608 + 708 + 708 = 10,024 nCK.
 
 The write that sets REF_ENABLE again lets the timer run on from the count it
 held, so the interval that was running at the clear goes on where it
-stopped. For example, at the default tREFI (2,340 cycles) a clear whose
-access phase ends 1,000 cycles after a refresh fell due, and a set 5,000
-cycles later, make the next refresh fall due 1,340 cycles after the last
-cycle of the set's access phase. The postponement bound and the figures of
-the paragraphs above count only the cycles in which REF_ENABLE holds 1. At
-a tREFI that is a multiple of 4 nCK, two payments of a rank are therefore
+stopped. For example, at the default tREFI (9,360 nCK, 2,340 cycles) a clear
+whose access phase ends 1,000 cycles after a refresh fell due, and a set
+5,000 cycles later, make the next refresh fall due 1,340 cycles after the
+last cycle of the set's access phase. The postponement bound and the figures
+of the paragraphs above count only the cycles in which REF_ENABLE holds 1.
+At a tREFI that is a multiple of 4 nCK, two payments of a rank are therefore
 less than ``(POSTPONE + 2) x tREFI / 4`` cycles apart plus the cycles
 between them in which REF_ENABLE holds 0. At the reset POSTPONE of 4 and the
 default tREFI, REF_ENABLE held at 0 for 1,000 cycles leaves the DRAM without
@@ -777,9 +792,10 @@ REF_ENABLE holds 0 a rank pays what it owes (see above), so it takes a new
 REF_SAME_BANK two cycles after the write's access phase when it owes nothing
 then, and otherwise two cycles after the command that brings its count to
 0, within the bound of the refresh drain. For example, a rank in same-bank mode that
-has issued the REFsb of sets 0 and 1 and owes one refresh when REF_ENABLE is
-cleared issues the REFsb of sets 2 and 3 and takes all-bank mode two cycles
-after the second of them, while REF_ENABLE still holds 0. An ACT on the
+has issued the REFsb of sets 0 and 1 and owes one refresh, when one CTRL
+write clears both REF_ENABLE and REF_SAME_BANK, issues the REFsb of sets 2
+and 3 and takes all-bank mode two cycles after the second of them, while
+REF_ENABLE still holds 0. An ACT on the
 broadcast in the cycle the rank takes the mode is the first ACT of the new
 mode's windows, under the guard that the change starts, and an ACT one
 cycle after the write is not. The ACT block of the
@@ -893,7 +909,8 @@ again from the cycle after that command.
      - ``c + 1``
    * - refresh drain
      - the last cycle of the access phase of a CTRL write that clears
-       REF_ENABLE while the rank owes a refresh
+       REF_ENABLE, when the rank owes a refresh in cycle ``c + 1`` (a
+       refresh that falls due in cycle ``c`` counts)
      - all 32 banks of the rank, while REF_ENABLE holds 0 and until the
        command that brings the count to 0 (in all-bank mode the row
        "refresh falling due" covers them already)
