@@ -1879,3 +1879,71 @@ open are listed in the README's known issues.
      - The row gives cycle W + 2 for OVERFLOW and ``IRQ_REC_OVERFLOW`` and
        W + 3 for DROP_COUNT.
      - ``regs_race``
+   * - R162
+     - A rank owes one refresh below the limit with reads queued to closed
+       rows, REF_ENABLE is cleared and a timing commit is written during
+       the refresh drain. The timer holds, so the owed refresh never turns
+       urgent, and a commit that waited for the queued requests would wait
+       for ACTs that wait for the refresh.
+     - high
+     - None needed. A commit waits only for closed banks and an empty
+       command path, not for queued requests, and it holds back the
+       refreshes that are not urgent without waiting for them. Refresh now
+       says so, and that the refresh drain goes on after the swap.
+     - none (no test writes COMMIT during a refresh drain)
+   * - R163
+     - REF_ENABLE is cleared for 32 ms while the DRAM holds data and does
+       not refresh itself. The refreshes of that time are never owed or
+       issued, yet the text said that no refresh is lost and had dropped
+       the warning that such a clear is unsafe.
+     - high
+     - Refresh states that the refreshes of that time are missing from the
+       DRAM and that software must keep the time inside the devices'
+       refresh requirement. R139 says that no owed refresh is dropped. No
+       programming limit bounds the time REF_ENABLE reads 0.
+     - none
+   * - R164
+     - In same-bank mode a refresh falls due in the last cycle of the
+       access phase of the CTRL write that clears REF_ENABLE. Whether the
+       refresh drain row of the ACT block table starts, and so whether the
+       other bank sets close, was not stated.
+     - medium
+     - Such a refresh is owed from the next cycle and paid with the others.
+       The drain row starts when the rank owes a refresh in cycle c + 1, so
+       all 32 banks close and the last ACT is in c + 2.
+     - ``a_drain_close`` (no test puts a refresh due in the clear's cycle
+       on purpose)
+   * - R165
+     - Rank 0 is in its refresh drain while rank 1 has row commands of
+       equal class that can go in every cycle. The drain bound kept the
+       postponement limit's count of one other-rank command per closing
+       command, which the issue stage's rank-loss limit of four exceeds
+       (R149).
+     - medium
+     - The drain bound leaves out every cycle in which a command of the
+       rank loses its slot to the other rank, so it no longer rests on that
+       count. The postponement limit itself still counts one loss per
+       closing command (R149).
+     - none
+   * - R166
+     - Software waits for OWED_R0 and OWED_R1 to read 0 before it enters
+       self-refresh, but an RFM or DRFM still pending, or raised by a later
+       ACT, can follow.
+     - low
+     - Refresh states that the handshake covers REFab and REFsb only, that
+       no status bit shows a pending RFM or DRFM, and that software that
+       wants a quiet command interface also clears SCHED_ENABLE, after
+       which only the RFMs and DRFMs already pending can follow.
+     - none
+   * - R167
+     - The REF_ENABLE example gave tREFI in cycles next to a formula that
+       needs it in nCK.
+     - low
+     - The example gives 9,360 nCK with 2,340 cycles in parentheses.
+     - none
+   * - R168
+     - The example of a take after a clear of REF_ENABLE held only when
+       REF_SAME_BANK was also cleared, which it did not say.
+     - low
+     - The example has one CTRL write clear both bits.
+     - refresh unit test ``ref_enable_take``
