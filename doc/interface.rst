@@ -296,7 +296,10 @@ rejected in that cycle. For example, at tFAW 64, tRRD_S 16 and tRANK 2 nCK
 with two ranks, 48 < 64, so an ACT that may go at phase 1 keeps phase 1,
 and a RD that could have gone at phase 0 goes at phase 3 instead. The
 activation-bound flag is taken from the active set one cycle late, which
-changes only the order and never a rule.
+changes only the order and never a rule. In a cycle in which a rank that is
+preferred in the column slot (see `Scheduling`_) has a column finalist with
+a legal phase, the column slot chooses first, as at other sets. In either
+order a PRE never shares a cycle with a RD or WR to its own bank.
 
 Slot 1 stays empty in a cycle given to a column bubble, which a forward copy
 asks for after HOST_CFG.FWD_WAIT cycles (counted in CNT_BUBBLE). A bubble is
@@ -1082,7 +1085,7 @@ bank's read queue when it arrives takes its RD within
   ``B = max(BL_AGE_LIMIT, max(RD_AGE_LIMIT, 120) + 2) + (N + 4 + K x N) x (6Q + 7)``
 
 cycles, plus the maintenance time M below, where N is the number of banks in
-a rank (32) and K is the rank-loss limit of the issue stage (4, see the
+a rank (32) and K is the rank-loss limit of the issue stage (1, see the
 choice between the ranks below). With one rank the K x N term is 0. After a write of READ_AGE or BL_AGE, B holds for each waiting
 read with BL_AGE_LIMIT replaced by the later of its age at the write plus 2
 and BL_AGE_LIMIT. The first BL_AGE_LIMIT cycles after its arrival count in full,
@@ -1124,79 +1127,102 @@ from the rules above:
   command issues, and it stays behind until the read's bank issues its next
   command.
 - Each command can also lose its slot to the other rank, at most K times
-  before each command of its own rank in that slot. The command of the
-  read's bank comes after at most N - 1 commands of other banks of its
-  rank, so it loses at most K x N slots to the other rank.
+  between two wins of its rank in that slot (see the choice between the
+  ranks below). Its rank wins the slot for at most N - 1 commands of other
+  banks while the read's candidate is ready in the tree, so the command
+  loses at most K x N slots to the other rank. This term assumes that its
+  rank wins no slot of that kind in a cycle in which the candidate is not
+  ready in the tree, which B does not bound (see the note after the example
+  below).
 
 A cycle is not counted while ``CTRL.SCHED_ENABLE`` is clear, in recovery or
 in a timing commit, nor while the bank's candidate waits for a DRAM timing
 rule (it is not ready, or its finalist is rejected by a rule), nor while a
 finalist of its rank for the command slot that the candidate needs is
-rejected by a DRAM timing rule or in a cycle granted to a column bubble. The
-2 nCK spacing of the command bus counts as a timing rule here, so a row
-finalist with no phase left beside the column command is rejected by a rule.
-A cycle in which that slot carries a command of another bank of the
-candidate's rank is counted when the candidate was in its bank candidate
-register for that slot three cycles earlier, the cycle in which the group
-step began the choice of that command (see `Command pipeline`_), and it is
-one of the slots lost to other banks. Otherwise the cycle is not counted,
-because the candidate was not there to be chosen. A cycle in which the slot
-carries a command of the other rank is counted when the rank loses the slot
-(see below), and it is one of the slots lost to the other rank. A slot taken
-by a command of a higher class is not counted and is not limited by K. For a
-read that is no longer demoted this happens only in the row slot, against
-the other rank's urgent maintenance, and M accounts for it.
+rejected by a DRAM timing rule or in a cycle granted to a column bubble.
+Two rules of `PHY command slots`_ count as timing rules here: the 2 nCK
+spacing of the command bus and the rule that a PRE never shares a cycle
+with a column command to its own bank. A cycle in which that slot carries a
+command of another bank of the candidate's rank is counted when the
+candidate was in its bank candidate register for that slot three cycles
+earlier, the cycle in which the group step began the choice of that command
+(see `Command pipeline`_), and it is one of the slots lost to other banks.
+Otherwise the cycle is not counted, because the candidate was not there to
+be chosen. A cycle in which the rank loses the slot to the other rank (see
+below) is counted, and it is one of the slots lost to the other rank. A slot
+taken by a finalist of a higher class is not counted and is not limited by
+K. For a read that is no longer demoted this happens only in the row slot,
+against urgent maintenance of the other rank, and M accounts for it.
 
 Each rank offers one column finalist and two row finalists (its best and its
-runner-up), and each slot takes at most one of them. Between the ranks the
-issue stage takes, for either slot, the finalist of the higher class (urgent
-before not urgent, then not demoted before demoted), and this order is never
+runner-up), and each slot takes at most one command. A column finalist
+takes part in the column choice when it has a legal phase in the cycle. At
+an activation-bound set, where the row slot chooses first, that phase must
+lie at least 2 nCK from the row command. A row finalist takes part in the
+row choice when it has a legal phase in the cycle. When the column slot
+chooses first and has chosen a command, that phase must leave the column
+command a legal phase at least 2 nCK away, and the row finalist must not be
+a PRE to the bank of that column command. Among the finalists that take
+part, the issue stage takes the one of the higher class (urgent before not
+urgent, then not demoted before demoted), and this order is never
 overridden. Within one class a finalist of the preferred rank (see below)
-wins. When neither rank is preferred, a column finalist that can go at the
-earlier phase (see `PHY command slots`_) wins, then the one of higher
-priority. A row finalist of higher priority wins, with rank 0 first and the
-best finalist before the runner-up when priorities are equal. Two column
-finalists that are equal in class, phase and priority, in a cycle in which
-neither rank is preferred, are a full tie. A full tie goes to the rank that
-did not win the last full tie from which a column command issued, and the
-first full tie after a controller reset goes to rank 0. A cycle granted to a
-column bubble holds no full tie, because no column finalist can go in it. A
-full tie from which no column command issues does not change the next
-winner. That happens only at an activation-bound set, where the row slot
-chooses first and a PRE to the winner's bank keeps the column slot empty.
+wins. When neither rank is preferred, the column slot takes the finalist
+that can go at the earlier phase, then the one of higher priority. The row
+slot takes the finalist of higher priority, and on equal priority the order
+is rank 0's best, rank 0's runner-up, rank 1's best, rank 1's runner-up.
+The same order decides between the two finalists of a preferred rank. Two
+column finalists that take part and are equal in class, phase and priority,
+in a cycle in which neither rank is preferred, are a full tie. A full tie
+goes to the rank that did not win the last full tie from which a column
+command issued, and the first full tie after a controller reset goes to
+rank 0. A cycle granted to a column bubble holds no full tie, because no
+column finalist can go in it.
 
-A rank loses a slot in a cycle when one of its finalists for that slot can
-go in the cycle and the slot carries a command of the other rank whose class
-is not higher than that finalist's. A column finalist can go when it has a
-legal phase in the cycle, which at an activation-bound set must lie at least
-2 nCK from the row command, and it is not a RD or WR to a bank that a PRE in
-the row slot closes. A row finalist can go when it has a legal phase that
-leaves the chosen column command a legal phase at least 2 nCK away, and it
-is not a PRE to the bank of that column command. At an activation-bound set,
-or when no column command is chosen, any legal phase will do. For each slot
-a rank counts the slots it has lost since its last command in that slot
-issued, and the count starts at 0 after a controller reset. From the cycle
-after the count reaches K (4), the rank is preferred in that slot until its
-next command in that slot issues. A rank loses a slot only to a command of
-the other rank, which sets that rank's count back to 0, so at most one rank
-is preferred in a slot at a time. A rank therefore loses at most K slots to
-the other rank between two of its own commands in a slot, not counting
-slots taken by a higher class.
+At an activation-bound set the column choice is made before the PRE in the
+row slot is compared with it. When the chosen column finalist is a RD or WR
+to the bank that a PRE of its own rank in the row slot closes, the column
+slot stays empty in that cycle. The rank still wins the choice, and a full
+tie decided that way does not change the next winner.
+
+A rank loses the column slot in a cycle when its column finalist has a
+legal phase in the cycle, whether or not the row command leaves it that
+phase, it is not cut by a PRE of its own rank as above, and the other rank
+wins the column choice with a finalist whose class is not higher. A rank
+loses the row slot when one of its row finalists takes part in the row
+choice and a finalist of the other rank wins it with a class that is not
+higher. For each slot a rank counts the slots it has lost since it last won
+the choice in that slot, and the count starts at 0 after a controller
+reset. From the cycle after the count reaches K (1), the rank is preferred
+in that slot until it next wins the choice there. A rank loses only when
+the other rank wins, which sets that rank's count back to 0, so at most one
+rank is preferred in a slot at a time. A rank therefore loses at most K
+slots to the other rank between two of its wins in a slot, not counting
+slots taken by a higher class. With K = 1, two ranks that both keep a
+finalist of one class in the choice take the slot in turn.
 
 For example, take a set that is not activation-bound with 4 + tRANK larger
-than tCCD_S (tRANK 6 and tCCD_S 8 nCK, say). Rank 0 can issue a RD at phase
-0 every other cycle, and a bank of rank 1 whose RD has no auto-precharge is
-masked in the cycle after each offer, so its RD is offered only in the
-cycles of rank 0's RDs. It is legal there only from phase 2, so it loses
-each offer on phase. After the fourth such loss rank 1 is preferred, and its
-RD issues at phase 2 at its fifth offer, while rank 0's RD of that cycle
-waits for a later cycle. With 4 + tRANK no larger than tCCD_S (6 and 8 nCK
-at the default set) the rank-1 RD is legal at phase 0 in those cycles as
-well, each offer is a full tie, and of the offers in cycles not granted to a
-bubble the RD loses at most the first and issues at the next. In the row
-slot the same count bounds the case where rank 0 has a legal row command of
-the same priority in every cycle, which rank 0 would otherwise win every
-time.
+than tCCD_S (tRANK 6 nCK and tCCD_S 8 nCK, say). Rank 0 can issue a RD at
+phase 0 every other cycle, and a bank of rank 1 whose RD has no
+auto-precharge is masked in the cycle after each offer, so its RD is offered
+only in the cycles of rank 0's RDs. It is legal there only from phase 2, so
+it loses its first offer on phase. Rank 1 is then preferred, and the RD
+issues at phase 2 at its second offer, while rank 0's RD of that cycle goes
+in a later cycle. At an activation-bound set the same RD can also find rank
+0's ACT at phase 2 beside rank 0's RD at phase 0, which leaves it no phase.
+It still loses the slot, because it has a legal phase, and at its next offer
+the column slot chooses first, so the RD goes at phase 2. With tRANK 2 nCK
+(the default set, where 4 + tRANK is 6 nCK and tCCD_S is 8 nCK) the rank-1
+RD is legal at phase 0 in those cycles as well, and the first offer is a
+full tie, which it either wins or loses and then wins the next offer as the
+preferred rank. In the row slot, where rank 0 wins every tie of priority
+between the ranks' best finalists, a rank-1 row command that loses one such
+tie wins the next.
+
+Note that the count is kept per rank, not per bank. A command of another
+bank of the read's rank that wins the slot in a cycle in which the read's
+candidate is not ready in the tree (the cycle after the read's own offer,
+for example) also sets the count back to 0, and no rule above bounds how
+often that happens in the wait of one read.
 
 Slots lost to other banks depend on the tie rule only. A bank whose
 finalist wins a tie and is then rejected keeps its place, so it can take the
@@ -1218,11 +1244,11 @@ one PRE for each bank it covers. M therefore also holds N + 1 cycles for
 each such request of the other rank that falls into B.
 
 At the reset values (BL_AGE_LIMIT 256, RD_AGE_LIMIT 256) a read with no
-read ahead of it in its bank takes its RD within 256 + 2 + 164 x 7 = 1,406
-counted cycles, and one with three reads ahead within 256 + 2 + 164 x 25 =
-4,358. Of these, the slots lost to other banks make up 31 x 7 = 217 and
-31 x 25 = 775 cycles, and the slots lost to the other rank 128 x 7 = 896
-and 128 x 25 = 3,200 cycles.
+read ahead of it in its bank takes its RD within 256 + 2 + 68 x 7 = 734
+counted cycles, and one with three reads ahead within 256 + 2 + 68 x 25 =
+1,958. Of these, the slots lost to other banks make up 31 x 7 = 217 and
+31 x 25 = 775 cycles, and the slots lost to the other rank 32 x 7 = 224 and
+32 x 25 = 800 cycles.
 
 The top-level tests check B in every run. ``make formal`` checks it by
 bounded model checking to depth 58 at one rank of two banks (N = 2), with
@@ -1239,11 +1265,14 @@ unknown row, so the first command of each is its recovery PRE, and those
 cycles are not counted. The refresh unit's recovery is not part of the
 harness. The bound there is 3 + 6 x 7 = 45 counted cycles after the first
 two, which a read can pass no earlier than 49 cycles after its arrival.
-Depth 58 therefore finds a violation only where the read's arrival cycle
-and the cycles not counted before the violation add up to at most nine. A
-violation later than that lies past the depth and is not covered. Both checks leave out every cycle in
-which maintenance is requested in the read's rank, or blocks its bank,
-instead of adding M. A request in a bank queue shared with another requester is not
+Depth 58 therefore finds a violation only where the read's arrival cycle and
+the cycles not counted before the violation add up to at most nine. A
+violation later than that lies past the depth and is not covered. The
+harness has one rank, so the K x N term and the choice between the ranks are
+not part of the proof, and the timing checker holds them in simulation only.
+The top-level check and the proof both leave out every cycle in which
+maintenance is requested in the read's rank, or blocks its bank, instead of
+adding M. A request in a bank queue shared with another requester is not
 demoted (see above), so it waits as any other request does.
 
 A partial write waits for its merge read, which is queued in its bank's
@@ -1260,10 +1289,10 @@ stages around the scheduler: 3 from the W handshake to the merge read's
 arrival in the scheduler (write-queue slot, request register, map), the
 correction path of the decoder (8 cycles, its longest) and 2 from the
 decoded line to ``s_axi_bvalid`` (merge fill, B response register). At the
-reset values (``RD_LATENCY`` 16) that is 1,435 cycles with no read ahead
-and 14,227 with 13 reads ahead. The bank's read queue can hold every
+reset values (``RD_LATENCY`` 16) that is 763 cycles with no read ahead and
+6,067 with 13 reads ahead. The bank's read queue can hold every
 reorder-buffer read and the other 31 merge reads, so Q is at most 95 and
-T_B at most 94,915 cycles. T_B leaves out the cycles that B leaves out, cycles in which
+T_B at most 39,523 cycles. T_B leaves out the cycles that B leaves out, cycles in which
 the merge request waits for the host's request port (AXI reads and other
 merge reads share it), cycles in which ``s_axi_bready`` is low or the B
 response of an earlier AW has not been taken, because B responses return in
@@ -3311,18 +3340,16 @@ Two of these counts rest on rates that other sections give. A bubble takes
 the slot at most once in the wait of each closing command, because only one
 bubble is outstanding at a time and the next is asked for after the empty
 entry of the last one has left the decoder, more than RD_LATENCY cycles
-later (see `Ordering contract`_). Scheduling gives the closing banks no
-priority over the other rank. A closing column command is not demoted (see
-`Scheduling`_), but it can be younger than the other rank's, or of lower
-priority, so it can lose the slot to the other rank up to K (4) times before
-its rank's next column command issues, by the rank-loss limit of the issue
-stage. The limit counts one such loss per closing command, so runs of two to
-four losses are outside it. For example, in read mode rank 0 can issue a RD
-every tCCD_S across its bank groups, and a closing WR of rank 1 is then
-legal no earlier than rank 0's next RD (tRTW after the RD, 8 nCK at the
-default set, as is tCCD_S), with a lower priority because reads are
-preferred. The WR then loses four slots before rank 1 is preferred, and the
-limit allows for one.
+later (see `Ordering contract`_). The issue stage lets a rank lose at most
+one slot to the other rank between two of its wins in a slot, unless the
+other rank's finalist is of a higher class (see `Scheduling`_). Closing
+column commands are never demoted, and no column command is urgent, so each
+closing column command finds at most one column command of the other rank
+ahead of it. A closing PRE finds at most one row command of the other rank
+ahead of it while both are of one class. While the rank's own maintenance
+is not yet urgent and the other rank's is, the other rank's urgent commands
+go first, at most 33 for each of its urgent maintenance requests (one PRE
+per bank and the command itself), and the limit does not count them.
 
 At the default set t_pair is 12 + 66 = 78 nCK, t_other is 8 nCK and t_step is
 102 nCK, so at the reset MAINT_HIT of 4::

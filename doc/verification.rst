@@ -314,18 +314,20 @@ only before the scheduler has seen it eligible.
 
 The timing checker also judges the issue stage's choice between the two
 ranks. It takes the legal phases of each finalist from the issue stage and
-works out which finalists can go in the cycle, as the Scheduling section of
-the interface specification defines it. It keeps its own count of lost
-slots and its own preference for each rank and slot, and its own turn for
-full ties, passed on by every full tie that issues a column command in a
-cycle with no preferred rank. The column command must come from the rank
-that the Scheduling section names (``a_col_rank_choice``), and so must the
-row command (``a_row_rank_choice``). Outside an activation-bound set a cycle
-with a column finalist that can go must issue one (``a_col_taken``).
-``a_col_loss_bound`` and ``a_row_loss_bound`` require that no rank loses
-more than K slots to the other rank between two of its commands in a slot.
-The formal harness has one rank, so these properties are checked in
-simulation only.
+works out which finalists take part in each choice, as the Scheduling
+section of the interface specification defines it. It keeps its own count
+of lost slots and its own preference for each rank and slot, from which it
+also decides whether the column slot chooses first, and its own turn for
+full ties, passed on by every full tie that issues a column command. The
+column command must come from the rank that the Scheduling section names
+(``a_col_rank_choice``), and so must the row command, down to the finalist
+(``a_row_rank_choice``). A cycle with a column finalist that takes part
+must issue one unless a PRE of the winner's own rank cuts it
+(``a_col_taken``). ``a_col_loss_bound`` and ``a_row_loss_bound`` require
+that no rank loses more than K slots to the other rank between two of its
+wins in a slot, and ``a_pref_one_rank`` that at most one rank is preferred
+in a slot. The formal harness has one rank, so these properties are checked
+in simulation only.
 
 The arbiter checker holds two rules of the rank step at full size. In
 ``a_slot_not_lost`` the column finalist is never empty while the slot is
