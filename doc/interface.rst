@@ -278,8 +278,9 @@ in either slot and in any cycles, start at least 2 nCK apart. In particular
 the two slots of one cycle differ in phase by at least 2, and a command at
 phase 3 leaves only phases 1 to 3 of the next cycle.
 
-Within the rules, the choice of command and phase is free, and tests must
-not depend on it. We place each command at its earliest legal phase. When a
+Within the rules and the order of the choice between the ranks (see
+`Scheduling`_), the choice of command and phase is free, and tests must not
+depend on it. We place each command at its earliest legal phase. When a
 row and a column command share a cycle, the column slot normally chooses
 first. It takes its best finalist, and the row slot takes its best finalist
 that can share the cycle with it. The column command then goes at its
