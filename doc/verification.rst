@@ -190,16 +190,19 @@ depth 58. It runs the narrow form of the harness, with two tags of each
 kind, two write slots, two requesters and one row and one column bit, at
 most one read per bank, at most two reads, two writes and four requests in
 all. Two writes reach the high watermark, so a free writer can keep the
-write queue at the high watermark while the watched read waits. The harness lowers the age at which
-requests share the top age bucket from 120 to 3 cycles (``AGE_TOP_P``), so
-a watched read is in the top bucket as soon as it is counted, as a read is
-at full size with the reset limits. The bound there is 3 + (5 + 1) x 7 = 45
-counted cycles, with one lost slot per command of the read's bank for the
-one other bank. What depth 58 covers of that bound is given in the
-Scheduling section of the interface specification. The same property runs
-as ``a_bl_age_bound`` of the scheduler checker in every top-level test, at
-full size. No unbounded proof of it has been run on this harness, so none
-is claimed.
+write queue at the high watermark while the watched read waits. The harness
+lowers the age at which requests share the top age bucket from 120 to 3
+cycles (``AGE_TOP_P``), so a watched read is in the top bucket as soon as it
+is counted, as a read is at full size with the reset limits. The bound there
+is 3 + (5 + 1) x 7 = 45 counted cycles, with one lost slot per command of
+the read's bank for the one other bank. What depth 58 covers of that bound
+is given in the Scheduling section of the interface specification. The same
+property runs as ``a_bl_age_bound`` of the scheduler checker in every
+top-level test, at full size. That check uses B without the K x N term and
+counts a cycle in which the slot carries a command of the other rank
+whenever the candidate was in the tree three cycles earlier, so it is
+stricter than B, and a failure of it need not break B. No unbounded proof of
+it has been run on this harness, so none is claimed.
 
 The task ``cover`` reaches ``c_watch_lost``, a counted cycle in which the
 other bank takes the watched read's slot, so the lost-slot term is
