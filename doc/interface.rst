@@ -675,11 +675,13 @@ Refresh
 -------
 
 Each rank owes one refresh per tREFI, counted from the rise of
-``phy_init_done``. A refresh falls due in the cycle in which the refresh
-timer expires, and the owed count is one higher from the next cycle. The
-first refresh falls due tREFI after the rise, and the cycles in which
-REF_ENABLE holds 0 are not counted (see below). A controller reset restarts
-the count at 16 or at 0, and the tREFI count with it (see `Reset and
+``phy_init_done``. The first refresh falls due tREFI after the rise, and
+the cycles in which REF_ENABLE holds 0 are not counted (see below). Each
+interval keeps its exact length in nCK, and a refresh falls due in the
+first cycle that starts at or after its nCK. At tREFI 9,361 nCK, for
+example, refreshes fall due 2,341, 4,681, 7,021 and 9,361 cycles after the
+rise. The owed count is one higher from the cycle after a refresh falls
+due. A controller reset restarts the count at 16 or at 0, and the tREFI count with it (see `Reset and
 recovery`_). STATUS.OWED_R0 and OWED_R1 show the count.
 
 The owed count is the refreshes due less the refreshes paid, and
@@ -1087,10 +1089,11 @@ bank's read queue when it arrives takes its RD within
 
 cycles, plus the maintenance time M below, where N is the number of banks in
 a rank (32) and K is the rank-loss limit of the issue stage (1, see the
-choice between the ranks below). With one rank the K x N term is 0. After a write of READ_AGE or BL_AGE, B holds for each waiting
-read with BL_AGE_LIMIT replaced by the later of its age at the write plus 2
-and BL_AGE_LIMIT. The first BL_AGE_LIMIT cycles after its arrival count in full,
-and from then on only the counted cycles described below. The terms come
+choice between the ranks below). With one rank the K x N term is 0. After
+a write of READ_AGE or BL_AGE, B holds for each waiting read with
+BL_AGE_LIMIT replaced by the later of its age at the write plus 2 and
+BL_AGE_LIMIT. The first BL_AGE_LIMIT cycles after its arrival count in
+full, and from then on only the counted cycles described below. The terms come
 from the rules above:
 
 - The read is demoted for its first BL_AGE_LIMIT cycles, whatever else is
@@ -1251,10 +1254,11 @@ counted cycles, and one with three reads ahead within 256 + 2 + 68 x 25 =
 31 x 25 = 775 cycles, and the slots lost to the other rank 32 x 7 = 224 and
 32 x 25 = 800 cycles.
 
-The top-level tests check B in every run. ``make formal`` checks it by
-bounded model checking to depth 58 at one rank of two banks (N = 2), with
-BL_AGE_LIMIT 2, RD_AGE_LIMIT 3, the top age bucket from 3 cycles instead of
-120, at most one read per bank and two writes queued, so free requests
+Every top-level test checks a form of B that leaves out the slots lost to
+the other rank (see the verification notes, Formal proofs, Scheduler).
+``make formal`` checks B by bounded model checking to depth 58 at one rank of two
+banks (N = 2), with BL_AGE_LIMIT 2, RD_AGE_LIMIT 3, the top age bucket from
+3 cycles instead of 120, at most one read per bank and two writes queued, so free requests
 include a writer that keeps the read's bank at the high watermark. The
 eligibility of each write slot is free there as well, within the host's
 rule: it can rise in any cycle and falls only when the slot's WR issues.
