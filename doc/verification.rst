@@ -198,11 +198,15 @@ is 3 + (5 + 1) x 7 = 45 counted cycles, with one lost slot per command of
 the read's bank for the one other bank. What depth 58 covers of that bound
 is given in the Scheduling section of the interface specification. The same
 property runs as ``a_bl_age_bound`` of the scheduler checker in every
-top-level test, at full size. That check uses B without the K x N term and
-counts a cycle in which the slot carries a command of the other rank
-whenever the candidate was in the tree three cycles earlier, so it is
-stricter than B, and a failure of it need not break B. No unbounded proof of
-it has been run on this harness, so none is claimed.
+top-level test, at full size. The scheduler checker cannot tell a slot lost
+to the other rank from a rejection by a timing rule, because it does not
+see the legal phases of the issue stage. It therefore leaves out every
+cycle in which a finalist of either rank for the slot that the read needs
+is offered and not issued, and its bound has no K x N term. A read that
+loses more than K x N slots to the other rank is not caught there, and the
+timing checker's ``a_col_loss_bound`` and ``a_row_loss_bound`` hold only
+the per-rank count K. No unbounded proof of the property has been run on
+this harness, so none is claimed.
 
 The task ``cover`` reaches ``c_watch_lost``, a counted cycle in which the
 other bank takes the watched read's slot, so the lost-slot term is
@@ -373,24 +377,21 @@ Refresh section of the interface specification defines it. The testbench
 passes it every APB write that the register block takes, with the last
 cycle of the write's access phase, so the model follows REF_ENABLE,
 REF_SAME_BANK, RFM_ENABLE, REF_CFG and RAA_CFG from the cycle in which each
-takes effect. The refresh timer starts at the rise of ``phy_init_done``, at
-the end of a reset with the DRAM initialized (with 16 owed) and at a write
-that sets REF_ENABLE (first due ``ceil(tREFI / 4)`` cycles after it). A
-tREFI swap applies from the interval after the one that is running. The
-bench knows the swap cycle only to within its polls of COMMIT, so when a
-due cycle falls into that window the count is marked unknown, and the
-checks that need it stop until the timer restarts. The first five checks
-below run only with the plusarg ``+EXACT_REFRESH_CHECKS``, so no test of
-``make test`` runs them. On their first run over the suite, ``ACT with
-refresh pending`` fired in 14 tests (hammer_mode_change and
-refresh_bound_close among them), each time on an ACT one cycle after the
-last one that the check lets through (the third cycle after the refresh
-fell due by the model's count). With that check off, ``refresh bound,
-owed count`` fired in refresh_bound_close (a rank owing 3 at POSTPONE 1),
-and the DRAM model's self-test found the new checks firing on its legal
-command streams. Whether the model's count of due cycles or the controller
-is off is not traced. The commit quiet
-check runs in every commit test.
+takes effect. The refresh timer starts at the rise of ``phy_init_done`` and at the end
+of a reset with the DRAM initialized (with 16 owed). While REF_ENABLE holds
+0 the model holds the timer, and the set moves the next due cycle on by the
+cycles in which it was held. Each refresh falls due in the first cycle that
+starts at or after its nCK, as the Refresh section states, and
+``refresh_due_cycle`` checks these cycles at STATUS.OWED_R0 and OWED_R1,
+which must read the old count in a due cycle and one more in the cycle
+after it. A tREFI swap applies from the interval after the one that is
+running. The bench knows the swap cycle only to within its polls of COMMIT,
+so when a due cycle falls into that window the count is marked unknown, and
+the checks that need it stop until the timer restarts. The checks below run
+in every top-level test. The DRAM model's self-test turns them off for its
+hand-made timing streams, which pay no heed to the owed count, and drives
+each of them both ways in scenarios of its own. The commit quiet check runs
+in every commit test.
 
 .. list-table::
    :header-rows: 1
@@ -403,10 +404,8 @@ check runs in every commit test.
        write that lowers POSTPONE the check starts again once the rank owes
        POSTPONE or fewer
    * - ``refresh with none owed``
-     - a REFab or REFsb reaches the PHY only while its rank owes a refresh
-   * - ``refresh with REF_ENABLE clear``
-     - no REFab or REFsb reaches the PHY more than three cycles after the
-       write that clears REF_ENABLE, until a write sets it again
+     - a REFab or REFsb reaches the PHY only while its rank owes a refresh,
+       also in the refresh drain
    * - ``ACT with refresh pending``
      - the refresh rows of the ACT block table in the Scheduling section.
        With REF_SAME_BANK at 0 a rank that owes a refresh takes no ACT from
@@ -414,7 +413,10 @@ check runs in every commit test.
        cleared REF_SAME_BANK (the early close of a rank still in same-bank
        mode). In same-bank mode the next bank set, or every set from two
        owed on and at POSTPONE 0, takes none from the third cycle after its
-       cause (the refresh falling due or the REFsb of the set before)
+       cause (the refresh falling due or the REFsb of the set before). In
+       the refresh drain a rank that owes a refresh takes none in either
+       mode from the third cycle after the last cycle of the clear's access
+       phase
    * - ``ACT at RAAMMT``
      - while RFM_ENABLE is set, no ACT goes to a bank whose RAA count is at
        or above RAAMMT
@@ -431,7 +433,8 @@ of a write of RAA_CFG or RFM_ENABLE are not judged against RAAMMT, and a
 rank's RAA counts are dropped until the next reset when a refresh or RFM
 comes within two cycles of a write that changes RAAIMT. The race outcomes
 of the register table (W1C, CNT_CLEAR and REC_POP against an event in one
-cycle) have no check yet.
+cycle) are checked only by the directed tests ``regs_race`` and
+``cnt_clear_race``, which read the registers after each race.
 
 Two directed tests check the rules that the issue stage and the sampler
 follow. ``sampler_draw_fresh`` passes on seeds 1 and 2. ``rank_tie_bound``
