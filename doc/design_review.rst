@@ -1624,10 +1624,10 @@ open are listed in the README's known issues.
        REF_ENABLE reads 0 are not owed and never issued, so Refresh asks
        software to keep that time inside the devices' refresh requirement
        while the DRAM holds data and does not refresh itself.
-     - refresh unit tests ``ref_enable_drain`` and ``ref_enable_timer``,
-       and ``a_disabled_no_rise``, ``a_disabled_timer_held``,
-       ``a_drain_close`` and ``a_drain_refresh_first`` in the refresh
-       checker
+     - ``ref_enable_keep_owed``, refresh unit tests ``ref_enable_drain``
+       and ``ref_enable_timer``, and ``a_disabled_no_rise``,
+       ``a_disabled_timer_held``, ``a_drain_close`` and
+       ``a_drain_refresh_first`` in the refresh checker
    * - R140
      - At POSTPONE 0 a refresh due at cycle 0 can issue at cycle 2,339
        while the owed count never passes 1, so "owes at most POSTPONE + 1"
@@ -1640,7 +1640,9 @@ open are listed in the README's known issues.
        places after it falls due (cycle 2,340 for one due in cycle 0 at
        POSTPONE 0), and two payments are less than POSTPONE + 2 intervals
        apart.
-     - ``refresh_bound``, ``refresh_bound_samebank``
+     - ``refresh_bound_samebank``, ``refresh_bound_close``,
+       ``refresh_bound_commit`` (the DRAM model's ``refresh bound, owed
+       count`` check, which runs in every top-level test)
    * - R141
      - A refresh turns urgent in the settle cycles of a commit. The text
        says urgent refreshes issue, that nothing is presented in the
@@ -1797,8 +1799,8 @@ open are listed in the README's known issues.
        what it owes within the bound of the refresh drain and takes the new
        mode two cycles after the command that brings the count to 0, or two
        cycles after the write when it owes nothing.
-     - refresh unit test ``ref_enable_take``, and
-       ``a_round_done_when_paid``, ``a_take_when_free`` and
+     - ``ref_enable_mode_take``, refresh unit test ``ref_enable_take``,
+       and ``a_round_done_when_paid``, ``a_take_when_free`` and
        ``a_take_only_free`` in the refresh checker
    * - R154
      - Two payments could be POSTPONE + 2 intervals apart, one interval
@@ -1807,16 +1809,17 @@ open are listed in the README's known issues.
      - high
      - Refresh gives the gap as less than POSTPONE + 2 intervals, plus the
        time REF_ENABLE reads 0 between the two payments (R139).
-     - ``refresh_bound``
+     - ``refresh_bound_close``, ``ref_enable_keep_owed`` (the DRAM
+       model's ``refresh bound, owed count`` check)
    * - R155
      - A CNT_CLEAR write ending in cycle W wiped an event of cycle W + 1
        from CNT_EVENT_DROP, CNT_FRT_SAT and STATUS.FRT_SATURATED, so a
        dropped event or a table saturation passed without any trace.
      - high
      - The host's event-drop count and the refresh unit's saturation count
-       and flag take the events of the clear's own cycle. No test drives
-       an event drop or a saturation into that cycle.
-     - none
+       and flag take the events of the clear's own cycle.
+     - ``cnt_clear_race`` (CNT_FRT_SAT, STATUS.FRT_SATURATED and a record
+       drop). No test drives an event drop into the clear's cycle.
    * - R156
      - The stop paragraph let a PRE of a request issue four cycles after a
        CTRL write that clears SCHED_ENABLE while saying that nothing issues
@@ -1876,14 +1879,17 @@ open are listed in the README's known issues.
      - Registers gives the step cycle of every statistics counter against
        the PHY ports or STATUS.DRAIN_MODE, and of DROP_COUNT against its
        drop.
-     - ``regs_race``
+     - ``regs_race`` (the command counters, CNT_POST_RESET and
+       CNT_BLACKLIST). No test places a drain start or a bubble against
+       the clear.
    * - R161
      - The REC_POP row said that DROP_COUNT counts a drop of cycle W + 1
        but gave no cycle, and DROP_COUNT reads it one cycle after OVERFLOW.
      - low
      - The row gives cycle W + 2 for OVERFLOW and ``IRQ_REC_OVERFLOW`` and
        W + 3 for DROP_COUNT.
-     - ``regs_race``
+     - none (``regs_race`` checks the drop, OVERFLOW and
+       ``IRQ_REC_OVERFLOW`` of the race, read later than W + 3)
    * - R162
      - A rank owes one refresh below the limit with reads queued to closed
        rows, REF_ENABLE is cleared and a timing commit is written during
@@ -1916,8 +1922,8 @@ open are listed in the README's known issues.
      - Such a refresh is owed from the next cycle and paid with the others.
        The drain row starts when the rank owes a refresh in cycle c + 1, so
        all 32 banks close and the last ACT is in c + 2.
-     - ``a_drain_close`` (no test puts a refresh due in the clear's cycle
-       on purpose)
+     - ``a_drain_close`` (``ref_enable_keep_owed`` puts a refresh due in
+       the clear's cycle in all-bank mode only)
    * - R165
      - Rank 0 is in its refresh drain while rank 1 has row commands of
        equal class that can go in every cycle. The drain bound kept the
