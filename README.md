@@ -478,13 +478,13 @@ does. This tree is not a release.
   also with the early close removed, so the test passes without showing the
   case. The early close itself is checked by `a_early_close` in the refresh
   checker.
-- The interface specification leaves three points of the last review
-  open (design review R152, R153 and R158): the early close has no row in
-  the ACT block table, a take of a new refresh mode has no stated bound
-  after a clear of REF_ENABLE in the middle of a same-bank round, and the
-  depth from the tree's choice to the PHY is not given in one table. No
-  test drives an event drop or a table saturation into the cycle of a
-  CNT_CLEAR (R155).
+- Four outcomes of the design review have no test. No test drives an event
+  drop into the cycle of a CNT_CLEAR (design review R155) or places a
+  drain start or a column bubble against the clear (R160), none reads
+  OVERFLOW and DROP_COUNT in the cycles that a REC_POP race gives them
+  (R161), and none writes COMMIT during a refresh drain (R162). The choice
+  between the ranks and the K x N term of the blacklist bound are checked
+  in simulation only, because the formal harness has one rank (R176).
 - The DRAM model's exact refresh checks (owed count, refresh only while
   owed, the ACT blocks of a refresh and RAAMMT) are written but run only
   with `+EXACT_REFRESH_CHECKS`, because on their first run they fired in
