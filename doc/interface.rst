@@ -1254,9 +1254,9 @@ counted cycles, and one with three reads ahead within 256 + 2 + 68 x 25 =
 31 x 25 = 775 cycles, and the slots lost to the other rank 32 x 7 = 224 and
 32 x 25 = 800 cycles.
 
-Every top-level test checks a form of B that leaves out the slots lost to
-the other rank (see the verification notes, Formal proofs, Scheduler).
-``make formal`` checks B by bounded model checking to depth 58 at one rank of two
+Every top-level test checks B without its K x N term, with counted cycles
+that differ from those above where the other rank takes the slot (see the
+verification notes, Formal proofs, Scheduler). ``make formal`` checks B by bounded model checking to depth 58 at one rank of two
 banks (N = 2), with BL_AGE_LIMIT 2, RD_AGE_LIMIT 3, the top age bucket from
 3 cycles instead of 120, at most one read per bank and two writes queued, so free requests
 include a writer that keeps the read's bank at the high watermark. The

@@ -198,15 +198,28 @@ is 3 + (5 + 1) x 7 = 45 counted cycles, with one lost slot per command of
 the read's bank for the one other bank. What depth 58 covers of that bound
 is given in the Scheduling section of the interface specification. The same
 property runs as ``a_bl_age_bound`` of the scheduler checker in every
-top-level test, at full size. The scheduler checker cannot tell a slot lost
-to the other rank from a rejection by a timing rule, because it does not
-see the legal phases of the issue stage. It therefore leaves out every
-cycle in which a finalist of either rank for the slot that the read needs
-is offered and not issued, and its bound has no K x N term. A read that
-loses more than K x N slots to the other rank is not caught there, and the
-timing checker's ``a_col_loss_bound`` and ``a_row_loss_bound`` hold only
-the per-rank count K. No unbounded proof of the property has been run on
-this harness, so none is claimed.
+top-level test, at full size, with B less its K x N term. The scheduler
+checker does not see the legal phases of the issue stage, so it cannot
+tell a slot lost to the other rank from a rejection by a timing rule, and
+its counted cycles differ from those of the Scheduling section in three
+ways:
+
+- A cycle in which a finalist of either rank for the slot that the read
+  needs is offered and not issued is left out. Every slot that the read's
+  rank loses to the other rank is such a cycle, so the check neither counts
+  those slots nor allows for them, and it cannot show a read that loses
+  more than K x N of them (design review R171).
+- A cycle in which a command of the other rank takes the slot and no
+  finalist is rejected is counted if the candidate was in the tree three
+  cycles earlier, also when that command is of a higher class, which
+  Scheduling leaves to M. Here the check is stricter than B.
+- A cycle in which only the other rank's finalist is rejected and a command
+  of another bank of the read's rank takes the slot is left out, although
+  Scheduling counts it.
+
+A pass of the check therefore does not show that B holds, and a failure
+need not break B. No unbounded proof of the property has been run on this
+harness, so none is claimed.
 
 The task ``cover`` reaches ``c_watch_lost``, a counted cycle in which the
 other bank takes the watched read's slot, so the lost-slot term is
