@@ -1727,9 +1727,7 @@ open are listed in the README's known issues.
      - The whole rank is closed to ACTs in every cycle in which it is in
        same-bank mode, owes a refresh and REF_SAME_BANK holds 0, so the
        cycle before the take is closed already.
-     - ``a_early_close``, ``mode_take_act_block`` (its traffic rarely
-       puts an ACT of the rank in the cycle after such a take, so it does
-       not show the case, see the README)
+     - ``a_early_close``, ``mode_take_act_block``
    * - R149
      - With 4 + tRANK above tCCD_S (tRANK 6, say), rank 0 issues a RD at
        phase 0 in every even cycle and a rank-1 RD without auto-precharge
@@ -1959,6 +1957,24 @@ open are listed in the README's known issues.
      - low
      - The example has one CTRL write clear both bits.
      - refresh unit test ``ref_enable_take``
+
+Review of the choice between the ranks
+--------------------------------------
+
+The rank-loss limit of the issue stage (R149) and the passages of PHY
+command slots, Scheduling and Programming limits that use it went to one
+more reviewer. The rows marked open are listed in the README's known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covering test
    * - R169
      - An activation-bound set with tRANK 6, tCCD_S 8 and tRRD_S 8 nCK, at
        which rank 0 issues an ACT at phase 2 and a RD at phase 0 in every
