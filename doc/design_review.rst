@@ -389,7 +389,7 @@ below were shown with concrete cases at the default DDR5-4800 set.
      - The post level is computed with R / F + 2 windows, which covers the
        window cut by a reset. A mode or window change can still give up to
        2 T, which the specification states.
-     - none yet (the reset case is not in the refresh unit testbench)
+     - none (the reset case is not in the refresh unit testbench)
    * - R30
      - Software changes the refresh mode and then raises the post level, but
        a rank keeps its old mode until its bank sets have been refreshed, so
@@ -403,7 +403,8 @@ below were shown with concrete cases at the default DDR5-4800 set.
        intervals, so the table's spillover can pass the sizing figure.
      - minor
      - The sizing uses W = (F + POSTPONE + 1) x A.
-     - README sizing table
+     - none (a sizing rule, which the README's frequent-row table sizing
+       applies)
 
 Review of the refresh and hammer changes
 ----------------------------------------
@@ -994,7 +995,7 @@ otherwise.
        keeps its old length and later ones take the new tREFI, which the
        specification now states. No refresh is dropped or added, read from
        the RTL.
-     - none, no test changes T_REFI across traffic and checks the due times
+     - none (no test checks the due times across a change of T_REFI)
    * - R85
      - CTRL.REF_SAME_BANK written before the commit puts the rank in
        same-bank mode at the all-bank tREFI until the swap.
