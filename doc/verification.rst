@@ -450,9 +450,7 @@ cycle) are checked only by the directed tests ``regs_race`` and
 ``cnt_clear_race``, which read the registers after each race.
 
 Two directed tests check the rules that the issue stage and the sampler
-follow. ``sampler_draw_fresh`` passes on seeds 1 and 2. ``rank_tie_bound``
-fails on both, with rank 1's RD losing two full ties where the example
-allows one, and is listed in ``dv/tests/known_issues.txt``.
+follow at the PHY.
 
 .. list-table::
    :header-rows: 1
@@ -1281,7 +1279,9 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` within ``make ci`` on
-a clean clone of this tree. Every test passed or failed as listed (218
+a clean clone, before the refresh unit, the record FIFO, the statistics
+counters and the issue stage took their present form. The run has not been
+repeated on this tree. In it every test passed or failed as listed (218
 top-level tests passed and 10 failed as known issues), no coverage file was
 missing, and the target passed with 7 of 7 cover points of the test plan
 hit. Verilator counts a line point for each block of procedural
@@ -1349,9 +1349,10 @@ clone, and those five took about 13 minutes on 8 cores. Coverage adds about
 31 CPU minutes of build and at most 49 of runs, about 80 in all, which is
 about 10 minutes of the 8 cores if they were already busy. On 8 free cores
 its own path would be about 4 minutes of build and 6 to 8 of runs at
-``JOBS=8``. We therefore estimated CI at 20 to 25 minutes. A clean run of
-``.ci/run`` with coverage then took 17 minutes 39 seconds on 8 cores,
-under the half hour that it aims at.
+``JOBS=8``. One clean run of ``.ci/run`` with coverage took 17 minutes 39
+seconds on 8 cores, and the ``make ci`` of the results above took 41
+minutes, so CI has met the half hour that it aims at in one run and missed
+it in the other.
 
 Running the suite once, on the coverage build, for both ``make test`` and
 ``make coverage`` would remove the second build and the second run, and has
