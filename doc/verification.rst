@@ -1103,7 +1103,7 @@ test, the seed, the failure and the reason, separated by ``|`` with a
 space on each side, for
 example::
 
-   reset_raa_commit 2 | FAIL reset_raa_commit: no bank reached RAAMMT after the reset, so the stimulus missed its purpose | the stimulus misses its case on this seed, because no bank reaches RAAMMT after the reset (seed 1 passes); not traced
+   perf_target1_refsb 1 | re:^FAIL perf_target1_refsb: target 1 at [0-9.]+% is below the 90% target$ | same ceiling as perf_target1, in same-bank refresh mode at tREFI2; measured 63.8%, which is 95.7% of that ceiling
 
 The failure is compared with the first failure line of the run, which is the
 test's ``FAIL`` line or the first ``%Error`` or ``%Fatal`` line of the
