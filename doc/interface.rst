@@ -2984,15 +2984,15 @@ one in which it first reads one more. The statistics counters step in these
 cycles:
 
 - CNT_REFAB, CNT_REFSB, CNT_RFM and CNT_DRFM in the cycle in which their
-  command is on the PHY;
+  command is on the PHY
 - CNT_BLACKLIST in the cycle in which the column command that blacklists
-  its requester is on the PHY;
+  its requester is on the PHY
 - CNT_BUBBLE in the cycle in which the bubble's empty column slot is on the
-  PHY;
+  PHY
 - CNT_POST_RESET in the cycle of the dropped read-data valid at the PHY
-  port;
-- CNT_DRAIN in the cycle before STATUS.DRAIN_MODE reads 1 for the drain;
-- REC_STATUS.DROP_COUNT in the cycle after its drop.
+  port
+- CNT_DRAIN in the cycle before STATUS.DRAIN_MODE reads 1 for the drain
+- REC_STATUS.DROP_COUNT in the cycle after its drop
 
 ``irq`` is high while any bit of INT_STATUS AND INT_ENABLE is set. The
 record, the CNT_AXI_ERR count and the interrupt status bit of an AXI request
