@@ -482,9 +482,7 @@ does. This tree is not a release.
   drop into the cycle of a CNT_CLEAR (design review R155) or places a
   drain start or a column bubble against the clear (R160), none reads
   OVERFLOW and DROP_COUNT in the cycles that a REC_POP race gives them
-  (R161), and none writes COMMIT during a refresh drain (R162). The choice
-  between the ranks and the K x N term of the blacklist bound are checked
-  in simulation only, because the formal harness has one rank (R176).
+  (R161), and none writes COMMIT during a refresh drain (R162).
 - The DRAM model's exact refresh checks (owed count, refresh only while
   owed, the ACT blocks of a refresh and RAAMMT) are written but run only
   with `+EXACT_REFRESH_CHECKS`, because on their first run they fired in
