@@ -1866,9 +1866,9 @@ open are listed in the README's known issues.
        MARK write acts in the cycle after its access phase, a crossing
        decided in that cycle is dropped, and a CLEAR restarts the buckets
        from the rises of that cycle, so the example leaves the bucket at 1
-       and no mark. Open in the scrub unit, which does not follow the CLEAR
-       rule yet.
-     - none
+       and no mark. The bucket update and the crossing of the clear's cycle
+       both start from the emptied bucket.
+     - ``mark_clear_race``
    * - R160
      - The CNT_CLEAR rule keys every counter on the cycle in which it
        steps, but only the command counters had a step cycle tied to a
