@@ -2070,3 +2070,47 @@ issues.
      - low
      - K is 1, so such ranks take the row slot in turn.
      - ``a_row_loss_bound`` (timing checker)
+
+Review of the RTL against the specification
+-------------------------------------------
+
+The RTL of the refresh unit's drain and mode take, the issue stage's
+rank-loss count and the statistics counters and record FIFO was read
+against the interface specification by one more reviewer, who worked
+cases cycle by cycle through operations that meet on one state. The rows
+marked open are listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covering test
+   * - R178
+     - Rank 0 in all-bank mode owes two refreshes, and one CTRL write
+       clears REF_ENABLE and sets REF_SAME_BANK. In the cycle after the
+       first REFab the rank shows no refresh, so it takes same-bank mode
+       two cycles after that REFab while it still owes one, and pays it
+       with four REFsb. Refresh gives the take two cycles after the command
+       that brings the count to 0. The same happens from same-bank to
+       all-bank mode, and when a pending RFM is shown ahead of the owed
+       refresh.
+     - high
+     - None yet, open in the refresh unit. During the refresh drain the
+       unit takes the mode under its general rule (no refresh shown and
+       the same number of REFsb to every set), which the refresh checker's
+       ``a_take_when_free`` and ``a_take_only_free`` accept.
+     - none (the case was shown in a refresh unit testbench run that is
+       not part of the suite)
+   * - R179
+     - With ``phy_init_done`` low, software clears REF_ENABLE and commits
+       a new tREFI. The timer, which has not started, loads the new tREFI
+       in the cycle after the swap, and ``a_disabled_timer_held`` fires
+       although Refresh is met.
+     - low
+     - None yet, open in the refresh checker, whose property does not
+       wait for the timer to start.
+     - none
