@@ -1753,7 +1753,7 @@ open are listed in the README's known issues.
        which B does not bound (R171).
      - ``a_col_rank_choice``, ``a_row_rank_choice``, ``a_col_taken``,
        ``a_col_loss_bound``, ``a_row_loss_bound`` (timing checker),
-       ``rank_tie_bound``
+       ``rank_tie_bound``, ``rank_tie_phase``, ``rank_tie_row``
    * - R150
      - The alternation text said that only a PRE at an activation-bound set
        leaves a full tie without a column command, but a cycle granted to

@@ -1204,23 +1204,31 @@ slots to the other rank between two of its wins in a slot, not counting
 slots taken by a higher class. With K = 1, two ranks that both keep a
 finalist of one class in the choice take the slot in turn.
 
+A RD or WR without auto-precharge that is offered in cycle ``X`` keeps its
+bank out of the group and rank steps in that cycle, so the bank offers it
+again in cycle ``X + 3`` at the earliest.
+
 For example, take a set that is not activation-bound with 4 + tRANK larger
 than tCCD_S (tRANK 6 nCK and tCCD_S 8 nCK, say). Rank 0 can issue a RD at
-phase 0 every other cycle, and a bank of rank 1 whose RD has no
-auto-precharge is masked in the cycle after each offer, so its RD is offered
-only in the cycles of rank 0's RDs. It is legal there only from phase 2, so
-it loses its first offer on phase. Rank 1 is then preferred, and the RD
-issues at phase 2 at its second offer, while rank 0's RD of that cycle goes
-in a later cycle. At an activation-bound set the same RD can also find rank
-0's ACT at phase 2 beside rank 0's RD at phase 0, which leaves it no phase.
-It still loses the slot, because it has a legal phase, and at its next offer
-the column slot chooses first, so the RD goes at phase 2. With tRANK 2 nCK
-(the default set, where 4 + tRANK is 6 nCK and tCCD_S is 8 nCK) the rank-1
-RD is legal at phase 0 in those cycles as well, and the first offer is a
-full tie, which it either wins or loses and then wins the next offer as the
-preferred rank. In the row slot, where rank 0 wins every tie of priority
-between the ranks' best finalists, a rank-1 row command that loses one such
-tie wins the next.
+phase 0 in every even cycle, and a bank of rank 1 whose RD has no
+auto-precharge and which is the only ready bank of its rank offers the RD
+every third cycle. While rank 0's RDs go, the RD has no legal phase in an
+odd cycle, so an offer there is rejected by a timing rule and costs
+nothing. In an even cycle it is legal only from phase 2, so its first offer
+there loses on phase. Rank 1 is then preferred, and the RD issues at phase
+2 at its next offer in an even cycle, six cycles after the loss, while rank
+0's RD of that cycle goes in a later cycle. At an activation-bound set the
+same RD can also find rank 0's ACT at phase 2 beside rank 0's RD at phase
+0, which leaves it no phase. It still loses the slot, because it has a
+legal phase, and at its next offer with a legal phase the column slot
+chooses first, so the RD goes at phase 2. With tRANK 2 nCK (the default
+set, where 4 + tRANK is 6 nCK and tCCD_S is 8 nCK) the rank-1 RD is legal
+at phase 0 in the even cycles and from phase 2 in the odd ones, where rank
+0 has no RD that can go. An offer in an odd cycle therefore issues at once,
+and one in an even cycle is a full tie, which the RD either wins or loses
+and then wins at its next offer. In the row slot, where rank 0 wins every
+tie of priority between the ranks' best finalists, a rank-1 row command
+that loses one such tie wins the next.
 
 Note that the count is kept per rank, not per bank. A command of another
 bank of the read's rank that wins the slot in a cycle in which the read's

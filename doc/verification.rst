@@ -449,8 +449,12 @@ of the register table (W1C, CNT_CLEAR and REC_POP against an event in one
 cycle) are checked only by the directed tests ``regs_race`` and
 ``cnt_clear_race``, which read the registers after each race.
 
-Two directed tests check the rules that the issue stage and the sampler
-follow at the PHY.
+Directed tests check the rules that the issue stage and the sampler follow
+at the PHY. The PHY does not show the issue stage's finalists, so the
+rank-tie tests walk the offers that the Scheduling section implies for a
+command of rank 1, from the first cycle in which it is legal, and judge each
+cycle in which rank 0 takes the slot from the phases at which the command
+was legal.
 
 .. list-table::
    :header-rows: 1
@@ -458,11 +462,17 @@ follow at the PHY.
    * - test
      - check
    * - ``rank_tie_bound``
-     - the rank-1 RD of the Scheduling example (rank 0 streaming RDs over
-       eight bank groups, all requests in the top age bucket, blacklist,
-       sampler and refresh off, default tRANK) loses at most one full tie
-       to rank 0. A rank-0 RD counts as a full tie when the rank-1 RD was
-       legal at the same nCK
+     - the rank-1 RD of the Scheduling example at the default set (rank 0
+       streaming RDs over eight bank groups, all requests in the top age
+       bucket, blacklist, sampler and refresh off) loses at most K slots to
+       rank 0 before it issues
+   * - ``rank_tie_phase``
+     - the same stream at tRANK 6 nCK. The rank-1 RD loses its first offer
+       with a legal phase and must issue at its next one
+   * - ``rank_tie_row``
+     - rank 0 keeps an ACT of equal priority legal in every cycle (a row
+       miss in each of its 32 banks, tRRD_S and tRRD_L of 4 nCK, tFAW of
+       16 nCK), and a single rank-1 ACT loses the row slot at most K times
    * - ``sampler_draw_fresh``
      - after seed writes to both LFSRs, every ACT is predicted sampled or
        not from the 16-step leap-forward rule, at PROB 0x0100 over 3,000
