@@ -452,9 +452,8 @@ cycle) are checked only by the directed tests ``regs_race`` and
 Directed tests check the rules that the issue stage and the sampler follow
 at the PHY. The PHY does not show the issue stage's finalists, so the
 rank-tie tests walk the offers that the Scheduling section implies for a
-command of rank 1, from the first cycle in which it is legal, and judge each
-cycle in which rank 0 takes the slot from the phases at which the command
-was legal.
+command of rank 1 and judge each cycle in which rank 0 takes the slot from
+the phases at which the command was legal.
 
 .. list-table::
    :header-rows: 1
