@@ -1798,8 +1798,9 @@ open are listed in the README's known issues.
        what it owes within the bound of the refresh drain and takes the new
        mode two cycles after the command that brings the count to 0, or two
        cycles after the write when it owes nothing.
-     - ``ref_enable_mode_take``, refresh unit test ``ref_enable_take``,
-       and ``a_round_done_when_paid``, ``a_take_when_free`` and
+     - ``ref_enable_mode_take``, refresh unit tests ``ref_enable_take``,
+       ``ref_enable_take_owed`` and ``ref_enable_take_owed_same_bank``, and
+       ``a_round_done_when_paid``, ``a_take_when_free`` and
        ``a_take_only_free`` in the refresh checker
    * - R154
      - Two payments could be POSTPONE + 2 intervals apart, one interval
@@ -1900,7 +1901,10 @@ open are listed in the README's known issues.
        command path, not for queued requests, and it holds back the
        refreshes that are not urgent without waiting for them. Refresh now
        says so, and that the refresh drain goes on after the swap.
-     - none (no test writes COMMIT during a refresh drain)
+     - refresh unit tests ``ref_enable_commit``,
+       ``ref_enable_commit_same_bank``, ``ref_enable_commit_urgent`` and
+       ``ref_enable_commit_urgent_same_bank``, and ``a_commit_holds_new``
+       in the refresh checker
    * - R163
      - REF_ENABLE is cleared for 32 ms while the DRAM holds data and does
        not refresh itself. The refreshes of that time are never owed or
@@ -1921,8 +1925,9 @@ open are listed in the README's known issues.
      - Such a refresh is owed from the next cycle and paid with the others.
        The drain row starts when the rank owes a refresh in cycle c + 1, so
        all 32 banks close and the last ACT is in c + 2.
-     - ``a_drain_close`` (``ref_enable_keep_owed`` puts a refresh due in
-       the clear's cycle in all-bank mode only)
+     - refresh unit tests ``ref_enable_due_at_clear`` and
+       ``ref_enable_due_at_clear_same_bank``, ``ref_enable_keep_owed``,
+       ``a_drain_close``
    * - R165
      - Rank 0 is in its refresh drain while rank 1 has row commands of
        equal class that can go in every cycle. The drain bound kept the
@@ -2077,8 +2082,7 @@ Review of the RTL against the specification
 The RTL of the refresh unit's drain and mode take, the issue stage's
 rank-loss count and the statistics counters and record FIFO was read
 against the interface specification by one more reviewer, who worked
-cases cycle by cycle through operations that meet on one state. The rows
-marked open are listed in the README's known issues.
+cases cycle by cycle through operations that meet on one state.
 
 .. list-table::
    :header-rows: 1
@@ -2099,18 +2103,17 @@ marked open are listed in the README's known issues.
        all-bank mode, and when a pending RFM is shown ahead of the owed
        refresh.
      - high
-     - None yet, open in the refresh unit. During the refresh drain the
-       unit takes the mode under its general rule (no refresh shown and
-       the same number of REFsb to every set), which the refresh checker's
-       ``a_take_when_free`` and ``a_take_only_free`` accept.
-     - none (the case was shown in a refresh unit testbench run that is
-       not part of the suite)
+     - While REF_ENABLE holds 0 the take also waits until the rank owes no
+       refresh, which Refresh now states in the take condition itself, and
+       the checker's take properties follow the same condition.
+     - refresh unit tests ``ref_enable_take_owed`` and
+       ``ref_enable_take_owed_same_bank``, ``a_take_when_free``,
+       ``a_take_only_free``
    * - R179
      - With ``phy_init_done`` low, software clears REF_ENABLE and commits
        a new tREFI. The timer, which has not started, loads the new tREFI
        in the cycle after the swap, and ``a_disabled_timer_held`` fires
        although Refresh is met.
      - low
-     - None yet, open in the refresh checker, whose property does not
-       wait for the timer to start.
+     - The property holds only once the timer has started.
      - none

@@ -786,18 +786,19 @@ default tREFI, REF_ENABLE held at 0 for 1,000 cycles leaves the DRAM without
 a refresh for less than 15,040 cycles.
 
 A rank takes a new value of REF_SAME_BANK in the cycle after the first
-cycle in which the register holds it, the rank shows no refresh request and
-it has issued the same number of REFsb to every bank set, so a shown REFab
-never turns into a REFsb or back. The register holds the value from the
+cycle in which the register holds it, the rank shows no refresh request, it
+has issued the same number of REFsb to every bank set and, while REF_ENABLE
+holds 0, it owes no refresh. A shown REFab therefore never turns into a
+REFsb or back. The register holds the value from the
 cycle after the CTRL write's access phase, so the rank takes it two cycles
 after the last cycle of that phase when it meets the condition then, and
 otherwise two cycles after the broadcast of the first REFab or REFsb after
 which it does. In same-bank mode the count falls only with the REFsb of set
 3, so a rank that owes nothing has always finished its round. While
-REF_ENABLE holds 0 a rank pays what it owes (see above), so it takes a new
-REF_SAME_BANK two cycles after the write's access phase when it owes nothing
-then, and otherwise two cycles after the command that brings its count to
-0, within the bound of the refresh drain. For example, a rank in same-bank mode that
+REF_ENABLE holds 0 a rank takes a new REF_SAME_BANK two cycles after the
+write's access phase when it owes nothing then, and otherwise two cycles
+after the command that brings its count to 0, within the bound of the
+refresh drain. For example, a rank in same-bank mode that
 has issued the REFsb of sets 0 and 1 and owes one refresh, when one CTRL
 write clears both REF_ENABLE and REF_SAME_BANK, issues the REFsb of sets 2
 and 3 and takes all-bank mode two cycles after the second of them, while

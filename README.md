@@ -478,20 +478,10 @@ does. This tree is not a release.
   also with the early close removed, so the test passes without showing the
   case. The early close itself is checked by `a_early_close` in the refresh
   checker.
-- Four outcomes of the design review have no test. No test drives an event
-  drop into the cycle of a CNT_CLEAR (design review R155) or places a
-  drain start or a column bubble against the clear (R160), none reads
-  OVERFLOW and DROP_COUNT in the cycles that a REC_POP race gives them
-  (R161), and none writes COMMIT during a refresh drain (R162).
-- In the refresh drain a rank can take a new REF_SAME_BANK value in a
-  cycle in which it shows no refresh but still owes one, and then pays the
-  rest in the new mode, where the interface specification (Refresh) gives
-  the take two cycles after the command that brings the count to 0 (design
-  review R178, found by review and shown in a refresh unit testbench run
-  that is not part of the suite). The refresh checker's
-  `a_disabled_timer_held` fires on a timing commit that changes tREFI
-  while REF_ENABLE is clear before `phy_init_done` rises, because the timer
-  reloads until it starts (R179, found by review, not shown by a test).
+- No test drives an event drop into the cycle of a CNT_CLEAR (design
+  review R155) or places a drain start or a column bubble against the
+  clear (R160), and none reads OVERFLOW and DROP_COUNT in the cycles that
+  a REC_POP race gives them (R161).
 - The DRAM model's exact refresh checks (owed count, refresh only while
   owed, the ACT blocks of a refresh and RAAMMT) are written but run only
   with `+EXACT_REFRESH_CHECKS`, because on their first run they fired in
