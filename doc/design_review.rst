@@ -2082,7 +2082,9 @@ Review of the RTL against the specification
 The RTL of the refresh unit's drain and mode take, the issue stage's
 rank-loss count and the statistics counters and record FIFO was read
 against the interface specification by one more reviewer, who worked
-cases cycle by cycle through operations that meet on one state.
+cases cycle by cycle through operations that meet on one state. R180 was
+found by reasoning while the bucket fix of R159 was made. The rows marked
+open are listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -2116,4 +2118,13 @@ cases cycle by cycle through operations that meet on one state.
        although Refresh is met.
      - low
      - The property holds only once the timer has started.
+     - none
+   * - R180
+     - The MARK passage of Scrub and marking counts from the cycle in
+       which a line is reported to scrub, which no port shows, so a
+       testbench cannot place a corrected line against a MARK write from
+       the text alone, as R160 found for the counters.
+     - low
+     - None yet. ``mark_clear_race`` finds the dropped distance from the
+       outcomes on either side of it instead of from a stated cycle.
      - none

@@ -3428,8 +3428,10 @@ result lands, also if a host beat coalesces into the slot afterwards.
 
 Each of the twenty devices (ten per rank) has an 8-bit bucket. It rises by
 one for every corrected line with a correction in that device, saturating at
-255, and every bucket above 0 falls by one every BUCKET_LEAK cycles (a rise
-and a leak in one cycle cancel). A device crosses when its bucket rises to
+255, and every bucket above 0 falls by one every BUCKET_LEAK cycles. A rise
+and a leak in one cycle cancel in a bucket from 1 to 254, while a bucket at
+0 takes the rise and one at 255 the leak. This holds for the buckets that a
+MARK CLEAR empties as well (see below). A device crosses when its bucket rises to
 BUCKET_THRESHOLD. In a rank with no mark and with AUTO_MARK_ENABLE set, the
 lowest-numbered device that crosses is marked (DEV_MARKED). Any other device
 that crosses on the same line, and any device other than the marked one that

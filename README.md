@@ -482,6 +482,10 @@ does. This tree is not a release.
   review R155) or places a drain start or a column bubble against the
   clear (R160), and none reads OVERFLOW and DROP_COUNT in the cycles that
   a REC_POP race gives them (R161).
+- Scrub and marking in the interface specification does not tie the cycle
+  in which a line is reported to scrub to a port, so a testbench cannot
+  place a corrected line against a MARK write from the text (design review
+  R180, found by reasoning).
 - The DRAM model's exact refresh checks (owed count, refresh only while
   owed, the ACT blocks of a refresh and RAAMMT) are written but run only
   with `+EXACT_REFRESH_CHECKS`, because on their first run they fired in
