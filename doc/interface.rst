@@ -297,10 +297,7 @@ rejected in that cycle. For example, at tFAW 64, tRRD_S 16 and tRANK 2 nCK
 with two ranks, 48 < 64, so an ACT that may go at phase 1 keeps phase 1,
 and a RD that could have gone at phase 0 goes at phase 3 instead. The
 activation-bound flag is taken from the active set one cycle late, which
-changes only the order and never a rule. In a cycle in which a rank that is
-preferred in the column slot (see `Scheduling`_) has a column finalist with
-a legal phase, the column slot chooses first, as at other sets. In either
-order a PRE never shares a cycle with a RD or WR to its own bank.
+changes only the order and never a rule.
 
 Slot 1 stays empty in a cycle given to a column bubble, which a forward copy
 asks for after HOST_CFG.FWD_WAIT cycles (counted in CNT_BUBBLE). A bubble is
@@ -1086,15 +1083,13 @@ bank they share, but only those queued ahead of their own.
 A read of a blacklisted requester that has Q reads ahead of it in its
 bank's read queue when it arrives takes its RD within
 
-  ``B = max(BL_AGE_LIMIT, max(RD_AGE_LIMIT, 120) + 2) + (N + 4 + K x N) x (6Q + 7)``
+  ``B = max(BL_AGE_LIMIT, max(RD_AGE_LIMIT, 120) + 2) + (N + 4) x (6Q + 7)``
 
 cycles, plus the maintenance time M below, where N is the number of banks in
-a rank (32) and K is the rank-loss limit of the issue stage (1, see the
-choice between the ranks below). With one rank the K x N term is 0. After
-a write of READ_AGE or BL_AGE, B holds for each waiting read with
-BL_AGE_LIMIT replaced by the later of its age at the write plus 2 and
-BL_AGE_LIMIT. The first BL_AGE_LIMIT cycles after its arrival count in
-full, and from then on only the counted cycles described below. The terms come
+a rank (32). After a write of READ_AGE or BL_AGE, B holds for each waiting
+read with BL_AGE_LIMIT replaced by the later of its age at the write plus 2
+and BL_AGE_LIMIT. The first BL_AGE_LIMIT cycles after its arrival count in full,
+and from then on only the counted cycles described below. The terms come
 from the rules above:
 
 - The read is demoted for its first BL_AGE_LIMIT cycles, whatever else is
@@ -1131,117 +1126,51 @@ from the rules above:
   takes the slot was ahead in the issue order and falls behind when its
   command issues, and it stays behind until the read's bank issues its next
   command.
-- Each command can also lose its slot to the other rank, at most K times
-  between two wins of its rank in that slot (see the choice between the
-  ranks below). Its rank wins the slot for at most N - 1 commands of other
-  banks while the read's candidate is ready in the tree, so the command
-  loses at most K x N slots to the other rank. This term assumes that its
-  rank wins no slot of that kind in a cycle in which the candidate is not
-  ready in the tree, which B does not bound (see the note after the example
-  below).
 
 A cycle is not counted while ``CTRL.SCHED_ENABLE`` is clear, in recovery or
 in a timing commit, nor while the bank's candidate waits for a DRAM timing
-rule (it is not ready, or its finalist is rejected by a rule), nor while a
-finalist of its rank for the command slot that the candidate needs is
-rejected by a DRAM timing rule or in a cycle granted to a column bubble.
-Two rules of `PHY command slots`_ count as timing rules here: the 2 nCK
-spacing of the command bus and the rule that a PRE never shares a cycle
-with a column command to its own bank. A cycle in which that slot carries a
-command of another bank of the candidate's rank is counted when the
-candidate was in its bank candidate register for that slot three cycles
-earlier, the cycle in which the group step began the choice of that command
-(see `Command pipeline`_), and it is one of the slots lost to other banks.
+rule (it is not ready, or its finalist is rejected), nor while a finalist
+for the command slot that the candidate needs is rejected. A finalist is
+rejected when a DRAM timing rule forbids it, in a cycle granted to a column
+bubble (column slot only), or when the issue stage gives the slot to a
+finalist of the other rank. Between the two ranks' column finalists that can
+go in the cycle, the issue stage takes the one of the higher class (urgent
+before not urgent, then not demoted before demoted), then the one that can
+go at the earlier phase (see `PHY command slots`_), then the one of higher
+priority. Two such finalists that are equal in all three are a full tie. A
+full tie goes to the rank that did not win the last full tie from which a
+column command issued, and the first full tie after a controller reset goes
+to rank 0. A cycle granted to a column bubble holds no full tie, because no
+column finalist can go in it. A full tie from which no column command issues
+does not change the next winner. That happens only at an activation-bound
+set, where the row slot chooses first and a PRE to the winner's bank keeps
+the column slot empty. A cycle in which the slot that the candidate needs
+carries a command of another bank of its rank is counted when the candidate
+was in its bank candidate register for that slot three cycles earlier, the
+cycle in which the group step began the choice of that command (see
+`Command pipeline`_), and it is one of the lost slots of the last term.
 Otherwise the cycle is not counted, because the candidate was not there to
-be chosen. A cycle in which the rank loses the slot to the other rank (see
-below) is counted, and it is one of the slots lost to the other rank. A slot
-taken by a finalist of a higher class is not counted and is not limited by
-K. For a read that is no longer demoted this happens only in the row slot,
-against urgent maintenance of the other rank, and M accounts for it.
+be chosen. Commands of the other rank never count, because the rank's own
+finalist for the slot is then rejected, so B does not bound the slots that a
+read loses to the other rank, whether by class, phase, priority or a full
+tie. The alternation only keeps a run of full ties from going to one rank.
+For example, take a set that is not activation-bound, with 4 + tRANK no
+larger than tCCD_S (6 and 8 nCK at the default set). Rank 0 can issue a RD
+at phase 0 every other cycle, and a bank of rank 1 whose RD has no
+auto-precharge is masked in the cycle after each offer. Its RD is then
+offered only in the cycles in which rank 0's RD is also legal at phase 0,
+and it is legal at phase 0 too, so with equal priority (both in the top
+bucket) each offer is a full tie. When rank 1 has no other column finalist,
+no other full tie issues between two of these offers, so of the offers in
+cycles not granted to a bubble the RD loses at most the first and issues at
+the next. When 4 + tRANK is larger than tCCD_S, the RD of rank 1 is legal in
+those cycles only at a later phase than rank 0's, so it loses on phase and
+waits for as long as rank 0 keeps the pattern.
 
-Each rank offers one column finalist and two row finalists (its best and its
-runner-up), and each slot takes at most one command. A column finalist
-takes part in the column choice when it has a legal phase in the cycle. At
-an activation-bound set, where the row slot chooses first, that phase must
-lie at least 2 nCK from the row command. A row finalist takes part in the
-row choice when it has a legal phase in the cycle. When the column slot
-chooses first and has chosen a command, that phase must leave the column
-command a legal phase at least 2 nCK away, and the row finalist must not be
-a PRE to the bank of that column command. Among the finalists that take
-part, the issue stage takes the one of the higher class (urgent before not
-urgent, then not demoted before demoted), and this order is never
-overridden. Within one class a finalist of the preferred rank (see below)
-wins. When neither rank is preferred, the column slot takes the finalist
-that can go at the earlier phase, then the one of higher priority. The row
-slot takes the finalist of higher priority, and on equal priority the order
-is rank 0's best, rank 0's runner-up, rank 1's best, rank 1's runner-up.
-The same order decides between the two finalists of a preferred rank. Two
-column finalists that take part and are equal in class, phase and priority,
-in a cycle in which neither rank is preferred, are a full tie. A full tie
-goes to the rank that did not win the last full tie from which a column
-command issued, and the first full tie after a controller reset goes to
-rank 0. A cycle granted to a column bubble holds no full tie, because no
-column finalist can go in it.
-
-At an activation-bound set the column choice is made before the PRE in the
-row slot is compared with it. When the chosen column finalist is a RD or WR
-to the bank that a PRE of its own rank in the row slot closes, the column
-slot stays empty in that cycle. The rank still wins the choice, and a full
-tie decided that way does not change the next winner.
-
-A rank loses the column slot in a cycle when its column finalist has a
-legal phase in the cycle, whether or not the row command leaves it that
-phase, it is not cut by a PRE of its own rank as above, and the other rank
-wins the column choice with a finalist whose class is not higher. A rank
-loses the row slot when one of its row finalists takes part in the row
-choice and a finalist of the other rank wins it with a class that is not
-higher. For each slot a rank counts the slots it has lost since it last won
-the choice in that slot, and the count starts at 0 after a controller
-reset. From the cycle after the count reaches K (1), the rank is preferred
-in that slot until it next wins the choice there. A rank loses only when
-the other rank wins, which sets that rank's count back to 0, so at most one
-rank is preferred in a slot at a time. A rank therefore loses at most K
-slots to the other rank between two of its wins in a slot, not counting
-slots taken by a higher class. With K = 1, two ranks that both keep a
-finalist of one class in the choice take the slot in turn.
-
-A RD or WR without auto-precharge that is offered in cycle ``X`` keeps its
-bank out of the group and rank steps in that cycle, so the bank offers it
-again in cycle ``X + 3`` at the earliest.
-
-For example, take a set that is not activation-bound with 4 + tRANK larger
-than tCCD_S (tRANK 6 nCK and tCCD_S 8 nCK, say). Rank 0 can issue a RD at
-phase 0 in every even cycle, and a bank of rank 1 whose RD has no
-auto-precharge and which is the only ready bank of its rank offers the RD
-every third cycle. While rank 0's RDs go, the RD has no legal phase in an
-odd cycle, so an offer there is rejected by a timing rule and costs
-nothing. In an even cycle it is legal only from phase 2, so its first offer
-there loses on phase. Rank 1 is then preferred, and the RD issues at phase
-2 at its next offer in an even cycle, six cycles after the loss, while rank
-0's RD of that cycle goes in a later cycle. At an activation-bound set the
-same RD can also find rank 0's ACT at phase 2 beside rank 0's RD at phase
-0, which leaves it no phase. It still loses the slot, because it has a
-legal phase, and at its next offer with a legal phase the column slot
-chooses first, so the RD goes at phase 2. With tRANK 2 nCK (the default
-set, where 4 + tRANK is 6 nCK and tCCD_S is 8 nCK) the rank-1 RD is legal
-at phase 0 in the even cycles and from phase 2 in the odd ones, where rank
-0 has no RD that can go. An offer in an odd cycle therefore issues at once,
-and one in an even cycle is a full tie, which the RD either wins or loses
-and then wins at its next offer. In the row slot, where rank 0 wins every
-tie of priority between the ranks' best finalists, a rank-1 row command
-that loses one such tie wins the next.
-
-Note that the count is kept per rank, not per bank. A command of another
-bank of the read's rank that wins the slot in a cycle in which the read's
-candidate is not ready in the tree (the cycle after the read's own offer,
-for example) also sets the count back to 0, and no rule above bounds how
-often that happens in the wait of one read.
-
-Slots lost to other banks depend on the tie rule only. A bank whose
-finalist wins a tie and is then rejected keeps its place, so it can take the
-slot more than once before it issues. Each of those cycles carries a
-rejected finalist, and it is either not counted (rejected by a timing rule
-or a bubble) or one of the slots lost to the other rank.
+Lost slots depend on the tie rule only. A bank whose finalist wins a tie
+and is then rejected keeps its place, so it can take the slot more than
+once before it issues, but each of those cycles carries a rejected
+finalist and is not counted.
 
 M covers maintenance. A refresh, RFM or DRFM request blocks ACTs in its
 banks from the cycle it is shown until it issues. In that time each open
@@ -1249,25 +1178,18 @@ bank takes at most MAINT_HIT column commands, then its PRE, and the
 command itself follows when tRP and every other rule allow it. The rank or
 bank set is then busy for tRFC1, tRFCsb, tRFM or tDRFM. M is the sum of
 these waits over the requests that fall into B, which for refresh is at
-most ``REF_CFG.POSTPONE`` + 1 plus one per tREFI of the wait. Only
-maintenance makes a command urgent (the refresh, RFM or DRFM itself and the
-PREs that close its banks), so an urgent maintenance request of the other
-rank takes at most N + 1 slots from the read's rank, one for its command and
-one PRE for each bank it covers. M therefore also holds N + 1 cycles for
-each such request of the other rank that falls into B.
+most ``REF_CFG.POSTPONE`` + 1 plus one per tREFI of the wait.
 
 At the reset values (BL_AGE_LIMIT 256, RD_AGE_LIMIT 256) a read with no
-read ahead of it in its bank takes its RD within 256 + 2 + 68 x 7 = 734
-counted cycles, and one with three reads ahead within 256 + 2 + 68 x 25 =
-1,958. Of these, the slots lost to other banks make up 31 x 7 = 217 and
-31 x 25 = 775 cycles, and the slots lost to the other rank 32 x 7 = 224 and
-32 x 25 = 800 cycles.
+read ahead of it in its bank takes its RD within 256 + 2 + 36 x 7 = 510
+counted cycles, and one with three reads ahead within 256 + 2 + 36 x 25 =
+1,158. Of these, the lost slots of other banks make up 31 x 7 = 217 and
+31 x 25 = 775 cycles.
 
-Every top-level test checks B without its K x N term, with counted cycles
-that differ from those above where the other rank takes the slot (see the
-verification notes, Formal proofs, Scheduler). ``make formal`` checks B by bounded model checking to depth 58 at one rank of two
-banks (N = 2), with BL_AGE_LIMIT 2, RD_AGE_LIMIT 3, the top age bucket from
-3 cycles instead of 120, at most one read per bank and two writes queued, so free requests
+The top-level tests check B in every run. ``make formal`` checks it by
+bounded model checking to depth 58 at one rank of two banks (N = 2), with
+BL_AGE_LIMIT 2, RD_AGE_LIMIT 3, the top age bucket from 3 cycles instead of
+120, at most one read per bank and two writes queued, so free requests
 include a writer that keeps the read's bank at the high watermark. The
 eligibility of each write slot is free there as well, within the host's
 rule: it can rise in any cycle and falls only when the slot's WR issues.
@@ -1279,14 +1201,11 @@ unknown row, so the first command of each is its recovery PRE, and those
 cycles are not counted. The refresh unit's recovery is not part of the
 harness. The bound there is 3 + 6 x 7 = 45 counted cycles after the first
 two, which a read can pass no earlier than 49 cycles after its arrival.
-Depth 58 therefore finds a violation only where the read's arrival cycle and
-the cycles not counted before the violation add up to at most nine. A
-violation later than that lies past the depth and is not covered. The
-harness has one rank, so the K x N term and the choice between the ranks are
-not part of the proof, and the timing checker holds them in simulation only.
-The top-level check and the proof both leave out every cycle in which
-maintenance is requested in the read's rank, or blocks its bank, instead of
-adding M. A request in a bank queue shared with another requester is not
+Depth 58 therefore finds a violation only where the read's arrival cycle
+and the cycles not counted before the violation add up to at most nine. A
+violation later than that lies past the depth and is not covered. Both checks leave out every cycle in
+which maintenance is requested in the read's rank, or blocks its bank,
+instead of adding M. A request in a bank queue shared with another requester is not
 demoted (see above), so it waits as any other request does.
 
 A partial write waits for its merge read, which is queued in its bank's
@@ -1303,10 +1222,10 @@ stages around the scheduler: 3 from the W handshake to the merge read's
 arrival in the scheduler (write-queue slot, request register, map), the
 correction path of the decoder (8 cycles, its longest) and 2 from the
 decoded line to ``s_axi_bvalid`` (merge fill, B response register). At the
-reset values (``RD_LATENCY`` 16) that is 763 cycles with no read ahead and
-6,067 with 13 reads ahead. The bank's read queue can hold every
-reorder-buffer read and the other 31 merge reads, so Q is at most 95 and
-T_B at most 39,523 cycles. T_B leaves out the cycles that B leaves out, cycles in which
+reset values (``RD_LATENCY`` 16) that is 539 cycles with no read ahead and
+3,347 with 13 reads ahead. The bank's read queue can hold every reorder-buffer
+read and the other 31 merge reads, so Q is at most 95 and T_B at most
+21,059 cycles. T_B leaves out the cycles that B leaves out, cycles in which
 the merge request waits for the host's request port (AXI reads and other
 merge reads share it), cycles in which ``s_axi_bready`` is low or the B
 response of an earlier AW has not been taken, because B responses return in
@@ -3354,16 +3273,19 @@ Two of these counts rest on rates that other sections give. A bubble takes
 the slot at most once in the wait of each closing command, because only one
 bubble is outstanding at a time and the next is asked for after the empty
 entry of the last one has left the decoder, more than RD_LATENCY cycles
-later (see `Ordering contract`_). The issue stage lets a rank lose at most
-one slot to the other rank between two of its wins in a slot, unless the
-other rank's finalist is of a higher class (see `Scheduling`_). Closing
-column commands are never demoted, and no column command is urgent, so each
-closing column command finds at most one column command of the other rank
-ahead of it. A closing PRE finds at most one row command of the other rank
-ahead of it while both are of one class. While the rank's own maintenance
-is not yet urgent and the other rank's is, the other rank's urgent commands
-go first, at most 33 for each of its urgent maintenance requests (one PRE
-per bank and the command itself), and the limit does not count them.
+later (see `Ordering contract`_). Scheduling gives the closing banks no
+priority over the other rank. It orders requests by urgent maintenance,
+demotion and age, and it leaves the choice between ranks to the issue
+stage, so a closing command can lose the slot to the other rank more than
+once, for example when its request is demoted or younger than the other
+rank's. The limit counts one such loss per closing command, and longer runs
+of the other rank are outside it. Such a run can last as long as the other
+rank's traffic. For example, in read mode rank 0 can issue a RD every tCCD_S
+across its bank groups, and a closing WR of rank 1 is then legal no earlier
+than rank 0's next RD (tRTW after the RD, 8 nCK at the default set, as is
+tCCD_S), with a lower priority because reads are preferred. The
+postponement bound of rank 1 then needs the scheduler to give its closing
+banks the slot, which it does not do.
 
 At the default set t_pair is 12 + 66 = 78 nCK, t_other is 8 nCK and t_step is
 102 nCK, so at the reset MAINT_HIT of 4::
