@@ -1736,24 +1736,11 @@ open are listed in the README's known issues.
        so it loses on phase every time, no offer is a full tie, and the
        alternation never acts.
      - high
-     - The issue stage counts, per rank and slot, the slots that the rank
-       loses to the other rank within a class since it last won the choice
-       there. From the cycle after the count reaches K (1) the rank wins the
-       slot within its class until it next wins the choice, and in the
-       column slot it also makes the column slot choose first at an
-       activation-bound set, so the other rank's row command cannot take its
-       phase. A column finalist with a legal phase loses whenever the other
-       rank wins the choice. The class order is never overridden. B gains
-       K x N per command, M gains N + 1 cycles per urgent maintenance
-       request of the other rank, and the row slot's tie in favour of rank 0
-       is bounded by the same count. The preference is taken from registers
-       only, so it adds no logic between the finalists and the slot
-       register. The count is per rank, so a command of another bank of the
-       rank in a cycle in which the read's candidate is not ready resets it,
-       which B does not bound (R171).
-     - ``a_col_rank_choice``, ``a_row_rank_choice``, ``a_col_taken``,
-       ``a_col_loss_bound``, ``a_row_loss_bound`` (timing checker),
-       ``rank_tie_bound``, ``rank_tie_phase``, ``rank_tie_row``
+     - Open. The text states the case and keeps the slots lost to the other
+       rank outside B. A rule that favours a finalist after it lost the
+       slot to the other rank would also undo the earlier-phase choice that
+       keeps the data bus busy, and it is not built.
+     - none
    * - R150
      - The alternation text said that only a PRE at an activation-bound set
        leaves a full tie without a column command, but a cycle granted to
@@ -1932,14 +1919,14 @@ open are listed in the README's known issues.
      - Rank 0 is in its refresh drain while rank 1 has row commands of
        equal class that can go in every cycle. The drain bound kept the
        postponement limit's count of one other-rank command per closing
-       command, while the proposed issue stage let a closing command lose
-       its slot up to four times (R149).
+       command, which the issue stage does not keep, because a closing
+       command can lose the slot to the other rank more than once.
      - medium
      - The drain bound leaves out every cycle in which a command of the
        rank loses its slot to the other rank, so it does not rest on that
-       count. With K at 1 a closing command loses at most one slot to the
-       other rank within its class, the count that the postponement limit
-       makes (R149, R170).
+       count. The postponement limit itself still counts one loss per
+       closing command, and Programming limits states that longer runs of
+       the other rank are outside it.
      - none
    * - R166
      - Software waits for OWED_R0 and OWED_R1 to read 0 before it enters
@@ -1964,124 +1951,11 @@ open are listed in the README's known issues.
      - The example has one CTRL write clear both bits.
      - refresh unit test ``ref_enable_take``
 
-Review of the choice between the ranks
---------------------------------------
-
-The rank-loss limit of the issue stage (R149) and the passages of PHY
-command slots, Scheduling and Programming limits that use it went to one
-more reviewer. The rows marked open are listed in the README's known
-issues.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 38 8 34 15
-
-   * - id
-     - failing case
-     - severity
-     - fix, or reason for none
-     - covering test
-   * - R169
-     - An activation-bound set with tRANK 6, tCCD_S 8 and tRRD_S 8 nCK, at
-       which rank 0 issues an ACT at phase 2 and a RD at phase 0 in every
-       even cycle. A rank-1 RD that is legal only from phase 2 finds that
-       phase taken by rank 0's ACT, so it was rejected by a rule, counted
-       no loss and waited for as long as rank 0 had traffic.
-     - high
-     - A column finalist with a legal phase loses the slot whenever the
-       other rank wins the column choice, whether or not the row command
-       leaves it that phase, and a rank that is preferred in the column
-       slot makes the column slot choose first. The RD loses once and goes
-       at phase 2 at its next offer.
-     - ``a_col_rank_choice``, ``a_col_loss_bound`` (timing checker)
-   * - R170
-     - Rank 1 owes an urgent same-bank refresh while rank 0 is urgent for a
-       REFab and then an RFM, with row finalists of one class and equal
-       priority. With the proposed K of 4 each closing PRE and REFsb of
-       rank 1 could wait for four commands of rank 0, while the
-       postponement limit counts one.
-     - high
-     - K is 1, so within one class two ranks take the row slot in turn and
-       each closing command finds at most one command of the other rank
-       ahead of it, which is the count of the postponement limit. The limit
-       still leaves out the other rank's urgent commands that pass a
-       closing PRE whose own maintenance is only pending, at most 33 per
-       urgent request, and this is listed as a known issue.
-     - ``a_row_loss_bound`` (timing checker)
-   * - R171
-     - Rank 1 holds the read's bank, whose RD without auto-precharge is
-       masked in the cycle after each offer, and other banks with ready
-       RDs. A command of another bank of rank 1 that wins the slot while
-       the read's bank is masked clears the rank's loss count, so the read
-       can lose K more slots after each such command, and B does not bound
-       how often that happens.
-     - medium
-     - None in the design. A count per bank needs a starvation-free rule
-       between two preferred finalists, which was not built. The K x N term
-       of B states the assumption, Scheduling notes the gap after its
-       example, and it is listed as a known issue.
-     - none
-   * - R172
-     - A preferred rank's column finalist has no legal phase while the
-       other rank's can go. Read literally, the preferred finalist won, was
-       rejected and left the slot empty, against ``a_col_taken``.
-     - medium
-     - Scheduling defines which finalists take part in each choice and
-       applies class, preference, phase and priority among those only.
-     - ``a_col_taken``, ``a_col_rank_choice`` (timing checker)
-   * - R173
-     - At an activation-bound set both ranks' column finalists are RDs at
-       phase 2 of equal priority, the full-tie turn is rank 0's, and the
-       row slot takes a PRE of rank 0 to the bank of rank 0's RD. One rule
-       gave the slot to rank 1's RD, and another left it empty.
-     - medium
-     - The column choice is made before the PRE is compared with it. A
-       winner cut by a PRE of its own rank leaves the slot empty and its
-       rank still wins, so the other rank's finalist loses the slot, and
-       the cycle is counted and limited by K.
-     - ``a_col_taken``, ``a_col_loss_bound`` (timing checker)
-   * - R174
-     - Equal priorities in the row slot with neither rank preferred. Rank
-       0's best finalist cannot go, and rank 0's runner-up and rank 1's
-       best can. "Rank 0 first and the best before the runner-up" named two
-       winners.
-     - medium
-     - The order is rank 0's best, rank 0's runner-up, rank 1's best and
-       rank 1's runner-up, and the same order decides between the two
-       finalists of a preferred rank.
-     - ``a_row_rank_choice`` (timing checker)
-   * - R175
-     - The Scheduling example wrote "6 and 8 nCK" for tRANK and tCCD_S in
-       one place and for 4 + tRANK and tCCD_S in the other.
-     - low
-     - The example names tRANK 6 and tCCD_S 8 nCK for the first case and
-       tRANK 2 nCK (4 + tRANK of 6 nCK) for the default set.
-     - none
-   * - R176
-     - The choice between the ranks and the K x N term of B are checked in
-       simulation only, although a harness with one bank in each of two
-       ranks would meet the size at which the proof is asked for.
-     - low
-     - None in this tree, because a two-rank harness was not built.
-       Scheduling states next to the formal figure that the harness has one
-       rank and that the timing checker holds the choice between the ranks
-       in simulation only.
-     - none
-   * - R177
-     - With the proposed K of 4 the row slot went 4 to 1 to rank 0 when
-       both ranks had row finalists of one class and priority in every
-       cycle, which puts rank 1's reads behind rank 0's at an
-       activation-bound set.
-     - low
-     - K is 1, so such ranks take the row slot in turn.
-     - ``a_row_loss_bound`` (timing checker)
-
 Review of the RTL against the specification
 -------------------------------------------
 
-The RTL of the refresh unit's drain and mode take, the issue stage's
-rank-loss count and the statistics counters and record FIFO was read
-against the interface specification by one more reviewer, who worked
+The RTL of the refresh unit's drain and mode take and of the statistics
+counters and record FIFO was read against the interface specification by one more reviewer, who worked
 cases cycle by cycle through operations that meet on one state. R180 was
 found by reasoning while the bucket fix of R159 was made. The rows marked
 open are listed in the README's known issues.
