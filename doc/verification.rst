@@ -190,36 +190,16 @@ depth 58. It runs the narrow form of the harness, with two tags of each
 kind, two write slots, two requesters and one row and one column bit, at
 most one read per bank, at most two reads, two writes and four requests in
 all. Two writes reach the high watermark, so a free writer can keep the
-write queue at the high watermark while the watched read waits. The harness
-lowers the age at which requests share the top age bucket from 120 to 3
-cycles (``AGE_TOP_P``), so a watched read is in the top bucket as soon as it
-is counted, as a read is at full size with the reset limits. The bound there
-is 3 + (5 + 1) x 7 = 45 counted cycles, with one lost slot per command of
-the read's bank for the one other bank. What depth 58 covers of that bound
-is given in the Scheduling section of the interface specification. The same
-property runs as ``a_bl_age_bound`` of the scheduler checker in every
-top-level test, at full size, with B less its K x N term. The scheduler
-checker does not see the legal phases of the issue stage, so it cannot
-tell a slot lost to the other rank from a rejection by a timing rule, and
-its counted cycles differ from those of the Scheduling section in three
-ways:
-
-- A cycle in which a finalist of either rank for the slot that the read
-  needs is offered and not issued is left out. Every slot that the read's
-  rank loses to the other rank is such a cycle, so the check neither counts
-  those slots nor allows for them, and it cannot show a read that loses
-  more than K x N of them (design review R171).
-- A cycle in which a command of the other rank takes the slot and no
-  finalist is rejected is counted if the candidate was in the tree three
-  cycles earlier, also when that command is of a higher class, which
-  Scheduling leaves to M. Here the check is stricter than B.
-- A cycle in which only the other rank's finalist is rejected and a command
-  of another bank of the read's rank takes the slot is left out, although
-  Scheduling counts it.
-
-A pass of the check therefore does not show that B holds, and a failure
-need not break B. No unbounded proof of the property has been run on this
-harness, so none is claimed.
+write queue at the high watermark while the watched read waits. The harness lowers the age at which
+requests share the top age bucket from 120 to 3 cycles (``AGE_TOP_P``), so
+a watched read is in the top bucket as soon as it is counted, as a read is
+at full size with the reset limits. The bound there is 3 + (5 + 1) x 7 = 45
+counted cycles, with one lost slot per command of the read's bank for the
+one other bank. What depth 58 covers of that bound is given in the
+Scheduling section of the interface specification. The same property runs
+as ``a_bl_age_bound`` of the scheduler checker in every top-level test, at
+full size. No unbounded proof of it has been run on this harness, so none
+is claimed.
 
 The task ``cover`` reaches ``c_watch_lost``, a counted cycle in which the
 other bank takes the watched read's slot, so the lost-slot term is
@@ -333,21 +313,14 @@ cycles earlier, and ``a_cancel_never_eligible`` that a slot is cancelled
 only before the scheduler has seen it eligible.
 
 The timing checker also judges the issue stage's choice between the two
-ranks. It takes the legal phases of each finalist from the issue stage and
-works out which finalists take part in each choice, as the Scheduling
-section of the interface specification defines it. It keeps its own count
-of lost slots and its own preference for each rank and slot, from which it
-also decides whether the column slot chooses first, and its own turn for
-full ties, passed on by every full tie that issues a column command. The
-column command must come from the rank that the Scheduling section names
-(``a_col_rank_choice``), and so must the row command, down to the finalist
-(``a_row_rank_choice``). A cycle with a column finalist that takes part
-must issue one unless a PRE of the winner's own rank cuts it
-(``a_col_taken``). ``a_col_loss_bound`` and ``a_row_loss_bound`` require
-that no rank loses more than K slots to the other rank between two of its
-wins in a slot, and ``a_pref_one_rank`` that at most one rank is preferred
-in a slot. The formal harness has one rank, so these properties are checked
-in simulation only.
+ranks' column finalists. It takes the legal phases of each finalist from
+the issue stage, removes the phases next to the row command at an
+activation-bound set, and requires the column command to come from the
+rank that the Scheduling section names (``a_col_rank_choice``). It keeps
+its own turn for full ties, passed on by every full tie that issues a
+column command, and outside an activation-bound set a cycle with a column
+finalist that can go must issue one (``a_col_taken``). The formal harness
+has one rank, so this choice is checked in simulation only.
 
 The arbiter checker holds two rules of the rank step at full size. In
 ``a_slot_not_lost`` the column finalist is never empty while the slot is
@@ -449,11 +422,10 @@ of the register table (W1C, CNT_CLEAR and REC_POP against an event in one
 cycle) are checked only by the directed tests ``regs_race`` and
 ``cnt_clear_race``, which read the registers after each race.
 
-Directed tests check the rules that the issue stage and the sampler follow
-at the PHY. The PHY does not show the issue stage's finalists, so the
-rank-tie tests walk the offers that the Scheduling section implies for a
-command of rank 1 and judge each cycle in which rank 0 takes the slot from
-the phases at which the command was legal.
+Two directed tests check the rules that the issue stage and the sampler
+follow at the PHY. ``rank_tie_bound`` is listed in
+``dv/tests/known_issues.txt``, with rank 1's RD losing two full ties where
+the example allows one.
 
 .. list-table::
    :header-rows: 1
@@ -461,17 +433,11 @@ the phases at which the command was legal.
    * - test
      - check
    * - ``rank_tie_bound``
-     - the rank-1 RD of the Scheduling example at the default set (rank 0
-       streaming RDs over eight bank groups, all requests in the top age
-       bucket, blacklist, sampler and refresh off) loses at most K slots to
-       rank 0 before it issues
-   * - ``rank_tie_phase``
-     - the same stream at tRANK 6 nCK. The rank-1 RD loses its first offer
-       with a legal phase and must issue at its next one
-   * - ``rank_tie_row``
-     - rank 0 keeps an ACT of equal priority legal in every cycle (a row
-       miss in each of its 32 banks, tRRD_S and tRRD_L of 4 nCK, tFAW of
-       16 nCK), and a single rank-1 ACT loses the row slot at most K times
+     - the rank-1 RD of the Scheduling example (rank 0 streaming RDs over
+       eight bank groups, all requests in the top age bucket, blacklist,
+       sampler and refresh off, default tRANK) loses at most one full tie
+       to rank 0. A rank-0 RD counts as a full tie when the rank-1 RD was
+       legal at the same nCK
    * - ``sampler_draw_fresh``
      - after seed writes to both LFSRs, every ACT is predicted sampled or
        not from the 16-step leap-forward rule, at PROB 0x0100 over 3,000
@@ -1288,11 +1254,11 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` within ``make ci`` on
-a clean clone, before the refresh unit, the record FIFO, the statistics
-counters and the issue stage took their present form. The run has not been
-repeated on this tree. In it every test passed or failed as listed (218
-top-level tests passed and 10 failed as known issues), no coverage file was
-missing, and the target passed with 7 of 7 cover points of the test plan
+a clean clone, before the refresh unit, the record FIFO and the statistics
+counters took their present form. The run has not been repeated on this
+tree. In it every test passed or failed as listed (218 top-level tests
+passed and 10 failed as known issues), no coverage file was missing, and the
+target passed with 7 of 7 cover points of the test plan
 hit. Verilator counts a line point for each block of procedural
 statements, so continuous assignments carry none, and a branch
 point for each arm of an ``if``, ``case`` or ``?:`` in those blocks. Points
