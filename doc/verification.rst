@@ -132,11 +132,11 @@ in the harness. The abstract unit issues or rejects each finalist of the
 previous cycle at will, but it issues only commands that fit the bank state
 it tracks (ACT to a closed bank, PRE to an open one, RD and WR to the open
 row), never a row and a column command to one bank in one cycle, and it
-rejects at most K - 1 legal finalists in a row at one position, with K = 2.
-Cycles with no finalist there do not break the run, because a rejected bank
-is masked for a cycle or two before it is offered again. This is the
-fairness assumption of the proof. Both banks start open with an unknown
-row, so the first command of each is its recovery PRE.
+rejects at most ``FAIR_K`` - 1 legal finalists in a row at one position, with
+``FAIR_K`` = 2. Cycles with no finalist there do not break the run, because a
+rejected bank is masked for a cycle or two before it is offered again. This
+is the fairness assumption of the proof. Both banks start open with an
+unknown row, so the first command of each is its recovery PRE.
 
 Requests come from free inputs with unique tags, of the right kind for
 their port, at one rank and two banks. Tags are limited to four of each kind
