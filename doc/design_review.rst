@@ -1955,10 +1955,10 @@ Review of the RTL against the specification
 -------------------------------------------
 
 The RTL of the refresh unit's drain and mode take and of the statistics
-counters and record FIFO was read against the interface specification by one more reviewer, who worked
-cases cycle by cycle through operations that meet on one state. R180 was
-found by reasoning while the bucket fix of R159 was made. The rows marked
-open are listed in the README's known issues.
+counters and record FIFO was read against the interface specification by
+one more reviewer, who worked cases cycle by cycle through operations that
+meet on one state. R180 was found by reasoning while the bucket fix of R159
+was made. The rows marked open are listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
