@@ -389,7 +389,7 @@ below were shown with concrete cases at the default DDR5-4800 set.
      - The post level is computed with R / F + 2 windows, which covers the
        window cut by a reset. A mode or window change can still give up to
        2 T, which the specification states.
-     - none yet (the reset case is not in the refresh unit testbench)
+     - none (the reset case is not in the refresh unit testbench)
    * - R30
      - Software changes the refresh mode and then raises the post level, but
        a rank keeps its old mode until its bank sets have been refreshed, so
@@ -403,7 +403,8 @@ below were shown with concrete cases at the default DDR5-4800 set.
        intervals, so the table's spillover can pass the sizing figure.
      - minor
      - The sizing uses W = (F + POSTPONE + 1) x A.
-     - README sizing table
+     - none (a sizing rule, which the README's frequent-row table sizing
+       applies)
 
 Review of the refresh and hammer changes
 ----------------------------------------
@@ -994,7 +995,7 @@ otherwise.
        keeps its old length and later ones take the new tREFI, which the
        specification now states. No refresh is dropped or added, read from
        the RTL.
-     - none, no test changes T_REFI across traffic and checks the due times
+     - none (no test checks the due times across a change of T_REFI)
    * - R85
      - CTRL.REF_SAME_BANK written before the commit puts the rank in
        same-bank mode at the all-bank tREFI until the swap.
@@ -1616,14 +1617,18 @@ open are listed in the README's known issues.
        postponed POSTPONE intervals on top, so the DRAM goes about
        POSTPONE + 2 intervals without a refresh and nothing reports it.
      - medium
-     - Open. Refresh states the outcome: the clear drops every owed
-       refresh, the set restarts the timer, and the DRAM can go less than
-       (2 x POSTPONE + 4) x tREFI plus the time REF_ENABLE reads 0 without a
-       refresh (12 intervals at the reset values), with no count, status or
-       interrupt and no way for software to issue a refresh. Keeping the
-       dropped count and paying it as urgent refreshes after the set is
-       not built.
-     - none
+     - A clear stops the refresh timer and keeps the owed count. The rank
+       pays what it owes with its whole rank closed to ACTs, and a set lets
+       the timer run on from where it stopped. No owed refresh is dropped,
+       and two payments are less than POSTPONE + 2 intervals apart plus the
+       time REF_ENABLE reads 0. Refreshes that would fall due while
+       REF_ENABLE reads 0 are not owed and never issued, so Refresh asks
+       software to keep that time inside the devices' refresh requirement
+       while the DRAM holds data and does not refresh itself.
+     - ``ref_enable_keep_owed``, refresh unit tests ``ref_enable_drain``
+       and ``ref_enable_timer``, and ``a_disabled_no_rise``,
+       ``a_disabled_timer_held``, ``a_drain_close`` and
+       ``a_drain_refresh_first`` in the refresh checker
    * - R140
      - At POSTPONE 0 a refresh due at cycle 0 can issue at cycle 2,339
        while the owed count never passes 1, so "owes at most POSTPONE + 1"
@@ -1636,7 +1641,9 @@ open are listed in the README's known issues.
        places after it falls due (cycle 2,340 for one due in cycle 0 at
        POSTPONE 0), and two payments are less than POSTPONE + 2 intervals
        apart.
-     - ``refresh_bound``, ``refresh_bound_samebank``
+     - ``refresh_bound_samebank``, ``refresh_bound_close``,
+       ``refresh_bound_commit`` (the DRAM model's ``refresh bound, owed
+       count`` check, which runs in every top-level test)
    * - R141
      - A refresh turns urgent in the settle cycles of a commit. The text
        says urgent refreshes issue, that nothing is presented in the
@@ -1679,13 +1686,11 @@ open are listed in the README's known issues.
        one cycle. Only the AXI request error has a stated outcome.
      - medium
      - Registers gives each outcome. The set of an interrupt bit wins over
-       the W1C. CNT_CLEAR clears in the cycle after the write, and an event
-       of that cycle is kept by every error counter, CNT_SCRUB_WRITE,
-       STATUS.FRT_SATURATED and DROP_COUNT. Open for the rest: the
-       statistics counters (CNT_REFAB, CNT_REFSB, CNT_RFM, CNT_DRFM,
-       CNT_DRAIN, CNT_BLACKLIST, CNT_POST_RESET, CNT_BUBBLE) lose it, and a
-       record that arrives with a REC_POP on a full FIFO is dropped,
-       although the pop frees an entry.
+       the W1C. CNT_CLEAR clears in the cycle after the write, and every
+       counter and STATUS.FRT_SATURATED restart from the events of that
+       cycle, so such an event is counted. The records of a cycle see the
+       record FIFO's occupancy after that cycle's pop, so a REC_POP on a
+       full FIFO makes room for a record of its own cycle.
      - ``regs_race``
    * - R145
      - After a CTRL write that clears SCHED_ENABLE, "a PRE is not held
@@ -1723,9 +1728,7 @@ open are listed in the README's known issues.
      - The whole rank is closed to ACTs in every cycle in which it is in
        same-bank mode, owes a refresh and REF_SAME_BANK holds 0, so the
        cycle before the take is closed already.
-     - ``a_early_close``, ``mode_take_act_block`` (its traffic rarely
-       puts an ACT of the rank in the cycle after such a take, so it does
-       not show the case, see the README)
+     - ``a_early_close``, ``mode_take_act_block``
    * - R149
      - With 4 + tRANK above tCCD_S (tRANK 6, say), rank 0 issues a RD at
        phase 0 in every even cycle and a rank-1 RD without auto-precharge
@@ -1766,35 +1769,44 @@ open are listed in the README's known issues.
        and the early close of R148 has no row in the ACT block table.
      - medium
      - The take passage gives the one-cycle exception of a refresh that
-       falls due in the cycle before the take. Open: the ACT block table
-       has no row for the early close.
-     - ``a_early_close``
+       falls due in the cycle before the take, and the ACT block table has
+       an early close row (all 32 banks, from the first cycle of same-bank
+       mode with a refresh owed and REF_SAME_BANK at 0, until the take, last
+       ACT one cycle later).
+     - ``a_early_close``, ``mode_take_act_block``
    * - R153
      - A REF_SAME_BANK write made while REF_ENABLE is clear in the middle
        of a same-bank round waits for two more REFsb of the old mode, and a
        take with no refresh on the broadcast is not covered by the take
        timing, so the take has no stated bound.
      - medium
-     - Open. The round is not restarted at set 0 by the clear.
-     - none
+     - A clear keeps the owed count, so a rank that owes nothing
+       has always finished its round. While REF_ENABLE reads 0 the rank pays
+       what it owes within the bound of the refresh drain and takes the new
+       mode two cycles after the command that brings the count to 0, or two
+       cycles after the write when it owes nothing.
+     - ``ref_enable_mode_take``, refresh unit tests ``ref_enable_take``,
+       ``ref_enable_take_owed`` and ``ref_enable_take_owed_same_bank``, and
+       ``a_round_done_when_paid``, ``a_take_when_free`` and
+       ``a_take_only_free`` in the refresh checker
    * - R154
      - Two payments could be POSTPONE + 2 intervals apart, one interval
        more than the first statement of the gap, and the REF_ENABLE figure
        built on it was short by the same interval.
      - high
-     - Refresh gives the gap as less than POSTPONE + 2 intervals and the
-       REF_ENABLE figure as (2 x POSTPONE + 4) x tREFI plus the time
-       REF_ENABLE reads 0 (R139).
-     - ``refresh_bound``
+     - Refresh gives the gap as less than POSTPONE + 2 intervals, plus the
+       time REF_ENABLE reads 0 between the two payments (R139).
+     - ``refresh_bound_close``, ``ref_enable_keep_owed`` (the DRAM
+       model's ``refresh bound, owed count`` check)
    * - R155
      - A CNT_CLEAR write ending in cycle W wiped an event of cycle W + 1
        from CNT_EVENT_DROP, CNT_FRT_SAT and STATUS.FRT_SATURATED, so a
        dropped event or a table saturation passed without any trace.
      - high
      - The host's event-drop count and the refresh unit's saturation count
-       and flag take the events of the clear's own cycle. No test drives
-       an event drop or a saturation into that cycle.
-     - none
+       and flag take the events of the clear's own cycle.
+     - ``cnt_clear_race`` (CNT_FRT_SAT, STATUS.FRT_SATURATED and a record
+       drop). No test drives an event drop into the clear's cycle.
    * - R156
      - The stop paragraph let a PRE of a request issue four cycles after a
        CTRL write that clears SCHED_ENABLE while saying that nothing issues
@@ -1813,13 +1825,180 @@ open are listed in the README's known issues.
      - medium
      - Timing commit states the outcome by the cycle in which the refresh
        turns urgent, Refresh states that cycle and the count after a write
-       that lowers POSTPONE, and Registers states that the records of a
-       cycle see the FIFO's occupancy before that cycle's pop.
+       that lowers POSTPONE, and Registers states which occupancy the
+       records of a pop's cycle see.
      - ``timing_commit``, ``regs_race``
    * - R158
      - Scheduling counts a lost slot from the tree's choice three cycles
        before the PHY, while the stop and mode-take passages imply two.
      - medium
-     - Open. The two counts measure different stages, and the depth of
-       each stage is not given in one table.
+     - Command pipeline gives one table of the stages for a command on the
+       PHY in cycle P: candidate in P - 4, group step in P - 3, rank step in
+       P - 2 and issue in P - 1. The lost slot counts from the candidate
+       register that the group step reads, three cycles ahead. Stops,
+       act_block and the shown maintenance request act at the rank step,
+       two cycles ahead, and a request's PRE at the candidate stage, four
+       ahead. The depths follow from the Read latency table and the lags
+       that the stop, ACT block and commit passages state, and those
+       passages cite the table.
+     - none
+   * - R159
+     - BUCKET_THRESHOLD 2, device 3 of rank 0 at 1 in its bucket, and a
+       corrected line of that device reported in the last cycle of a MARK
+       write with CLEAR of rank 0. The outcome was not stated. The unit
+       empties the bucket, loses the rise and still marks device 3 from
+       the bucket before the clear, so the rank is marked with every bucket
+       at 0.
+     - medium
+     - Scrub and marking states the outcome under the rule of CNT_CLEAR. A
+       MARK write acts in the cycle after its access phase, a crossing
+       decided in that cycle is dropped, and a CLEAR restarts the buckets
+       from the rises of that cycle, so the example leaves the bucket at 1
+       and no mark. The bucket update and the crossing of the clear's cycle
+       both start from the emptied bucket.
+     - ``mark_clear_race``
+   * - R160
+     - The CNT_CLEAR rule keys every counter on the cycle in which it
+       steps, but only the command counters had a step cycle tied to a
+       port, so a testbench could not place a drain start, a listing, a
+       bubble or a post-reset return against the clear.
+     - low
+     - Registers gives the step cycle of every statistics counter against
+       the PHY ports or STATUS.DRAIN_MODE, and of DROP_COUNT against its
+       drop.
+     - ``regs_race`` (the command counters, CNT_POST_RESET and
+       CNT_BLACKLIST). No test places a drain start or a bubble against
+       the clear.
+   * - R161
+     - The REC_POP row said that DROP_COUNT counts a drop of cycle W + 1
+       but gave no cycle, and DROP_COUNT reads it one cycle after OVERFLOW.
+     - low
+     - The row gives cycle W + 2 for OVERFLOW and ``IRQ_REC_OVERFLOW`` and
+       W + 3 for DROP_COUNT.
+     - none (``regs_race`` checks the drop, OVERFLOW and
+       ``IRQ_REC_OVERFLOW`` of the race, read later than W + 3)
+   * - R162
+     - A rank owes one refresh below the limit with reads queued to closed
+       rows, REF_ENABLE is cleared and a timing commit is written during
+       the refresh drain. The timer holds, so the owed refresh never turns
+       urgent, and a commit that waited for the queued requests would wait
+       for ACTs that wait for the refresh.
+     - high
+     - None needed. A commit waits only for closed banks and an empty
+       command path, not for queued requests, and it holds back the
+       refreshes that are not urgent without waiting for them. Refresh now
+       says so, and that the refresh drain goes on after the swap.
+     - refresh unit tests ``ref_enable_commit``,
+       ``ref_enable_commit_same_bank``, ``ref_enable_commit_urgent`` and
+       ``ref_enable_commit_urgent_same_bank``, and ``a_commit_holds_new``
+       in the refresh checker
+   * - R163
+     - REF_ENABLE is cleared for 32 ms while the DRAM holds data and does
+       not refresh itself. The refreshes of that time are never owed or
+       issued, yet the text said that no refresh is lost and had dropped
+       the warning that such a clear is unsafe.
+     - high
+     - Refresh states that the refreshes of that time are missing from the
+       DRAM and that software must keep the time inside the devices'
+       refresh requirement. R139 says that no owed refresh is dropped. No
+       programming limit bounds the time REF_ENABLE reads 0.
+     - none
+   * - R164
+     - In same-bank mode a refresh falls due in the last cycle of the
+       access phase of the CTRL write that clears REF_ENABLE. Whether the
+       refresh drain row of the ACT block table starts, and so whether the
+       other bank sets close, was not stated.
+     - medium
+     - Such a refresh is owed from the next cycle and paid with the others.
+       The drain row starts when the rank owes a refresh in cycle c + 1, so
+       all 32 banks close and the last ACT is in c + 2.
+     - refresh unit tests ``ref_enable_due_at_clear`` and
+       ``ref_enable_due_at_clear_same_bank``, ``ref_enable_keep_owed``,
+       ``a_drain_close``
+   * - R165
+     - Rank 0 is in its refresh drain while rank 1 has row commands of
+       equal class that can go in every cycle. The drain bound kept the
+       postponement limit's count of one other-rank command per closing
+       command, which the issue stage does not keep, because a closing
+       command can lose the slot to the other rank more than once.
+     - medium
+     - The drain bound leaves out every cycle in which a command of the
+       rank loses its slot to the other rank, so it does not rest on that
+       count. The postponement limit itself still counts one loss per
+       closing command, and Programming limits states that longer runs of
+       the other rank are outside it.
+     - none
+   * - R166
+     - Software waits for OWED_R0 and OWED_R1 to read 0 before it enters
+       self-refresh, but an RFM or DRFM still pending, or raised by a later
+       ACT, can follow.
+     - low
+     - Refresh states that the handshake covers REFab and REFsb only, that
+       no status bit shows a pending RFM or DRFM, and that software that
+       wants a quiet command interface also clears SCHED_ENABLE, after
+       which only the RFMs and DRFMs already pending can follow.
+     - none
+   * - R167
+     - The REF_ENABLE example gave tREFI in cycles next to a formula that
+       needs it in nCK.
+     - low
+     - The example gives 9,360 nCK with 2,340 cycles in parentheses.
+     - none
+   * - R168
+     - The example of a take after a clear of REF_ENABLE held only when
+       REF_SAME_BANK was also cleared, which it did not say.
+     - low
+     - The example has one CTRL write clear both bits.
+     - refresh unit test ``ref_enable_take``
+
+Review of the RTL against the specification
+-------------------------------------------
+
+The RTL of the refresh unit's drain and mode take and of the statistics
+counters and record FIFO was read against the interface specification by
+one more reviewer, who worked cases cycle by cycle through operations that
+meet on one state. R180 was found by reasoning while the bucket fix of R159
+was made. The rows marked open are listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covering test
+   * - R178
+     - Rank 0 in all-bank mode owes two refreshes, and one CTRL write
+       clears REF_ENABLE and sets REF_SAME_BANK. In the cycle after the
+       first REFab the rank shows no refresh, so it takes same-bank mode
+       two cycles after that REFab while it still owes one, and pays it
+       with four REFsb. Refresh gives the take two cycles after the command
+       that brings the count to 0. The same happens from same-bank to
+       all-bank mode, and when a pending RFM is shown ahead of the owed
+       refresh.
+     - high
+     - While REF_ENABLE holds 0 the take also waits until the rank owes no
+       refresh, which Refresh now states in the take condition itself, and
+       the checker's take properties follow the same condition.
+     - refresh unit tests ``ref_enable_take_owed`` and
+       ``ref_enable_take_owed_same_bank``, ``a_take_when_free``,
+       ``a_take_only_free``
+   * - R179
+     - With ``phy_init_done`` low, software clears REF_ENABLE and commits
+       a new tREFI. The timer, which has not started, loads the new tREFI
+       in the cycle after the swap, and ``a_disabled_timer_held`` fires
+       although Refresh is met.
+     - low
+     - The property holds only once the timer has started.
+     - none
+   * - R180
+     - The MARK passage of Scrub and marking counts from the cycle in
+       which a line is reported to scrub, which no port shows, so a
+       testbench cannot place a corrected line against a MARK write from
+       the text alone, as R160 found for the counters.
+     - low
+     - None yet. ``mark_clear_race`` finds the dropped distance from the
+       outcomes on either side of it instead of from a stated cycle.
      - none

@@ -278,8 +278,9 @@ in either slot and in any cycles, start at least 2 nCK apart. In particular
 the two slots of one cycle differ in phase by at least 2, and a command at
 phase 3 leaves only phases 1 to 3 of the next cycle.
 
-Within the rules, the choice of command and phase is free, and tests must
-not depend on it. We place each command at its earliest legal phase. When a
+Within the rules and the order of the choice between the ranks (see
+`Scheduling`_), the choice of command and phase is free, and tests must not
+depend on it. We place each command at its earliest legal phase. When a
 row and a column command share a cycle, the column slot normally chooses
 first. It takes its best finalist, and the row slot takes its best finalist
 that can share the cycle with it. The column command then goes at its
@@ -605,14 +606,79 @@ this budget less those registers, and its maximum is the minimum plus tRFC and o
 ACT phase, which fits a read that met a REFab as it arrived. How much of the
 mean each cause carries has not been traced.
 
+Command pipeline
+----------------
+
+Every request command and every maintenance command passes the same
+stages on its way to the PHY, one cycle each. The table gives the cycle in
+which each stage works for a command that is on the PHY in cycle ``P``.
+A stage reads the registers that the stage before it filled and fills its
+own at the end of its cycle, so the register holds the result in the next
+cycle. The ACT of the read in `Read latency`_ is an example with ``P`` = 8,
+whose bank candidate register holds it in cycle 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - unit
+     - works in cycle
+     - fills
+     - what the stage applies
+   * - candidate
+     - oxl_sched
+     - ``P - 4``
+     - bank candidate register
+     - the bank state left by commands on the broadcast up to ``P - 5``,
+       the bank's queue heads, the overdue state, the row-hit limits, the
+       write-slot eligibility of ``P - 5`` and the offer of a request's PRE
+   * - group step
+     - oxl_sched
+     - ``P - 3``
+     - group registers
+     - the choice among the candidates of a bank group
+   * - rank step
+     - oxl_sched
+     - ``P - 2``
+     - finalist registers
+     - the choice among bank groups, the maintenance command that the rank
+       shows, act_block and the stops of SCHED_ENABLE and COMMIT
+   * - issue
+     - oxl_timing
+     - ``P - 1``
+     - broadcast register
+     - the DRAM timing rules and phases, the choice between the ranks'
+       finalists and column bubbles
+   * - broadcast
+     - oxl_timing
+     - ``P``
+     -
+     - the command on ``phy_cmd0_*`` or ``phy_cmd1_*``, seen by the bank
+       state, the host and the refresh unit on the issued-command broadcast
+
+A finalist is presented in the cycle in which the issue stage works on it,
+and it is on the PHY in the next cycle unless it is rejected. A rule that a
+stage applies holds back the commands that reach the stage once the rule is
+in force, and a command already past the stage can still issue. For
+example, a block that is in act_block from cycle ``X`` on stops every ACT at
+the rank step from ``X`` on, so the last ACT that it lets through is on the
+PHY in cycle ``X + 1``. A stop that the register holds from cycle ``X`` on
+acts in the same way, and a maintenance request that the rank shows for the
+last time in cycle ``X`` can still put its command on the PHY in cycle
+``X + 2``. A request's PRE is held back at the candidate stage instead, so
+one offered in cycle ``X`` can still reach the PHY in cycle ``X + 4``.
+
 Refresh
 -------
 
 Each rank owes one refresh per tREFI, counted from the rise of
-``phy_init_done``. A refresh falls due in the cycle in which the refresh
-timer expires, and the owed count is one higher from the next cycle. The
-first refresh falls due tREFI after the rise. A controller reset restarts
-the count at 16 or at 0, and the tREFI count with it (see `Reset and
+``phy_init_done``. The first refresh falls due tREFI after the rise, and
+the cycles in which REF_ENABLE holds 0 are not counted (see below). Each
+interval keeps its exact length in nCK, and a refresh falls due in the
+first cycle that starts at or after its nCK. At tREFI 9,361 nCK, for
+example, refreshes fall due 2,341, 4,681, 7,021 and 9,361 cycles after the
+rise. The owed count is one higher from the cycle after a refresh falls
+due. A controller reset restarts the count at 16 or at 0, and the tREFI count with it (see `Reset and
 recovery`_). STATUS.OWED_R0 and OWED_R1 show the count.
 
 The owed count is the refreshes due less the refreshes paid, and
@@ -664,43 +730,85 @@ the new ``POSTPONE``, and the bound holds again once the count is at most
 ``POSTPONE`` + 1. The write itself is checked as `Programming limits`_
 describes.
 
-Clearing ``CTRL.REF_ENABLE`` drops every refresh owed and stops the
-refresh timer. From the cycle after the CTRL write's access phase, in which
-the register holds 0, no refresh falls due, and from the cycle after that
-the owed count is 0 and the rank shows no refresh request, so STATUS.OWED_R0
-and OWED_R1 read 0 to every access after the write. A refresh command that
-was chosen before can still reach the PHY up to three cycles after the
-access phase, and it pays nothing. The write that sets REF_ENABLE again
-restarts the timer, and the first refresh then falls due
-``ceil(tREFI / 4)`` cycles after the last cycle of its access phase. The
-dropped refreshes are not made up, and nothing counts or reports them.
-Before the clear a rank can go almost ``(POSTPONE + 2) x tREFI / 4`` cycles
-without a payment, and after the set the first refresh is paid within
-``POSTPONE`` + 1 intervals of falling due. At a tREFI that is a multiple of
-4 nCK, a clear and set can therefore leave the DRAM without a refresh for
-less than ``(2 x POSTPONE + 4) x tREFI / 4`` cycles plus the cycles in
-which REF_ENABLE reads 0. At the reset POSTPONE of 4 and the default tREFI
-that is 28,080 cycles (112,320 nCK, 12 intervals), twice the gap in
-operation, and more than the devices allow. Software cannot issue a
-refresh itself, and a read of STATUS.OWED_R0 or OWED_R1 before the clear
-can miss a refresh that falls due between the read and the write. A clear
-of REF_ENABLE while the DRAM holds data is therefore unsafe.
+Clearing ``CTRL.REF_ENABLE`` stops the refresh timer and keeps every refresh
+that is owed. From the cycle after the CTRL write's access phase, in which
+the register holds 0, no refresh falls due and the timer holds its count,
+but each rank goes on to pay what it owes, which we call the refresh drain.
+A refresh that falls due in the last cycle of the access phase is owed from
+the next cycle and is paid with the others. While REF_ENABLE holds 0 and a
+rank owes a refresh, all 32 banks of the rank are closed to ACTs in either
+mode, and the rank shows its refresh ahead of any RFM or DRFM that it has
+not shown yet. A request that the rank shows when the clear takes effect is
+issued first. The levels do not change, so a refresh is urgent only at the
+postponement limit. A timing commit holds back the refreshes that are not
+urgent (see `Timing commit`_) but never waits for them, because it waits
+only for closed banks and an empty command path, not for queued requests.
+The refresh drain goes on after the swap.
+
+Refreshes that would have fallen due while REF_ENABLE holds 0 are not owed
+and are never issued, so a set of REF_ENABLE after self-refresh or a test
+brings no burst of refreshes. Those refreshes are missing from the DRAM,
+though. While the DRAM holds data and does not refresh itself, software
+must therefore keep the time in which REF_ENABLE holds 0 short enough that
+the gap given below stays inside the devices' own refresh requirement.
+
+Once STATUS.OWED_R0 and OWED_R1 read 0, no REFab or REFsb reaches the PHY
+until REF_ENABLE is set again, because the count falls only in the cycle
+after the command that pays. This covers refresh only. An RFM or DRFM that
+is pending, or that a later ACT raises, still issues after that, and no
+status bit shows them. Software that wants the command interface quiet (for
+self-refresh, say) clears SCHED_ENABLE as well, and then only the RFMs and
+DRFMs already pending can follow.
+
+A rank that owes ``k`` refreshes when the clear takes effect pays the last
+of them within ``t_close + tM + k x t_ref`` nCK, with t_close and t_ref as
+`Programming limits`_ computes them from the active set and tM as in `Timing
+commit`_. The bound leaves out the cycles of a timing commit and every cycle
+in which a command of the rank loses its slot to a command of the other
+rank, so it holds whatever count of such losses t_close allows for. For
+example, at the reset values a rank that owes one refresh in all-bank mode
+pays it within 8,608 + 708 + 708 = 10,024 nCK.
+
+The write that sets REF_ENABLE again lets the timer run on from the count it
+held, so the interval that was running at the clear goes on where it
+stopped. For example, at the default tREFI (9,360 nCK, 2,340 cycles) a clear
+whose access phase ends 1,000 cycles after a refresh fell due, and a set
+5,000 cycles later, make the next refresh fall due 1,340 cycles after the
+last cycle of the set's access phase. The postponement bound and the figures
+of the paragraphs above count only the cycles in which REF_ENABLE holds 1.
+At a tREFI that is a multiple of 4 nCK, two payments of a rank are therefore
+less than ``(POSTPONE + 2) x tREFI / 4`` cycles apart plus the cycles
+between them in which REF_ENABLE holds 0. At the reset POSTPONE of 4 and the
+default tREFI, REF_ENABLE held at 0 for 1,000 cycles leaves the DRAM without
+a refresh for less than 15,040 cycles.
 
 A rank takes a new value of REF_SAME_BANK in the cycle after the first
-cycle in which the register holds it, the rank shows no refresh request and
-it has issued the same number of REFsb to every bank set, so a shown REFab
-never turns into a REFsb or back. The register holds the value from the
+cycle in which the register holds it, the rank shows no refresh request, it
+has issued the same number of REFsb to every bank set and, while REF_ENABLE
+holds 0, it owes no refresh. A shown REFab therefore never turns into a
+REFsb or back. The register holds the value from the
 cycle after the CTRL write's access phase, so the rank takes it two cycles
 after the last cycle of that phase when it meets the condition then, and
 otherwise two cycles after the broadcast of the first REFab or REFsb after
-which it does. An ACT on the broadcast in the cycle the rank takes the mode
-is the first ACT of the new mode's windows, under the guard that the change
-starts, and an ACT one cycle after the write is not. The ACT block of the
+which it does. In same-bank mode the count falls only with the REFsb of set
+3, so a rank that owes nothing has always finished its round. While
+REF_ENABLE holds 0 a rank takes a new REF_SAME_BANK two cycles after the
+write's access phase when it owes nothing then, and otherwise two cycles
+after the command that brings its count to 0, within the bound of the
+refresh drain. For example, a rank in same-bank mode that
+has issued the REFsb of sets 0 and 1 and owes one refresh, when one CTRL
+write clears both REF_ENABLE and REF_SAME_BANK, issues the REFsb of sets 2
+and 3 and takes all-bank mode two cycles after the second of them, while
+REF_ENABLE still holds 0. An ACT on the
+broadcast in the cycle the rank takes the mode is the first ACT of the new
+mode's windows, under the guard that the change starts, and an ACT one
+cycle after the write is not. The ACT block of the
 new mode is in act_block from the take cycle on. A rank also closes all of
 its banks to ACTs early, with act_block set for all 32 of them, in every
 cycle in which it is in same-bank mode, it owes a refresh and REF_SAME_BANK
-holds 0. The case this covers is a rank that owes one refresh and takes
-all-bank mode while it shows an RFM or DRFM. Its per-set block leaves sets 1
+holds 0 (the early close row of the ACT block table in `Scheduling`_). The
+case this covers is a rank that owes one refresh and takes all-bank mode
+while it shows an RFM or DRFM. Its per-set block leaves sets 1
 to 3 open up to the take, and an ACT chosen under that block in the cycle
 before the take would otherwise reach the broadcast in the cycle after it.
 The early close is in act_block from the cycle before the take at the
@@ -756,24 +864,25 @@ No ACT, RD or WR is issued for a request while ``CTRL.SCHED_ENABLE`` is
 clear. Maintenance commands and the PREs that they and recovery need are
 issued either way.
 
-A command that a stop holds back can still issue up to two cycles after
-the stop if it was chosen before it, and never later. A CTRL write that
+A stop acts at the rank step (see `Command pipeline`_), so a command that
+it holds back can still issue up to two cycles after the stop if it was
+chosen before it, and never later. A CTRL write that
 clears SCHED_ENABLE holds back ACT, RD and WR for requests, and a COMMIT
 write that starts a commit holds back the commands that `Timing commit`_
 names, both counted from the last cycle of the write's access phase. For
 example, after a CTRL write whose access phase ends in cycle 10, an RD can
 still issue in cycle 12 but not in cycle 13. The PRE of a request is the one
 exception. It is not held back at the rank step, but its bank stops
-offering it from the cycle after the access phase, three stages before the
-issue stage. A PRE offered by then can still reach the PHY up to four
-cycles after the stop (cycle 14 in the example) if the timing rules allow
-it, and otherwise waits until SCHED_ENABLE is set again.
+offering it at the candidate stage from the cycle after the access phase.
+A PRE offered by then can still reach the PHY up to four cycles after the
+stop (cycle 14 in the example) if the timing rules allow it, and otherwise
+waits until SCHED_ENABLE is set again.
 
 Maintenance holds back ACTs to the banks it covers through their act_block
-(see `Hammer management`_). The table gives each block with its cause in
-cycle ``c``, the banks it covers and the last cycle in which an ACT to a
-covered bank can still reach the PHY. Such an ACT was chosen before the
-block. After that cycle no ACT reaches a covered bank while the block
+(see `Hammer management`_), which the rank step applies (see `Command
+pipeline`_). The table gives each block with its cause in cycle ``c``, the
+banks it covers and the last cycle in which an ACT to a covered bank can
+still reach the PHY. Such an ACT passed the rank step before the block. After that cycle no ACT reaches a covered bank while the block
 lasts, and a block that ends with a command on the PHY lets ACTs through
 again from the cycle after that command.
 
@@ -795,6 +904,21 @@ again from the cycle after that command.
      - the rank takes a new value of REF_SAME_BANK
      - those that the new mode's refresh block covers, as in the row above
      - ``c + 1``
+   * - early close
+     - the first cycle in which the rank is in same-bank mode, owes a
+       refresh and REF_SAME_BANK holds 0 (the cycle after the CTRL write's
+       access phase, or the cycle after a refresh falls due)
+     - all 32 banks of the rank, until the take of all-bank mode, from
+       which the mode take row covers them
+     - ``c + 1``
+   * - refresh drain
+     - the last cycle of the access phase of a CTRL write that clears
+       REF_ENABLE, when the rank owes a refresh in cycle ``c + 1`` (a
+       refresh that falls due in cycle ``c`` counts)
+     - all 32 banks of the rank, while REF_ENABLE holds 0 and until the
+       command that brings the count to 0 (in all-bank mode the row
+       "refresh falling due" covers them already)
+     - ``c + 2``
    * - next bank set
      - a REFsb of set ``s`` (0 to 2) on the PHY, in same-bank mode while the
        rank owes one refresh
@@ -859,10 +983,10 @@ write turn after each such RD (see the blacklist bound below). The WR count
 bounds a drain in commands only, and a bank that takes a WR late in a drain
 needs tWR and tRP before its read can activate, so without this rule the
 read could miss every read window between drains. A column command is
-chosen from the bank candidate formed four cycles before it issues, and the
-overdue state and the hit limits in force in that cycle decide it, so a
-command already chosen when READ_AGE or HIT_LIMIT is written issues under
-the old value.
+chosen from the bank candidate formed four cycles before it issues (see
+`Command pipeline`_), and the overdue state and the hit limits in force in
+that cycle decide it, so a command already chosen when READ_AGE or
+HIT_LIMIT is written issues under the old value.
 
 A write that is not yet eligible (it waits for its merge read, for an older
 read of its line or for a W beat's RAM write) does not hold reads back.
@@ -995,8 +1119,8 @@ from the rules above:
   drain. The drain bound D does not appear, because an overdue bank takes no
   other write.
 - Each command takes 5 cycles from the bank state that it needs to the
-  issue broadcast that updates it: the candidate, the two tree steps, the
-  finalist and the issue cycle.
+  broadcast that updates it, the four stages of `Command pipeline`_ and the
+  broadcast cycle.
 - Each command can also lose its slot to at most N - 1 commands of other
   banks of its rank, one for each bank, by the tie rule above. A bank that
   takes the slot was ahead in the issue order and falls behind when its
@@ -1022,8 +1146,9 @@ does not change the next winner. That happens only at an activation-bound
 set, where the row slot chooses first and a PRE to the winner's bank keeps
 the column slot empty. A cycle in which the slot that the candidate needs
 carries a command of another bank of its rank is counted when the candidate
-was ready in the tree for that slot three cycles earlier, when the tree
-chose the command, and it is one of the lost slots of the last term.
+was in its bank candidate register for that slot three cycles earlier, the
+cycle in which the group step began the choice of that command (see
+`Command pipeline`_), and it is one of the lost slots of the last term.
 Otherwise the cycle is not counted, because the candidate was not there to
 be chosen. Commands of the other rank never count, because the rank's own
 finalist for the slot is then rejected, so B does not bound the slots that a
@@ -1294,7 +1419,8 @@ changes.
 Each rank shows one maintenance request at a time. A free rank takes, in
 this order, an urgent refresh, an urgent RFM, a DRFM of its lowest-numbered
 pending bank, a pending RFM and a pending refresh, and keeps it until its
-command is on the broadcast. A DRFM request is always urgent, and it keeps
+command is on the broadcast. While REF_ENABLE holds 0 a pending refresh goes
+ahead of every RFM and DRFM not yet shown (see `Refresh`_). A DRFM request is always urgent, and it keeps
 its bank and row even if a lower-numbered bank posts while it waits. A post
 can be offered from the sixth cycle after the broadcast cycle of its ACT. A
 held RFM is shown urgent while the rank's refresh is urgent.
@@ -1316,10 +1442,10 @@ shows a DRFM while it owes ``POSTPONE`` + 1 refreshes or more.
 
 A request that waits behind the shown one still closes its banks, because
 the scheduler learns of it only through act_block. In every cycle act_block
-is set for every bank covered by a pending refresh of its rank (the whole
-rank in all-bank mode, and in same-bank mode the next bank set or, from two
-owed refreshes on or at a limit of one, the whole rank, see `Refresh`_), by a requested RFM and by a pending DRFM register, whether or
-not that request is shown. For example, in all-bank mode a refresh that
+is set for every bank covered by a pending refresh of its rank (the banks
+that `Refresh`_ gives for each mode, including the early close and the
+refresh drain), by a requested RFM and by a pending DRFM register, whether
+or not that request is shown. For example, in all-bank mode a refresh that
 falls due while rank 0 shows the DRFM of bank 5 sets act_block for all 32
 banks of rank 0 in the cycle its owed count rises. Blocked banks close as
 `Scheduling`_ describes, so the shown request still issues once its own
@@ -2782,8 +2908,21 @@ An interrupt status bit is set in the cycle after its event and stays set
 until software writes one to it. An event that writes a record also has its
 record in the FIFO (or dropped) and its counter, where it has one, one
 higher from that cycle. A counter is said to step in the cycle before the
-one in which it first reads one more, and a command counter steps in the
-cycle in which its command is on the PHY. ``irq`` is high while any bit of INT_STATUS AND INT_ENABLE is set. The
+one in which it first reads one more. The statistics counters step in these
+cycles:
+
+- CNT_REFAB, CNT_REFSB, CNT_RFM and CNT_DRFM in the cycle in which their
+  command is on the PHY
+- CNT_BLACKLIST in the cycle in which the column command that blacklists
+  its requester is on the PHY
+- CNT_BUBBLE in the cycle in which the bubble's empty column slot is on the
+  PHY
+- CNT_POST_RESET in the cycle of the dropped read-data valid at the PHY
+  port
+- CNT_DRAIN in the cycle before STATUS.DRAIN_MODE reads 1 for the drain
+- REC_STATUS.DROP_COUNT in the cycle after its drop
+
+``irq`` is high while any bit of INT_STATUS AND INT_ENABLE is set. The
 record, the CNT_AXI_ERR count and the interrupt status bit of an AXI request
 error appear in some cycle from the AR or AW handshake of its burst up to
 the first cycle of its B response or last R beat, so a W1C or CNT_CLEAR
@@ -2808,27 +2947,31 @@ A write that meets an event in one cycle ends as the table gives, with
    * - CNT_CLEAR
      - the counters clear in cycle ``W + 1`` and read their new values from
        cycle ``W + 2``
-     - a counter steps in cycle ``W + 1``
-     - The error counters (CNT_CORRECTED, CNT_UNCORR, CNT_AXI_ERR,
-       CNT_PHY_ERR, CNT_DEMAND_DROP, CNT_EVENT_DROP and CNT_FRT_SAT),
-       CNT_SCRUB_WRITE and STATUS.FRT_SATURATED restart from the events of
-       cycle ``W + 1``, so the event wins and is counted. CNT_REFAB,
-       CNT_REFSB, CNT_RFM, CNT_DRFM, CNT_DRAIN, CNT_BLACKLIST,
-       CNT_POST_RESET and CNT_BUBBLE read 0 from cycle ``W + 2``, so the
-       clear wins and the event is not counted, although its interrupt
-       status bit, where it has one, is still set.
-       DROP_COUNT steps in the cycle after a drop and keeps every drop from
-       cycle ``W`` on
+     - a counter steps in cycle ``W + 1``, or a saturation post is in that
+       cycle
+     - The event wins. Every counter (each CNT_* register and
+       REC_STATUS.DROP_COUNT) restarts from the events with which it steps
+       in cycle ``W + 1``, also when it was saturated, and reads their
+       number from cycle ``W + 2``. STATUS.FRT_SATURATED reads 1 from cycle
+       ``W + 2`` if a saturation post is in cycle ``W + 1``. A step in
+       cycle ``W`` or earlier is cleared, and DROP_COUNT therefore keeps
+       every drop from cycle ``W`` on. For example, a REFab on the PHY in
+       cycle ``W + 1`` makes CNT_REFAB read 1 from cycle ``W + 2``, and a
+       REFab in cycle ``W`` is cleared
    * - REC_POP
      - the oldest record leaves in cycle ``W + 1``, and the next one is
        shown from cycle ``W + 2``
-     - a record arrives in cycle ``W + 1`` (its event is in that cycle)
+     - records arrive in cycle ``W + 1`` (their events are in that cycle)
        while the FIFO holds 16
-     - the record sees the occupancy before the pop, finds the FIFO full and
-       is dropped, although the pop frees an entry. The drop wins over the pop's clear of OVERFLOW, so OVERFLOW
-       reads 1 from cycle ``W + 2``, DROP_COUNT counts the drop and
-       ``IRQ_REC_OVERFLOW`` is set. The FIFO then holds 15 records. A drop
-       in cycle ``W`` or earlier also sets OVERFLOW, and the pop clears it
+     - The pop wins. The first of the records in the order of the record
+       table takes the entry that the pop frees, so the FIFO holds 16
+       records from cycle ``W + 2``. With one record nothing is dropped,
+       and OVERFLOW reads 0 from cycle ``W + 2``. Each further record of
+       that cycle is dropped, and the drop wins over the pop's clear of
+       OVERFLOW, so OVERFLOW reads 1 and ``IRQ_REC_OVERFLOW`` is set from
+       cycle ``W + 2``, and DROP_COUNT reads the drops from cycle ``W + 3``.
+       A drop in cycle ``W`` or earlier also sets OVERFLOW, and the pop
+       clears it
 
 Error records have the kinds of the ``ev_kind_e`` codes: 1 AXI_SLVERR,
 2 AXI_DECERR, 3 CORRECTED, 4 UNCORR_READ, 5 UNCORR_MERGE, 6 UNCORR_SCRUB,
@@ -2889,11 +3032,12 @@ FIFO has room, in the order of the table above. A record that finds the FIFO
 full is dropped and counted in DROP_COUNT, and it sets OVERFLOW and
 ``IRQ_REC_OVERFLOW``. A record arrives in the cycle of its event and is in
 the FIFO from the next cycle. The records that arrive in a cycle see the
-FIFO's occupancy before that cycle's pop, and the pop removes only a record
-that was in the FIFO before that cycle. A write to REC_POP when the FIFO is
-empty therefore only clears OVERFLOW, and a record that arrives in the
-pop's cycle stays in the FIFO. ``IRQ_SEED_ZERO`` is set by every write of a zero seed to
-SEED_A or SEED_B.
+FIFO's occupancy after that cycle's pop, so a pop of a full FIFO leaves
+room for one of them, and a FIFO that holds 15 records takes two in the
+cycle of a pop. The pop removes only a record that was in the FIFO before
+that cycle. A write to REC_POP when the FIFO is empty therefore only clears
+OVERFLOW, and a record that arrives in the pop's cycle stays in the FIFO.
+``IRQ_SEED_ZERO`` is set by every write of a zero seed to SEED_A or SEED_B.
 
 Timing commit
 ~~~~~~~~~~~~~
@@ -2921,8 +3065,8 @@ the postponement bound of `Refresh`_ holds through the commit.
 
 The swap comes after three settle cycles in a row. A settle cycle is a
 cycle in which COMMIT reads 1, every bank is closed, every timing counter
-has expired, both PHY slots are empty and no finalist is presented in it or
-in the cycle before. The swap cycle is the cycle after the third. The active
+has expired, both PHY slots are empty and no finalist is presented (see
+`Command pipeline`_) in it or in the cycle before. The swap cycle is the cycle after the third. The active
 set changes at its end, so the A_* registers show the new set from the next
 cycle, in which COMMIT reads 0, and every command after the swap is placed
 under it. No finalist is presented in the third settle cycle or in the swap
@@ -3004,9 +3148,9 @@ RFM_ENABLE decides whether a bank at RAAMMT is blocked while the commit
 holds its RFM back. A COMMIT written while REF_ENABLE is 0 is not checked
 against the limits, and a CTRL write checks the active set, so setting
 REF_ENABLE during the commit would put in force a set that no check has
-seen. Clearing it only drops the refreshes owed, and it is refused by the
-same rule. Software that changes POSTPONE, MAINT_HIT or RFM_ENABLE together
-with a new set writes them before COMMIT, and a change of REF_SAME_BANK
+seen. Clearing it is refused by the same rule. Software that changes
+POSTPONE, MAINT_HIT or RFM_ENABLE together with a new set writes them
+before COMMIT, and a change of REF_SAME_BANK
 follows the order below. A rank then takes the new mode at its own time (see
 `Refresh`_), which may fall into the commit, and tP in T_commit allows for
 either mode. A rank in the new mode runs at the old tREFI until the swap, so
@@ -3030,10 +3174,11 @@ takes the new tREFI. An interval that starts in the swap cycle itself still
 takes the old one. The swap adds no refresh and drops none. For example, a
 swap from tREFI 9,360 to 4,680 nCK that comes 1,000 nCK after a refresh fell
 due makes the next one due 8,360 nCK after the swap, and later ones 4,680 nCK
-apart. While CTRL.REF_ENABLE is 0 the timer holds the active tREFI, and the
-first interval after REF_ENABLE is set has the tREFI active in the cycle
-before. The postponement bound counts intervals as they run, so a rank owes
-at most POSTPONE + 1 refreshes across the swap as at any other time.
+apart. While CTRL.REF_ENABLE is 0 the timer stands still, so the interval
+that is running at the clear keeps the length it started with, as one
+running at a swap does. The postponement bound counts intervals as they
+run, so a rank owes at most POSTPONE + 1 refreshes across the swap as at
+any other time.
 
 Programming limits
 ^^^^^^^^^^^^^^^^^^
@@ -3205,8 +3350,10 @@ result lands, also if a host beat coalesces into the slot afterwards.
 
 Each of the twenty devices (ten per rank) has an 8-bit bucket. It rises by
 one for every corrected line with a correction in that device, saturating at
-255, and every bucket above 0 falls by one every BUCKET_LEAK cycles (a rise
-and a leak in one cycle cancel). A device crosses when its bucket rises to
+255, and every bucket above 0 falls by one every BUCKET_LEAK cycles. A rise
+and a leak in one cycle cancel in a bucket from 1 to 254, while a bucket at
+0 takes the rise and one at 255 the leak. This holds for the buckets that a
+MARK CLEAR empties as well (see below). A device crosses when its bucket rises to
 BUCKET_THRESHOLD. In a rank with no mark and with AUTO_MARK_ENABLE set, the
 lowest-numbered device that crosses is marked (DEV_MARKED). Any other device
 that crosses on the same line, and any device other than the marked one that
@@ -3234,4 +3381,18 @@ poisons a line, which says nothing about a second device.
 A MARK write acts when ``pstrb[0]`` is set. SET marks DEVICE in RANK,
 replacing any mark there, and is ignored for a DEVICE above 9. CLEAR removes
 the mark of RANK and empties its ten device buckets and its poisoned-line
-bucket. When both are set, SET wins unless it is ignored. Software marks raise no record or interrupt.
+bucket. When both are set, SET wins unless it is ignored. Software marks
+raise no record or interrupt.
+
+A MARK write acts in cycle ``W + 1``, with ``W`` the last cycle of its
+access phase. A line reported to scrub in cycle ``r`` raises its buckets in
+cycle ``r + 1`` and has its crossing decided in cycle ``r + 2``. A crossing
+of the rank decided in cycle ``W + 1`` of a CLEAR, or of a SET that is not
+ignored, is dropped with no record, because the write can change what it
+means. A CLEAR restarts the rank's buckets from the rises of cycle
+``W + 1``, so a line reported in cycle ``W`` is counted in the emptied
+buckets and crosses only at a BUCKET_THRESHOLD of 1. Every crossing decided
+from cycle ``W + 2`` on is judged against the mark that the write left. For
+example, at BUCKET_THRESHOLD 2 a CLEAR of rank 0 in cycle ``W + 1`` and a
+corrected line of device 3 reported in cycle ``W`` leave device 3's bucket
+at 1 and rank 0 without a mark.

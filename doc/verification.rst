@@ -132,11 +132,11 @@ in the harness. The abstract unit issues or rejects each finalist of the
 previous cycle at will, but it issues only commands that fit the bank state
 it tracks (ACT to a closed bank, PRE to an open one, RD and WR to the open
 row), never a row and a column command to one bank in one cycle, and it
-rejects at most K - 1 legal finalists in a row at one position, with K = 2.
-Cycles with no finalist there do not break the run, because a rejected bank
-is masked for a cycle or two before it is offered again. This is the
-fairness assumption of the proof. Both banks start open with an unknown
-row, so the first command of each is its recovery PRE.
+rejects at most ``FAIR_K`` - 1 legal finalists in a row at one position, with
+``FAIR_K`` = 2. Cycles with no finalist there do not break the run, because a
+rejected bank is masked for a cycle or two before it is offered again. This
+is the fairness assumption of the proof. Both banks start open with an
+unknown row, so the first command of each is its recovery PRE.
 
 Requests come from free inputs with unique tags, of the right kind for
 their port, at one rank and two banks. Tags are limited to four of each kind
@@ -363,24 +363,21 @@ Refresh section of the interface specification defines it. The testbench
 passes it every APB write that the register block takes, with the last
 cycle of the write's access phase, so the model follows REF_ENABLE,
 REF_SAME_BANK, RFM_ENABLE, REF_CFG and RAA_CFG from the cycle in which each
-takes effect. The refresh timer starts at the rise of ``phy_init_done``, at
-the end of a reset with the DRAM initialized (with 16 owed) and at a write
-that sets REF_ENABLE (first due ``ceil(tREFI / 4)`` cycles after it). A
-tREFI swap applies from the interval after the one that is running. The
-bench knows the swap cycle only to within its polls of COMMIT, so when a
-due cycle falls into that window the count is marked unknown, and the
-checks that need it stop until the timer restarts. The first five checks
-below run only with the plusarg ``+EXACT_REFRESH_CHECKS``, so no test of
-``make test`` runs them. On their first run over the suite, ``ACT with
-refresh pending`` fired in 14 tests (hammer_mode_change and
-refresh_bound_close among them), each time on an ACT one cycle after the
-last one that the check lets through (the third cycle after the refresh
-fell due by the model's count). With that check off, ``refresh bound,
-owed count`` fired in refresh_bound_close (a rank owing 3 at POSTPONE 1),
-and the DRAM model's self-test found the new checks firing on its legal
-command streams. Whether the model's count of due cycles or the controller
-is off is not traced. The commit quiet
-check runs in every commit test.
+takes effect. The refresh timer starts at the rise of ``phy_init_done`` and at the end
+of a reset with the DRAM initialized (with 16 owed). While REF_ENABLE holds
+0 the model holds the timer, and the set moves the next due cycle on by the
+cycles in which it was held. Each refresh falls due in the first cycle that
+starts at or after its nCK, as the Refresh section states, and
+``refresh_due_cycle`` checks these cycles at STATUS.OWED_R0 and OWED_R1,
+which must read the old count in a due cycle and one more in the cycle
+after it. A tREFI swap applies from the interval after the one that is
+running. The bench knows the swap cycle only to within its polls of COMMIT,
+so when a due cycle falls into that window the count is marked unknown, and
+the checks that need it stop until the timer restarts. The checks below run
+in every top-level test. The DRAM model's self-test turns them off for its
+hand-made timing streams, which pay no heed to the owed count, and drives
+each of them both ways in scenarios of its own. The commit quiet check runs
+in every commit test.
 
 .. list-table::
    :header-rows: 1
@@ -393,10 +390,8 @@ check runs in every commit test.
        write that lowers POSTPONE the check starts again once the rank owes
        POSTPONE or fewer
    * - ``refresh with none owed``
-     - a REFab or REFsb reaches the PHY only while its rank owes a refresh
-   * - ``refresh with REF_ENABLE clear``
-     - no REFab or REFsb reaches the PHY more than three cycles after the
-       write that clears REF_ENABLE, until a write sets it again
+     - a REFab or REFsb reaches the PHY only while its rank owes a refresh,
+       also in the refresh drain
    * - ``ACT with refresh pending``
      - the refresh rows of the ACT block table in the Scheduling section.
        With REF_SAME_BANK at 0 a rank that owes a refresh takes no ACT from
@@ -404,7 +399,10 @@ check runs in every commit test.
        cleared REF_SAME_BANK (the early close of a rank still in same-bank
        mode). In same-bank mode the next bank set, or every set from two
        owed on and at POSTPONE 0, takes none from the third cycle after its
-       cause (the refresh falling due or the REFsb of the set before)
+       cause (the refresh falling due or the REFsb of the set before). In
+       the refresh drain a rank that owes a refresh takes none in either
+       mode from the third cycle after the last cycle of the clear's access
+       phase
    * - ``ACT at RAAMMT``
      - while RFM_ENABLE is set, no ACT goes to a bank whose RAA count is at
        or above RAAMMT
@@ -421,12 +419,13 @@ of a write of RAA_CFG or RFM_ENABLE are not judged against RAAMMT, and a
 rank's RAA counts are dropped until the next reset when a refresh or RFM
 comes within two cycles of a write that changes RAAIMT. The race outcomes
 of the register table (W1C, CNT_CLEAR and REC_POP against an event in one
-cycle) have no check yet.
+cycle) are checked only by the directed tests ``regs_race`` and
+``cnt_clear_race``, which read the registers after each race.
 
 Two directed tests check the rules that the issue stage and the sampler
-follow. ``sampler_draw_fresh`` passes on seeds 1 and 2. ``rank_tie_bound``
-fails on both, with rank 1's RD losing two full ties where the example
-allows one, and is listed in ``dv/tests/known_issues.txt``.
+follow at the PHY. ``rank_tie_bound`` is listed in
+``dv/tests/known_issues.txt``, with rank 1's RD losing two full ties where
+the example allows one.
 
 .. list-table::
    :header-rows: 1
@@ -1075,10 +1074,11 @@ Known issues
 
 A test that fails stays in ``dv/tests/tests.txt`` and gets a line in
 ``dv/tests/known_issues.txt`` for each seed that fails. The line gives the
-test, the seed, the failure and the reason, separated by `` | ``, for
+test, the seed, the failure and the reason, separated by ``|`` with a
+space on each side, for
 example::
 
-   reset_raa_commit 2 | FAIL reset_raa_commit: no bank reached RAAMMT after the reset, so the stimulus missed its purpose | the stimulus misses its case on this seed, because no bank reaches RAAMMT after the reset (seed 1 passes); not traced
+   perf_target1_refsb 1 | re:^FAIL perf_target1_refsb: target 1 at [0-9.]+% is below the 90% target$ | same ceiling as perf_target1, in same-bank refresh mode at tREFI2; measured 63.8%, which is 95.7% of that ceiling
 
 The failure is compared with the first failure line of the run, which is the
 test's ``FAIL`` line or the first ``%Error`` or ``%Fatal`` line of the
@@ -1254,9 +1254,11 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` within ``make ci`` on
-a clean clone of this tree. Every test passed or failed as listed (218
-top-level tests passed and 10 failed as known issues), no coverage file was
-missing, and the target passed with 7 of 7 cover points of the test plan
+a clean clone, before the refresh unit, the record FIFO and the statistics
+counters took their present form. The run has not been repeated on this
+tree. In it every test passed or failed as listed (218 top-level tests
+passed and 10 failed as known issues), no coverage file was missing, and the
+target passed with 7 of 7 cover points of the test plan
 hit. Verilator counts a line point for each block of procedural
 statements, so continuous assignments carry none, and a branch
 point for each arm of an ``if``, ``case`` or ``?:`` in those blocks. Points
@@ -1322,9 +1324,10 @@ clone, and those five took about 13 minutes on 8 cores. Coverage adds about
 31 CPU minutes of build and at most 49 of runs, about 80 in all, which is
 about 10 minutes of the 8 cores if they were already busy. On 8 free cores
 its own path would be about 4 minutes of build and 6 to 8 of runs at
-``JOBS=8``. We therefore estimated CI at 20 to 25 minutes. A clean run of
-``.ci/run`` with coverage then took 17 minutes 39 seconds on 8 cores,
-under the half hour that it aims at.
+``JOBS=8``. One clean run of ``.ci/run`` with coverage took 17 minutes 39
+seconds on 8 cores, and the ``make ci`` of the results above took 41
+minutes, so CI has met the half hour that it aims at in one run and missed
+it in the other.
 
 Running the suite once, on the coverage build, for both ``make test`` and
 ``make coverage`` would remove the second build and the second run, and has
