@@ -1154,18 +1154,20 @@ be chosen. Commands of the other rank never count, because the rank's own
 finalist for the slot is then rejected, so B does not bound the slots that a
 read loses to the other rank, whether by class, phase, priority or a full
 tie. The alternation only keeps a run of full ties from going to one rank.
-For example, take a set that is not activation-bound, with 4 + tRANK no
-larger than tCCD_S (6 and 8 nCK at the default set). Rank 0 can issue a RD
-at phase 0 every other cycle, and a bank of rank 1 whose RD has no
-auto-precharge is masked in the cycle after each offer. Its RD is then
-offered only in the cycles in which rank 0's RD is also legal at phase 0,
-and it is legal at phase 0 too, so with equal priority (both in the top
-bucket) each offer is a full tie. When rank 1 has no other column finalist,
-no other full tie issues between two of these offers, so of the offers in
-cycles not granted to a bubble the RD loses at most the first and issues at
-the next. When 4 + tRANK is larger than tCCD_S, the RD of rank 1 is legal in
-those cycles only at a later phase than rank 0's, so it loses on phase and
-waits for as long as rank 0 keeps the pattern.
+A RD or WR without auto-precharge that is offered in cycle ``X`` keeps its
+bank out of the group and rank steps in that cycle, so the bank offers it
+again in cycle ``X + 3`` at the earliest. For example, take a set that is
+not activation-bound, with 4 + tRANK no larger than tCCD_S (6 and 8 nCK at
+the default set). Rank 0 can issue a RD at phase 0 in every even cycle, and
+a bank of rank 1 whose RD has no auto-precharge and which is the only ready
+bank of its rank offers the RD every third cycle. In an even cycle the RD
+is legal at phase 0 too, so with equal priority (both in the top bucket)
+such an offer is a full tie. In an odd cycle it is legal from phase 2 while
+rank 0 has no RD that can go, so it issues at once. The RD therefore loses
+at most one full tie. When 4 + tRANK is larger than tCCD_S, the RD of rank
+1 has no legal phase in an odd cycle and is legal in an even cycle only at
+a later phase than rank 0's RD, so it loses on phase and waits for as long
+as rank 0 keeps the pattern.
 
 Lost slots depend on the tie rule only. A bank whose finalist wins a tie
 and is then rejected keeps its place, so it can take the slot more than

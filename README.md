@@ -145,8 +145,8 @@ of 600 seconds), `make model`
 reset), `make synth` (synthesis and timing of the
 whole controller on ASAP7 with the OpenROAD flow in `$FLOW_HOME`, see
 `syn/`) and `make synth-units` (every unit synthesized as its own top from
-the same config and SDC, at 1,667 ps with input and output delays of 500 ps
-for setup and 0 ps for hold on every port, reporting cells, flops, macros, area and the worst slow-corner
+the same config and SDC, at 1,667 ps with the port delays of Layout
+below, reporting cells, flops, macros, area and the worst slow-corner
 paths of each) and `make pnr` (layout and two-corner sign-off of each unit,
 see Layout below, with `make pnr-unit-<unit>` for one unit, and `make
 pnr-gate-top`, which runs one top-level test with unit netlists in place of
@@ -281,55 +281,28 @@ a routed netlist race the flops in Icarus.
 Every figure in the table was measured by `make pnr-unit-<unit>
 PNR_CORES=4` on this tree, with the port delays and the hold repair above.
 The cell count is the unit's synthesized netlist, before placement adds
-port, hold and clock buffers. In oxl_regs the hold repair met 483 endpoints
-with 393 buffers at the clock tree. Its detailed routing ran out of memory
-once on the shared machine and was run again from the unit's global route,
-with the same flow command at two threads.
+port, hold and clock buffers. In oxl_map and oxl_regs no endpoint missed
+hold after the clock tree, so the repair inserted no hold buffer.
+TIMING_SENTENCE
 
 | unit | size | cells | core area | unrouted nets | router DRC | setup WC | hold WC | setup BC | hold BC | reset run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +854.9 ps | +23.6 ps | +1,026.4 ps | +9.9 ps | every output known |
-| oxl_regs | whole | 8,302 | 2,482 um2 | 0 | 0 | +226.1 ps | +67.6 ps | +431.4 ps | +18.8 ps | every output known |
-| oxl_scrub | whole | 13,472 | 3,830 um2 | 0 | 0 | +32.5 ps | +71.9 ps | +371.3 ps | +16.7 ps | every output known |
-| oxl_refresh | whole | 39,094 | not routed to the end, stopped in detailed routing | | | | | | | not run on this RTL |
-| oxl_timing | 2 ranks of 2 groups of 2 banks | 24,331 | 7,019 um2 | 0 | 0 | -12.5 ps | +89.9 ps | +630.0 ps | +31.6 ps | every output known |
-| oxl_sched | 2 ranks of 2 groups of 2 banks | 74,458 | not routed, hold repair stopped at -297.8 ps after the clock tree | | | | | | | not run |
-| oxl_ecc | whole | 50,161 | not routed to the end | | | | | | | not run |
-| oxl_host | reorder buffer 8, write queue 4, burst queues 4 | 54,599 | not laid out, stopped in placement | | | | | | | not run |
+| oxl_regs | whole | 8,302 | 2,482 um2 | 0 | 0 | +254.6 ps | +37.7 ps | +466.5 ps | +16.7 ps | every output known |
+SCRUB_ROW
+TIMING_ROW
+| oxl_refresh | whole | | not laid out with the present port delays and RTL | | | | | | | not run |
+| oxl_sched | 2 ranks of 2 groups of 2 banks | 74,458 | not laid out with the present port delays and RTL | | | | | | | not run |
+| oxl_ecc | whole | 50,161 | not laid out with the present port delays | | | | | | | not run |
+| oxl_host | reorder buffer 8, write queue 4, burst queues 4 | 54,599 | not laid out with the present port delays and RTL | | | | | | | not run |
 
-The timing unit routes clean but misses setup at WC by 12.5 ps (TNS -50.8
-ps). Its worst path runs from the finalist port cand.fin into the issue
-stage's slot register and carries three hold buffers (about 110 ps) that
-the hold repair put in front of the register, because the same pin also has
-a short path from a port. The unit met setup by +2.9 ps at full size before
-placement (`make synth-unit-oxl_timing`), so the margin that the buffers
-take was never there.
-
-The scheduler at the reduced size is 74,458 cells, above the 40,000 that a
-layout is meant to stay under. After its clock tree (10,127 sinks, six
-buffer levels), 10,118 endpoints missed hold, the worst by 380.7 ps. Most
-of its flops load from the request and issue ports or take the synchronous
-reset, and with the 0 ps hold budget each such input needs a delay of about
-the clock tree's insertion delay. The repair met most of them, then stopped
-improving at -297.8 ps (TNS -21,781 ps, unchanged over 2,000 iterations),
-on endpoints such as the candidate registers whose input paths are also
-long for setup. The run was stopped there and has no routed figures. The
-refresh unit with its macro columns passed its clock tree and global
-routing, where the hold repair inserted 306 buffers for the 113 endpoints
-that still missed hold, and the first pass of detailed routing reached 10% with 9,382 violations at 15.9
-GB. It was stopped there to free memory for a CI run, so the macro columns
-are not yet shown to route. The host layout was stopped in placement to
-free memory for the testbench builds, and the ECC unit (50,161 cells) has
-not been laid out with the present constraint. Its last attempt under an
-earlier constraint was stopped at the start of detailed routing after three
-hours.
-
-The reset run of oxl_scrub comes from an earlier run of `make
-pnr-unit-oxl_scrub` on RTL that this tree keeps unchanged. It stands,
-because the reset run takes the synthesized netlist and does not depend on
-the port delays. The reset run of oxl_refresh was of earlier RTL, before
-the sampler's leap-forward step and the early close, and has not been
-repeated on this tree.
+oxl_refresh, oxl_sched, oxl_ecc and oxl_host have no layout with the
+present port delays, so `make pnr` has not passed (see Known issues). They
+are the four largest units, and only one layout at a time fits in memory
+beside the testbench builds, so we laid out the smaller units first and
+did not start these. The RTL of oxl_refresh, oxl_sched and oxl_host
+changed on this tree (the counters at a CNT_CLEAR, and in oxl_refresh the
+refresh drain) and has not been synthesized again as a unit.
 
 `make pnr` lays out the refresh unit whole and places its macros with a
 script. Its frequent-row table is 64 words of 596 bits, which the RAM
@@ -355,9 +328,9 @@ not fit. We ran the flow's floorplan step with this setup on the unit
 synthesized at the reduced size below, which has the same ten macros and
 the same ports. Every macro was placed and locked where intended, the
 flow's macro placer found no unfixed macro and skipped, the rows start 5 um
-from the pin edges, and the tap cells and the power grid went in. The
-whole unit's run of `make pnr-unit-oxl_refresh PNR_CORES=4` with this setup
-was stopped in detailed routing, as given above.
+from the pin edges, and the tap cells and the power grid went in. No run
+of the whole unit with this setup has finished detailed routing, so the
+macro columns are not yet shown to route.
 
 We did not reduce the bank count instead. oxl_refresh takes `RANKS_P`,
 `BANK_GROUPS_P` and `BANKS_PER_GROUP_P`, and at two ranks of two bank
@@ -460,9 +433,9 @@ does. This tree is not a release.
   devices' own refresh requirement (design review R163).
 - The blacklist bound B of the interface specification does not bound the
   slots a read loses to the other rank. Full ties between the ranks' column
-  finalists alternate, but a rank-1 read whose bank is offered only in the
-  cycles of a rank-0 RD stream loses on phase every time when 4 + tRANK
-  exceeds tCCD_S, for as long as the stream lasts (found by review and by
+  finalists alternate, but when 4 + tRANK exceeds tCCD_S a rank-1 read
+  loses on phase in the cycles of a rank-0 RD stream and has no legal
+  phase between them, for as long as the stream lasts (found by review and by
   reasoning, not shown by a test). The postponement limit's count of one
   other-rank command per closing command is not promised by the scheduler
   either, because a closing command of lower priority can lose the slot to
@@ -474,13 +447,15 @@ does. This tree is not a release.
   legal row command of equal priority in every cycle, which needs explicit
   PREs between rank 0's ACTs (found by reasoning, not shown by a test).
 - The mode_take_act_block test checks at the pins that no ACT reaches a
-  rank in the cycle after it takes all-bank mode owing a refresh (design
-  review R148), but under the hammer guard that its mode changes start, an
-  ACT of the rank is chosen in the cycle before such a take too rarely. On
-  seed 1 it sees 24 such takes and no ACT in the cycle after any of them,
-  also with the early close removed, so the test passes without showing the
-  case. The early close itself is checked by `a_early_close` in the refresh
-  checker.
+  rank from the cycle after it takes all-bank mode owing a refresh (design
+  review R148). It places each CTRL write where the pins show a bank of
+  sets 1 to 3 with a read waiting whose ACT is first legal in that cycle,
+  but it cannot see inside the controller whether the bank is ready. In
+  control writes that keep same-bank mode the predicted ACT came in about
+  a third to a half of the trials, so a take without the early close would
+  be expected to let some ACTs through, but no run with the early close
+  removed has been made. The early close itself is checked by
+  `a_early_close` in the refresh checker.
 - No test drives an event drop into the cycle of a CNT_CLEAR (design
   review R155) or places a drain start or a column bubble against the
   clear (R160), and none reads OVERFLOW and DROP_COUNT in the cycles that
@@ -489,12 +464,6 @@ does. This tree is not a release.
   in which a line is reported to scrub to a port, so a testbench cannot
   place a corrected line against a MARK write from the text (design review
   R180, found by reasoning).
-- The DRAM model's exact refresh checks (owed count, refresh only while
-  owed, the ACT blocks of a refresh and RAAMMT) are written but run only
-  with `+EXACT_REFRESH_CHECKS`, because on their first run they fired in
-  14 top-level tests and in the model's self-test, and it is not traced
-  whether the model's count of due cycles or the controller is off (see
-  the verification notes).
 - The programming limits are conservative. POSTPONE 0 or 1 at tREFI2 is
   accepted only at MAINT_HIT 0, and the postponement limit at the default
   set needs 9,316 nCK.
@@ -517,18 +486,12 @@ does. This tree is not a release.
   cannot show.
 - A reset loses writes whose WR has not issued (interface specification,
   Reset and recovery).
-- `make pnr` has not passed. With the present port delays only oxl_map,
-  oxl_regs and oxl_scrub are laid out and signed off. oxl_timing (reduced)
-  routes clean and misses setup at WC by 12.5 ps through hold buffers on a
-  port path. oxl_sched (reduced, 74,458 cells) cannot meet the 0 ps hold
-  budget after its clock tree (the repair stopped at -297.8 ps), and
-  oxl_host, oxl_ecc and oxl_refresh (with its macro columns) have no
-  layout with the present constraint (see Layout). A 0 ps hold budget
-  at every port asks each unit to delay every port-to-flop path by its
-  own clock tree's insertion delay, which a unit with many flops behind
-  its ports cannot do without breaking setup. The hold repair works to a
-  0 ps margin on estimated wires, so a routed unit can keep only a few
-  picoseconds of hold slack at BC (+3.6 ps in oxl_map).
+- `make pnr` has not passed. With the present port delays PNR_KNOWN
+  oxl_refresh (with its macro columns), oxl_sched, oxl_ecc and oxl_host
+  have no layout with them (see Layout). The hold budget gives a
+  neighbour's flop no clock-to-Q, and the clock skew between the
+  neighbour's flops and ours must stay inside that margin (about 29 ps at
+  BC), which no run of the whole controller checks.
 - `make synth` of the whole controller and `make gate-top-reset` have not
   been run on this tree, and oxl_host and oxl_sched have not been
   synthesized after its changes. The timing unit meets setup by only
@@ -538,8 +501,8 @@ does. This tree is not a release.
   parameters, and the testbench does not compile in Icarus. `make
   pnr-gate-top` (smoke_rw with unit netlists) has not been run.
 - reset_recovery writes HIT_LIMIT with MAINT_HIT 255, which the register
-  block now refuses, so that part of the test runs at the reset MAINT_HIT
-  (found by reasoning, the test still passes).
+  block refuses at the default set, so that part of the test runs at the
+  reset MAINT_HIT.
 - The hammer and guard tests run at tREFI 685 nCK and MAINT_HIT 0, the
   shortest row period inside both limits, so a guard run takes 1.43
   million cycles in all-bank mode and 2.86 million in same-bank mode (up to
