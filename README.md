@@ -210,7 +210,7 @@ Other runs:
 | ordering models, at one and two read tags with every boundary register, the WR cutoff, the fetch merge, the column bubble and the copy buffer | message model 540,506 states in 34 s; pipeline model 588,265 states in 289 s without the DRAM fault or another requester's read, 416,691 in 156 s without scrub, 563,707 in 225 s with merge fills of another line, and at two read tags 468,724 in 178 s with the fills and 197,515 in 75 s without fills, scrub or fault; all 23 deliberately weakened copies are caught, among them the fetch one cycle early and the slot freed before its last copy | `make model` (outside CI) |
 | timing unit at one rank of two banks, both issue orders | every rule assertion and the column-bubble hold proved unbounded in 529 s, every cover reached in 37 s | `make formal-ci` (in CI) |
 | scheduler at one rank of two banks | bounded proof at depth 17 in 19 s, every cover reached in 31 s, and the blacklist bound by bounded model checking to depth 58 in 59 s (what that depth covers is in the interface specification, Scheduling) | `make formal-ci` (in CI) |
-| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_timing 86,203 cells, 9,071 flops, worst slack +2.9 ps (port cand.fin into the issue stage's slot register), 13 minutes; oxl_regs 8,302 cells, 1,158 flops, +362.9 ps, oxl_refresh 37,833 cells, 4,491 flops, +126.8 ps (port cfg into maint.req). On RTL that this tree keeps unchanged: oxl_map +471 ps, oxl_ecc +663 ps, oxl_scrub +160 ps. oxl_host and oxl_sched were not synthesized after this tree's changes | `make synth-unit-<unit>` (outside CI) |
+| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_timing 86,203 cells, 9,071 flops, worst slack +2.9 ps (port cand.fin into the issue stage's slot register), 13 minutes; oxl_regs 8,302 cells, 1,158 flops, +362.9 ps. On RTL that this tree keeps unchanged: oxl_map +471 ps, oxl_ecc +663 ps. oxl_refresh, oxl_scrub, oxl_host and oxl_sched were not synthesized as units after this tree's changes | `make synth-unit-<unit>` (outside CI) |
 
 `make synth` of the whole controller and `make gate-top-reset` have not been
 run on this tree.
@@ -283,14 +283,20 @@ PNR_CORES=4` on this tree, with the port delays and the hold repair above.
 The cell count is the unit's synthesized netlist, before placement adds
 port, hold and clock buffers. In oxl_map and oxl_regs no endpoint missed
 hold after the clock tree, so the repair inserted no hold buffer.
-TIMING_SENTENCE
+In oxl_timing 61 endpoints missed hold after the clock tree, and the repair
+met them with 73 buffers. Its worst hold path of the routed unit at BC runs
+from the timing port cfg.tim into a timing counter, whose flop is clocked
+14.2 ps after the reference flop, and leaves 3.3 ps, because the repair
+works to a 0 ps margin on the wires it estimates. Its worst setup path at
+WC runs from the finalist port cand.fin into the issue stage's slot
+register.
 
 | unit | size | cells | core area | unrouted nets | router DRC | setup WC | hold WC | setup BC | hold BC | reset run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +854.9 ps | +23.6 ps | +1,026.4 ps | +9.9 ps | every output known |
 | oxl_regs | whole | 8,302 | 2,482 um2 | 0 | 0 | +254.6 ps | +37.7 ps | +466.5 ps | +16.7 ps | every output known |
 SCRUB_ROW
-TIMING_ROW
+| oxl_timing | 2 ranks of 2 groups of 2 banks | 24,331 | 7,019 um2 | 0 | 0 | +28.8 ps | +12.3 ps | +639.1 ps | +3.3 ps | every output known |
 | oxl_refresh | whole | | not laid out with the present port delays and RTL | | | | | | | not run |
 | oxl_sched | 2 ranks of 2 groups of 2 banks | 74,458 | not laid out with the present port delays and RTL | | | | | | | not run |
 | oxl_ecc | whole | 50,161 | not laid out with the present port delays | | | | | | | not run |
