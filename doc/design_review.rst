@@ -1805,8 +1805,9 @@ open are listed in the README's known issues.
      - high
      - The host's event-drop count and the refresh unit's saturation count
        and flag take the events of the clear's own cycle.
-     - ``cnt_clear_race`` (CNT_FRT_SAT, STATUS.FRT_SATURATED and a record
-       drop). No test drives an event drop into the clear's cycle.
+     - ``cnt_clear_race`` (a record drop), which misses the saturation post
+       in the clear's cycle and is a listed known failure. No test drives an
+       event drop or a table saturation into the clear's cycle.
    * - R156
      - The stop paragraph let a PRE of a request issue four cycles after a
        CTRL write that clears SCHED_ENABLE while saying that nothing issues
@@ -1856,7 +1857,9 @@ open are listed in the README's known issues.
        from the rises of that cycle, so the example leaves the bucket at 1
        and no mark. The bucket update and the crossing of the clear's cycle
        both start from the emptied bucket.
-     - ``mark_clear_race``
+     - ``mark_clear_bucket`` (25 distances of the write from the read data).
+       ``mark_clear_race`` misses the reports in cycles W - 2 to W and is
+       a listed known failure.
    * - R160
      - The CNT_CLEAR rule keys every counter on the cycle in which it
        steps, but only the command counters had a step cycle tied to a
