@@ -250,9 +250,8 @@ summary, or a line or figure that `scripts/pnr_report.py` cannot parse.
 be too few for a unit that is mostly flops behind its ports.
 `syn/hold_repair.tcl` (the flow's `PRE_CTS_TCL` and
 `PRE_GLOBAL_ROUTE_TCL`) therefore lets the repair at the clock tree and at
-global routing insert up to one buffer per instance. In oxl_map no endpoint
-missed hold after the clock tree. Its worst hold path of the routed unit at
-BC runs from an input port through the port's input buffer and an AND gate
+global routing insert up to one buffer per instance. The worst hold path
+of the routed oxl_map at BC runs from an input port through the port's input buffer and an AND gate
 into a flop. The reference flop is clocked at 37.1 ps, the data reach the
 flop at 62.0 ps, and the capturing flop is clocked at 42.4 ps with a hold
 time of 9.7 ps, which leaves 9.9 ps.
@@ -295,7 +294,7 @@ register.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +854.9 ps | +23.6 ps | +1,026.4 ps | +9.9 ps | every output known |
 | oxl_regs | whole | 8,302 | 2,482 um2 | 0 | 0 | +254.6 ps | +37.7 ps | +466.5 ps | +16.7 ps | every output known |
-SCRUB_ROW
+| oxl_scrub | whole | | not laid out with the present port delays and RTL | | | | | | | not run |
 | oxl_timing | 2 ranks of 2 groups of 2 banks | 24,331 | 7,019 um2 | 0 | 0 | +28.8 ps | +12.3 ps | +639.1 ps | +3.3 ps | every output known |
 | oxl_refresh | whole | | not laid out with the present port delays and RTL | | | | | | | not run |
 | oxl_sched | 2 ranks of 2 groups of 2 banks | 74,458 | not laid out with the present port delays and RTL | | | | | | | not run |
@@ -306,9 +305,11 @@ oxl_refresh, oxl_sched, oxl_ecc and oxl_host have no layout with the
 present port delays, so `make pnr` has not passed (see Known issues). They
 are the four largest units, and only one layout at a time fits in memory
 beside the testbench builds, so we laid out the smaller units first and
-did not start these. The RTL of oxl_refresh, oxl_sched and oxl_host
-changed on this tree (the counters at a CNT_CLEAR, and in oxl_refresh the
-refresh drain) and has not been synthesized again as a unit.
+did not start these. The RTL of oxl_scrub, oxl_refresh, oxl_sched and
+oxl_host changed on this tree (the counters at a CNT_CLEAR, the record
+FIFO and the buckets in oxl_scrub, and the refresh drain in oxl_refresh)
+and has not been synthesized again as a unit. The layout of oxl_scrub on
+this tree did not finish detailed routing in time for these figures.
 
 `make pnr` lays out the refresh unit whole and places its macros with a
 script. Its frequent-row table is 64 words of 596 bits, which the RAM
@@ -492,9 +493,10 @@ does. This tree is not a release.
   cannot show.
 - A reset loses writes whose WR has not issued (interface specification,
   Reset and recovery).
-- `make pnr` has not passed. With the present port delays PNR_KNOWN
-  oxl_refresh (with its macro columns), oxl_sched, oxl_ecc and oxl_host
-  have no layout with them (see Layout). The hold budget gives a
+- `make pnr` has not passed. With the present port delays oxl_map,
+  oxl_regs and oxl_timing (reduced) are laid out and meet setup and hold
+  at both corners, while oxl_scrub, oxl_refresh (with its macro columns),
+  oxl_sched, oxl_ecc and oxl_host have no layout with them (see Layout). The hold budget gives a
   neighbour's flop no clock-to-Q, and the clock skew between the
   neighbour's flops and ours must stay inside that margin (about 29 ps at
   BC), which no run of the whole controller checks.
