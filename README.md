@@ -278,7 +278,7 @@ the netlist before the clock tree, because the zero-delay clock buffers of
 a routed netlist race the flops in Icarus.
 
 Every figure in the table was measured by `make pnr-unit-<unit>
-PNR_CORES=4` on this tree, with the port delays and the hold repair above.
+PNR_CORES=4` (`PNR_CORES=2` for oxl_map) on this tree, with the port delays and the hold repair above.
 The cell count is the unit's synthesized netlist, before placement adds
 port, hold and clock buffers. In oxl_map and oxl_regs no endpoint missed
 hold after the clock tree, so the repair inserted no hold buffer.
