@@ -1255,12 +1255,12 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` within ``make ci`` on
-a clean clone, before the refresh unit, the record FIFO and the statistics
-counters took their present form. The run has not been repeated on this
-tree. In it every test passed or failed as listed (218 top-level tests
-passed and 10 failed as known issues), no coverage file was missing, and the
-target passed with 7 of 7 cover points of the test plan
-hit. Verilator counts a line point for each block of procedural
+a clean clone of this tree before its last list of known issues. In that
+run 224 top-level tests passed, 8 failed as listed, and cnt_clear_race,
+mark_clear_race and refresh_due_cycle (5 runs) failed with the failures
+that dv/tests/known_issues.txt now lists for them, so the target reported
+a failed run. No coverage file was missing, and 7 of 7 cover points of the
+test plan were hit. Verilator counts a line point for each block of procedural
 statements, so continuous assignments carry none, and a branch
 point for each arm of an ``if``, ``case`` or ``?:`` in those blocks. Points
 are kept per instance path, so a line of ``oxl_refresh`` or ``oxl_ecc`` has
@@ -1286,14 +1286,14 @@ each counts as uncovered until its own testbench reaches it.
      - 100.0% (149/149)
      - 100.0% (170/170)
    * - oxl_refresh
-     - 94.3% (198/210)
-     - 94.3% (317/336)
+     - 94.8% (201/212)
+     - 94.9% (315/332)
    * - oxl_ecc
      - 100.0% (141/141)
      - 95.7% (111/116)
    * - oxl_scrub
-     - 98.6% (68/69)
-     - 96.8% (91/94)
+     - 97.2% (69/71)
+     - 98.0% (96/98)
    * - oxl_regs
      - 100.0% (112/112)
      - 96.4% (108/112)
@@ -1301,14 +1301,14 @@ each counts as uncovered until its own testbench reaches it.
      - 100.0% (8/8)
      - 100.0% (16/16)
    * - total
-     - 98.7% (976/989)
-     - 97.3% (1321/1358)
+     - 98.7% (980/993)
+     - 97.5% (1324/1358)
 
 The per-line figures of verilator_coverage and the uncovered points have
 not been reviewed for this run.
 
-The whole ``make ci`` of that clone, coverage included, took 41 minutes of
-wall-clock time on 8 cores.
+The whole ``make ci`` of that clone, coverage included, took 83 minutes of
+wall-clock time on 8 cores shared with a unit layout.
 
 Note that Verilator concatenates the generated C++ into as many units as
 its build jobs (``-j``), so at ``JOBS=3`` the top-level testbench compiles as
