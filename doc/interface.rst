@@ -2381,10 +2381,13 @@ of it has merged. Exclusive accesses (``AxLOCK`` = 1) are served as normal
 accesses with OKAY; there is no exclusive monitor. ``AxCACHE``, ``AxPROT``
 and ``AxQOS`` are ignored.
 
-The write queue holds 32 lines. The slot that the next new line will take is
-chosen one cycle ahead, from the slot states of the cycle before, so a slot
-freed by its WR broadcast in cycle ``c`` (or dropped after a cancel) can take
-a new line from cycle ``c + 2``. While every slot is in use, a beat that
+The write queue holds 32 lines, and 32 write bursts, one per write-queue
+line, can wait for their B response. A burst waits from its AW handshake
+until BVALID rises with its response, and AWREADY is low while 32 wait. The
+slot that the next new line will take is chosen one cycle ahead, from the
+slot states of the cycle before, so a slot freed by its WR broadcast in
+cycle ``c`` (or dropped after a cancel) can take a new line from cycle
+``c + 2``. While every slot is in use, a beat that
 needs a new slot therefore waits with WREADY low until one cycle after the
 first cycle in which a slot is free. A beat to a line that has an unissued
 slot coalesces into that slot and needs no free one, so it is accepted while

@@ -1,16 +1,17 @@
 // Write address ring, W beat walk and write responses
 //
-// Every accepted AW burst takes an entry of a 16-entry ring that it keeps
-// until its B response is sent, so responses leave in AW order. W beats walk
-// the ring in the same order and hand the write queue the line of each beat.
-// An entry answers once all its beats are in the write queue and every
-// partial line it wrote into has resolved its merge read.
+// Every accepted AW burst takes an entry of the ring that it keeps until its
+// B response is sent, so responses leave in AW order. W beats walk the ring in
+// the same order and hand the write queue the line of each beat. An entry
+// answers once all its beats are in the write queue and every partial line it
+// wrote into has resolved its merge read. The ring has one entry per
+// write-queue slot, so a full write queue of single-line partial writes still
+// leaves AWREADY high until the last of them.
 module oxl_host_aw
   import oxl_pkg::*;
 #(
     parameter int unsigned WQ_DEPTH_P = WQ_DEPTH
-)
-(
+) (
     input logic clk,
     input logic rst_n,
 
@@ -41,7 +42,7 @@ module oxl_host_aw
     output logic [LINE_ADDR_W-1:0] w_line_next,
     output logic [   AXI_ID_W-1:0] w_id,
 
-    input logic                pend_set,
+    input logic                  pend_set,
     input logic [WQ_DEPTH_P-1:0] pend_mask,
     input logic [WQ_DEPTH_P-1:0] resolve,
     input logic [WQ_DEPTH_P-1:0] resolve_err,
@@ -49,8 +50,8 @@ module oxl_host_aw
     output logic idle
 );
 
-  localparam int unsigned AW_DEPTH = 16;
-  localparam int unsigned AW_PTR_W = 4;
+  localparam int unsigned AW_DEPTH = WQ_DEPTH_P;
+  localparam int unsigned AW_PTR_W = $clog2(AW_DEPTH);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
@@ -63,37 +64,42 @@ module oxl_host_aw
     logic [1:0]             resp;
   } aw_entry_t;
 
-  aw_entry_t                                 entry        [AW_DEPTH];
-  logic      [   AW_DEPTH-1:0]               entry_valid;
-  logic      [   AW_DEPTH-1:0]               entry_wdone;
-  logic      [   AW_DEPTH-1:0]               entry_err;
+  // The write-queue depth need not be a power of two
+  function automatic logic [AW_PTR_W-1:0] ring_next(input logic [AW_PTR_W-1:0] ptr);
+    return (ptr == AW_PTR_W'(AW_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  aw_entry_t                                   entry         [AW_DEPTH];
+  logic      [   AW_DEPTH-1:0]                 entry_valid;
+  logic      [   AW_DEPTH-1:0]                 entry_wdone;
+  logic      [   AW_DEPTH-1:0]                 entry_err;
   logic      [   AW_DEPTH-1:0][WQ_DEPTH_P-1:0] entry_pend;
 
-  logic      [   AW_PTR_W-1:0]               aw_ptr;
-  logic      [   AW_PTR_W-1:0]               w_ptr;
-  logic      [   AW_PTR_W-1:0]               b_ptr;
-  logic      [     AW_PTR_W:0]               aw_count;
+  logic      [   AW_PTR_W-1:0]                 aw_ptr;
+  logic      [   AW_PTR_W-1:0]                 w_ptr;
+  logic      [   AW_PTR_W-1:0]                 b_ptr;
+  logic      [     AW_PTR_W:0]                 aw_count;
 
-  logic      [            1:0]               aw_resp;
-  logic      [LINE_ADDR_W-1:0]               aw_line;
-  logic      [            5:0]               aw_wrap_mask;
-  logic                                      aw_fire;
+  logic      [            1:0]                 aw_resp;
+  logic      [LINE_ADDR_W-1:0]                 aw_line;
+  logic      [            5:0]                 aw_wrap_mask;
+  logic                                        aw_fire;
 
-  aw_entry_t                                 aw_new;
-  aw_entry_t                                 w_entry;
-  aw_entry_t                                 w_entry_next;
-  logic      [            7:0]               w_beat;
-  logic      [            5:0]               w_low_next;
-  logic                                      w_active;
-  logic                                      w_active_next;
-  logic      [   AW_PTR_W-1:0]               w_ptr_step;
-  logic      [   AW_DEPTH-1:0]               pend_any;
-  logic                                      w_err;
-  logic                                      w_beat_fire;
-  logic                                      w_last;
+  aw_entry_t                                   aw_new;
+  aw_entry_t                                   w_entry;
+  aw_entry_t                                   w_entry_next;
+  logic      [            7:0]                 w_beat;
+  logic      [            5:0]                 w_low_next;
+  logic                                        w_active;
+  logic                                        w_active_next;
+  logic      [   AW_PTR_W-1:0]                 w_ptr_step;
+  logic      [   AW_DEPTH-1:0]                 pend_any;
+  logic                                        w_err;
+  logic                                        w_beat_fire;
+  logic                                        w_last;
 
-  logic                                      b_done;
-  logic                                      b_load;
+  logic                                        b_done;
+  logic                                        b_load;
 
   // AW accept
   oxl_host_axchk u_awchk (
@@ -140,7 +146,7 @@ module oxl_host_aw
 
   assign w_low_next = (w_line[5:0] & ~w_entry.wrap_mask) |
                       ((w_line[5:0] + 6'd1) & w_entry.wrap_mask);
-  assign w_ptr_step = w_ptr + 1'b1;
+  assign w_ptr_step = ring_next(w_ptr);
   assign w_line_next = w_entry_next.line;
 
   // the entry at the pointer of the next cycle, this cycle's AW included
@@ -202,14 +208,14 @@ module oxl_host_aw
         entry_wdone[aw_ptr] <= 1'b0;
         entry_err[aw_ptr] <= 1'b0;
         entry_pend[aw_ptr] <= '0;
-        aw_ptr <= aw_ptr + 1'b1;
+        aw_ptr <= ring_next(aw_ptr);
       end
 
       if (w_beat_fire) begin
         if (w_last) begin
           w_beat             <= '0;
           entry_wdone[w_ptr] <= 1'b1;
-          w_ptr              <= w_ptr + 1'b1;
+          w_ptr              <= w_ptr_step;
         end else begin
           w_beat <= w_beat + 1'b1;
         end
@@ -221,7 +227,7 @@ module oxl_host_aw
         bresp              <= (entry[b_ptr].resp != RESP_OKAY) ? entry[b_ptr].resp :
                               (entry_err[b_ptr] ? RESP_SLVERR : RESP_OKAY);
         entry_valid[b_ptr] <= 1'b0;
-        b_ptr <= b_ptr + 1'b1;
+        b_ptr <= ring_next(b_ptr);
       end else if (bready) begin
         bvalid <= 1'b0;
       end

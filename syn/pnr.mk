@@ -13,15 +13,19 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # The host is laid out whole with a smaller reorder buffer, write queue and
 # burst queue. Eight reorder-buffer slots are one for each requester, so the
 # split turn and the per-requester cap still meet all eight. Four write-queue
-# slots leave a second free slot behind the one chosen a cycle ahead. Four
-# bursts per requester leave a FIFO of three behind the head register, whose
-# pointers wrap at a depth that is not a power of two, as at full size. The
-# line-wide buffers, the return FIFO and the AW ring keep their full size and
-# are most of what remains. At these sizes make synth-unit-oxl_host with
-# OXL_PARAMS set to the line below gives 54,599 cells, above the 40,000 that
-# a layout is meant to stay under. A Yosys count of generic cells puts even
-# the smallest sizes allowed (two, two and three) only about a fifth lower,
-# which is still above 40,000.
+# slots leave a second free slot behind the one chosen a cycle ahead, and the
+# AW ring, which has one entry per write-queue slot, shrinks with them to four
+# entries. Four bursts per requester leave a FIFO of three behind the head
+# register, whose pointers wrap at a depth that is not a power of two, as at
+# full size. The line-wide buffers and the return FIFO keep their full size
+# and are most of what remains.
+#
+# make synth-unit-oxl_host with OXL_PARAMS set to the line below gave 54,599
+# cells with an AW ring of 16 entries, above the 40,000 that a layout is meant
+# to stay under. It has not been run with the four-entry ring, which holds
+# about 720 fewer flops. A Yosys count of generic cells, also taken with the
+# 16-entry ring, puts even the smallest sizes allowed (two, two and three)
+# only about a fifth lower, which is still above 40,000.
 PNR_PARAMS_oxl_host := -G ROB_DEPTH_P=8 -G WQ_DEPTH_P=4 -G AR_QUEUE_DEPTH_P=4
 
 # The ECC unit is laid out whole, because it has no size to reduce. Its four

@@ -32,23 +32,23 @@ module oxl_host_chk
 
     input logic [WQ_DEPTH_P-1:0] eligible,
     input logic [WQ_DEPTH_P-1:0] cancel,
-    input logic                drop_valid,
-    input logic [WQ_PTR_W-1:0] drop_slot,
+    input logic                  drop_valid,
+    input logic [  WQ_PTR_W-1:0] drop_slot,
 
-    input logic                wr_issue,
-    input logic [WQ_PTR_W-1:0] wr_issue_slot,
-    input logic                enc_valid,
-    input logic                ret_valid,
-    input logic                stray,
-    input logic                dec_valid,
-    input logic [   TAG_W-1:0] dec_tag,
-    input logic                dec_bubble,
-    input line_status_e        dec_status,
-    input logic [ROB_DEPTH-1:0] dec_rob_sel,
-    input logic [ WQ_DEPTH-1:0] dec_merge_sel,
-    input logic [         6:0] ret_pending,
-    input logic                rd_issue,
-    input logic                col_valid,
+    input logic                         wr_issue,
+    input logic         [ WQ_PTR_W-1:0] wr_issue_slot,
+    input logic                         enc_valid,
+    input logic                         ret_valid,
+    input logic                         stray,
+    input logic                         dec_valid,
+    input logic         [    TAG_W-1:0] dec_tag,
+    input logic                         dec_bubble,
+    input line_status_e                 dec_status,
+    input logic         [ROB_DEPTH-1:0] dec_rob_sel,
+    input logic         [ WQ_DEPTH-1:0] dec_merge_sel,
+    input logic         [          6:0] ret_pending,
+    input logic                         rd_issue,
+    input logic                         col_valid,
 
     input logic pick_valid,
     input logic pick_ready,
@@ -65,37 +65,37 @@ module oxl_host_chk
     input logic [5:0] rd_latency,
     input logic       scrub_rep_valid,
 
-    input logic [WQ_DEPTH_P-1:0] slot_valid,
-    input logic [WQ_DEPTH_P-1:0] slot_issued,
-    input logic [WQ_DEPTH_P-1:0] slot_doomed,
-    input logic [WQ_DEPTH_P-1:0] merge_out,
-    input logic [WQ_DEPTH_P-1:0] live_hit,
-    input logic [WQ_DEPTH_P-1:0] s1_match,
-    input logic                pend_set,
-    input logic [WQ_DEPTH_P-1:0] pend_mask,
-    input logic [WQ_DEPTH_P-1:0] resolve,
-    input logic [WQ_DEPTH_P-1:0] resolve_err,
-    input logic                fwd_launch,
-    input logic [WQ_PTR_W-1:0] fwd_launch_slot,
-    input logic [WQ_DEPTH_P-1:0] src_ready,
-    input logic [WQ_DEPTH_P-1:0] slot_free,
+    input logic [ WQ_DEPTH_P-1:0] slot_valid,
+    input logic [ WQ_DEPTH_P-1:0] slot_issued,
+    input logic [ WQ_DEPTH_P-1:0] slot_doomed,
+    input logic [ WQ_DEPTH_P-1:0] merge_out,
+    input logic [ WQ_DEPTH_P-1:0] live_hit,
+    input logic [ WQ_DEPTH_P-1:0] s1_match,
+    input logic                   pend_set,
+    input logic [ WQ_DEPTH_P-1:0] pend_mask,
+    input logic [ WQ_DEPTH_P-1:0] resolve,
+    input logic [ WQ_DEPTH_P-1:0] resolve_err,
+    input logic                   fwd_launch,
+    input logic [   WQ_PTR_W-1:0] fwd_launch_slot,
+    input logic [ WQ_DEPTH_P-1:0] src_ready,
+    input logic [ WQ_DEPTH_P-1:0] slot_free,
     input logic [ROB_DEPTH_P-1:0] fwd_waiting,
     input logic [ROB_DEPTH_P-1:0] fwd_launching,
-    input logic [WQ_PTR_W-1:0] fwd_src [ROB_DEPTH_P],
-    input logic [WQ_DEPTH_P-1:0] w_pending,
-    input logic [         1:0] wbuf_count,
-    input logic [WQ_PTR_W-1:0] wbuf_head_slot,
-    input logic [WQ_PTR_W-1:0] wbuf_next_slot,
-    input logic [         1:0] wbuf_valid,
-    input logic [WQ_PTR_W-1:0] wbuf_slot_0,
-    input logic [WQ_PTR_W-1:0] wbuf_slot_1,
-    input logic                fetch_read,
-    input logic [WQ_PTR_W-1:0] fetch_slot,
-    input logic [         1:0] fetch_take,
-    input logic                ev0_dropped,
-    input logic                ev1_dropped,
-    input logic                evq_drop,
-    input logic                post_reset,
+    input logic [   WQ_PTR_W-1:0] fwd_src        [ROB_DEPTH_P],
+    input logic [ WQ_DEPTH_P-1:0] w_pending,
+    input logic [            1:0] wbuf_count,
+    input logic [   WQ_PTR_W-1:0] wbuf_head_slot,
+    input logic [   WQ_PTR_W-1:0] wbuf_next_slot,
+    input logic [            1:0] wbuf_valid,
+    input logic [   WQ_PTR_W-1:0] wbuf_slot_0,
+    input logic [   WQ_PTR_W-1:0] wbuf_slot_1,
+    input logic                   fetch_read,
+    input logic [   WQ_PTR_W-1:0] fetch_slot,
+    input logic [            1:0] fetch_take,
+    input logic                   ev0_dropped,
+    input logic                   ev1_dropped,
+    input logic                   evq_drop,
+    input logic                   post_reset,
 
     input logic                                   arready,
     input logic                                   skid_valid,
@@ -105,6 +105,13 @@ module oxl_host_chk
     input logic [            7:0]                 ar_used,
     input logic                                   split_take,
     input logic [LINE_ADDR_W-1:0]                 split_line,
+
+    input logic                  aw_fire,
+    input logic [  WQ_PTR_W-1:0] aw_ptr,
+    input logic [  WQ_PTR_W-1:0] aw_w_ptr,
+    input logic [  WQ_PTR_W-1:0] aw_b_ptr,
+    input logic [    WQ_PTR_W:0] aw_count,
+    input logic [WQ_DEPTH_P-1:0] aw_entry_valid,
 
     input logic                   w_request,
     input logic                   w_fire,
@@ -116,13 +123,13 @@ module oxl_host_chk
     input logic [LINE_ADDR_W-1:0] alloc_line,
     input logic                   s1_mem,
     input logic [LINE_ADDR_W-1:0] s1_line,
-    input logic [   WQ_DEPTH_P-1:0] eq_w,
+    input logic [ WQ_DEPTH_P-1:0] eq_w,
     input logic                   s1_eq_w,
 
-    input logic [     TAG_W-1:0] ret_head_tag,
-    input logic [     TAG_W-1:0] ret_fifo_tag,
-    input logic [           7:0] ret_head_due,
-    input logic [           7:0] ret_fifo_due
+    input logic [TAG_W-1:0] ret_head_tag,
+    input logic [TAG_W-1:0] ret_fifo_tag,
+    input logic [      7:0] ret_head_due,
+    input logic [      7:0] ret_fifo_due
 );
 
   default clocking @(posedge clk);
@@ -144,6 +151,17 @@ module oxl_host_chk
       ((rd_kind == KIND_MERGE) && (rd_tag >= MERGE_TAG_BASE) && (rd_tag < WQ_TAG_BASE)));
   a_wr_tag :
   assert property (wr_valid |-> (wr_kind == KIND_WRITE) && (wr_tag >= WQ_TAG_BASE));
+
+  // Write address ring, one entry per write-queue slot
+  a_aw_count_limit :
+  assert property (aw_count <= (WQ_PTR_W + 1)'(WQ_DEPTH_P));
+  a_aw_count_exact :
+  assert property (int'(aw_count) == $countones(aw_entry_valid));
+  a_aw_ptr_range :
+  assert property ((int'(aw_ptr) < WQ_DEPTH_P) && (int'(aw_w_ptr) < WQ_DEPTH_P) &&
+                   (int'(aw_b_ptr) < WQ_DEPTH_P));
+  a_aw_into_free :
+  assert property (aw_fire |-> !aw_entry_valid[aw_ptr]);
 
   // Write slots toward the scheduler
   a_eligible_cancel :
@@ -283,7 +301,9 @@ module oxl_host_chk
   // the splitter sees a forward hold through a register
   a_no_tag_after_w_waits :
   assert property (w_request && (w_line_counted || (s1_mem && (s1_line == w_line))) |=>
-      !(split_take && (split_line == $past(w_line))));
+      !(split_take && (split_line == $past(
+      w_line
+  ))));
   // a new write slot sees every tagged read, the one in the split stage by the hold
   a_alloc_after_split_stage :
   assert property (alloc |-> !(s1_mem && (s1_line == alloc_line)));
@@ -378,8 +398,7 @@ module oxl_host_chk
     else if (!(bubble_req && !bubble) && (copy_age != '1)) copy_age <= copy_age + 1'b1;
   end
 
-  assign copy_asked = asked_q ? asked_age_q : (copy_age > 10'(fwd_wait)) ? copy_age :
-                      10'(fwd_wait);
+  assign copy_asked = asked_q ? asked_age_q : (copy_age > 10'(fwd_wait)) ? copy_age : 10'(fwd_wait);
 
   always_ff @(posedge clk) begin
     rd_latency_q <= rd_latency;
@@ -510,6 +529,12 @@ bind oxl_host oxl_host_chk #(
     .ar_used        (ar_used),
     .split_take     (split_take),
     .split_line     (u_ar.sel.line),
+    .aw_fire        (u_aw.aw_fire),
+    .aw_ptr         (u_aw.aw_ptr),
+    .aw_w_ptr       (u_aw.w_ptr),
+    .aw_b_ptr       (u_aw.b_ptr),
+    .aw_count       (u_aw.aw_count),
+    .aw_entry_valid (u_aw.entry_valid),
     .w_request      (w_request),
     .w_fire         (w_fire),
     .w_line         (w_line),
