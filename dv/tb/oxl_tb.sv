@@ -1182,6 +1182,8 @@ module oxl_tb;
   // Refresh due cycles and refreshes owed at a clear of REF_ENABLE
   `include "refresh_due.svh"
   `include "ref_enable_owed.svh"
+  // Write-queue capacity before scheduling is enabled
+  `include "wq_partial_capacity.svh"
 
   // Each initial block below dispatches a handful of tests. Verilator inlines
   // the tests into the block's coroutine, and the compile time of one such
@@ -1574,6 +1576,7 @@ module oxl_tb;
       "refresh_due_cycle": test_refresh_due_cycle();
       "ref_enable_keep_owed": test_ref_enable_keep_owed();
       "ref_enable_mode_take": test_ref_enable_mode_take();
+      "wq_partial_capacity": test_wq_partial_capacity();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
