@@ -474,8 +474,7 @@ The ordering models in ``model/`` are described with their results under
 Ordering model in the interface specification. ``make model`` runs two
 checkers at a time (``MODEL_JOBS``) and caps each at 3,600 MiB of address
 space (``MODEL_MEM_MB``) and 300 s, and a run that reaches either limit
-fails. The tests below come from
-the second design review round and check the host and the targets.
+fails. The tests below check the host and the targets.
 
 .. list-table::
    :header-rows: 1
@@ -507,6 +506,17 @@ the second design review round and check the host and the targets.
        ``perf_target3``
      - TARGET lines for targets 1 to 3, target 1 also against the 4/(4 +
        tRANK) ceiling, target 3 at POST_LEVEL 280 and WINDOW_LOG2 6
+   * - ``wq_partial_capacity``
+     - after the power-up reset, with ``phy_init_done`` high throughout it
+       and CTRL left at its reset value, 36 single-beat writes with the low
+       8 bytes strobed go to lines in 36 different banks of both ranks, with
+       AWVALID high from the first cycle after reset. In the 400 cycles that
+       follow, and up to the CTRL write that sets SCHED_ENABLE, exactly 32 AW
+       and 32 W handshakes happen (one burst per write-queue line) and BVALID
+       stays low. After the enable every burst gets OKAY and every line reads back
+       with its strobed bytes over its old ones. A second round repeats this
+       after a reset with the DRAM kept, over lines filled with random data
+       and with random partial strobes
 
 Service bound and write-path tests
 ----------------------------------
