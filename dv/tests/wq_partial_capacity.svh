@@ -18,7 +18,7 @@ int unsigned     capacity_held_aw;
 int unsigned     capacity_held_w;
 int unsigned     capacity_held_b;
 int unsigned     capacity_aw_gaps;
-longint unsigned capacity_aw_cycles[$];
+longint unsigned capacity_aw_cycles   [$];
 
 // Handshakes at the ports, in cycles from the first edge that samples rst_n high.
 // capacity_held covers the cycles before the CTRL write that sets SCHED_ENABLE, and an AWVALID
@@ -102,8 +102,8 @@ endtask
 
 task automatic capacity_round(int unsigned round, ref line_t lines[$], input strb_t strb[$],
                               input bit keep_data);
-  logic [31:0] ctrl;
-  string       aw_text = "";
+  logic  [31:0] ctrl;
+  string        aw_text = "";
 
   capacity_reset(lines, strb, keep_data);
   wait_cycles(CAPACITY_WINDOW);
@@ -111,43 +111,65 @@ task automatic capacity_round(int unsigned round, ref line_t lines[$], input str
   // Scheduling held off
   reg_read(REG_CTRL, ctrl);
   if (ctrl !== CTRL_RESET)
-    fail($sformatf("round %0d: CTRL reads 0x%08h after reset, expected 0x%08h", round, ctrl,
-                   CTRL_RESET));
+    fail($sformatf(
+         "round %0d: CTRL reads 0x%08h after reset, expected 0x%08h", round, ctrl, CTRL_RESET));
   capacity_held = 0;
   foreach (capacity_aw_cycles[i]) aw_text = {aw_text, $sformatf(" %0d", capacity_aw_cycles[i])};
-  $display("RESULT wq_partial_capacity: round %0d: %0d AW and %0d W handshakes and %0d BVALID cycles in the %0d cycles after reset with SCHED_ENABLE clear, AW handshakes in cycles after reset:%s",
-           round, capacity_held_aw, capacity_held_w, capacity_held_b, cycle - capacity_release,
-           aw_text);
+  $display(
+      "RESULT wq_partial_capacity: round %0d: %0d AW and %0d W handshakes and %0d BVALID cycles in the %0d cycles after reset with SCHED_ENABLE clear, AW handshakes in cycles after reset:%s",
+      round, capacity_held_aw, capacity_held_w, capacity_held_b, cycle - capacity_release, aw_text);
   if (!capacity_offered || capacity_first_valid > 1)
-    fail($sformatf("round %0d: AWVALID not high in the first cycle after reset, so the stimulus missed its purpose",
-                   round));
+    fail($sformatf(
+         "round %0d: AWVALID not high in the first cycle after reset, so the stimulus missed its purpose",
+         round
+         ));
   if (capacity_aw_gaps != 0)
     fail($sformatf(
          "round %0d: AWVALID low in %0d cycles with bursts left, so the stimulus missed its purpose",
-         round, capacity_aw_gaps));
+         round,
+         capacity_aw_gaps
+         ));
   if (capacity_held_aw != CAPACITY_LINES)
     fail($sformatf(
          "round %0d: %0d AW handshakes with SCHED_ENABLE clear, expected %0d (one per write-queue line)",
-         round, capacity_held_aw, CAPACITY_LINES));
+         round,
+         capacity_held_aw,
+         CAPACITY_LINES
+         ));
   if (capacity_held_w != CAPACITY_LINES)
-    fail($sformatf("round %0d: %0d W handshakes with SCHED_ENABLE clear, expected %0d", round,
-                   capacity_held_w, CAPACITY_LINES));
+    fail($sformatf(
+         "round %0d: %0d W handshakes with SCHED_ENABLE clear, expected %0d",
+         round,
+         capacity_held_w,
+         CAPACITY_LINES
+         ));
   if (capacity_held_b != 0)
-    fail($sformatf("round %0d: BVALID high in %0d cycles with SCHED_ENABLE clear", round,
-                   capacity_held_b));
+    fail($sformatf(
+         "round %0d: BVALID high in %0d cycles with SCHED_ENABLE clear", round, capacity_held_b));
 
   // Scheduling enabled
   ctrl[CTRL_SCHED_ENABLE] = 1'b1;
   reg_write_taken(REG_CTRL, ctrl, "CTRL.SCHED_ENABLE");
   wait_quiet();
   if (capacity_aw != CAPACITY_BURSTS || capacity_w != CAPACITY_BURSTS)
-    fail($sformatf("round %0d: %0d AW and %0d W handshakes in all, expected %0d of each", round,
-                   capacity_aw, capacity_w, CAPACITY_BURSTS));
+    fail($sformatf(
+         "round %0d: %0d AW and %0d W handshakes in all, expected %0d of each",
+         round,
+         capacity_aw,
+         capacity_w,
+         CAPACITY_BURSTS
+         ));
   if (capacity_b != CAPACITY_BURSTS || capacity_b_okay != CAPACITY_BURSTS)
-    fail($sformatf("round %0d: %0d B responses, %0d of them OKAY, expected %0d OKAY", round,
-                   capacity_b, capacity_b_okay, CAPACITY_BURSTS));
-  $display("RESULT wq_partial_capacity: round %0d: all %0d bursts answered OKAY by cycle %0d after reset",
-           round, capacity_b, cycle - capacity_release);
+    fail($sformatf(
+         "round %0d: %0d B responses, %0d of them OKAY, expected %0d OKAY",
+         round,
+         capacity_b,
+         capacity_b_okay,
+         CAPACITY_BURSTS
+         ));
+  $display(
+      "RESULT wq_partial_capacity: round %0d: all %0d bursts answered OKAY by cycle %0d after reset",
+      round, capacity_b, cycle - capacity_release);
 
   // Merged lines
   foreach (lines[i]) read_line(8'h30, lines[i]);
@@ -160,7 +182,7 @@ endtask
 // controller with the DRAM kept and strobes a random partial set of bytes.
 task automatic test_wq_partial_capacity();
   line_t lines[$];
-  strb_t strb[$];
+  strb_t strb [$];
 
   for (int unsigned i = 0; i < CAPACITY_BURSTS; i++) begin
     lines.push_back(make_line(i % 2, (3 * (i / 2)) % BANKS_PER_RANK, 200 + 7 * i, (5 * i) % 128));
