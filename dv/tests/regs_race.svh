@@ -440,11 +440,11 @@ task automatic test_regs_race();
 endtask
 
 // MARK CLEAR against a crossing. At BUCKET_THRESHOLD 2 the second corrected line of a device
-// crosses. A line reported to scrub in cycle r raises its bucket in r + 1 and has its crossing
-// decided in r + 2, so IRQ_DEV_MARKED rises in r + 3. We take r from the cycle of its read data
-// at the PHY and the decoder lag that a trial with no write in the way gives.
+// crosses. A corrected line whose read data is on the PHY in cycle d is reported to scrub in
+// cycle r = d + 9, raises its bucket in r + 1 and has its crossing decided in r + 2.
 localparam int unsigned MARK_RACE_THRESHOLD = 2;
-localparam int unsigned MARK_RACE_SPREAD = 6;
+localparam int unsigned MARK_RACE_REPORT_LAG = 9;
+localparam int unsigned MARK_RACE_SPREAD = 4;
 localparam logic [31:0] MARK_RACE_CLEAR = 32'h1 << MARK_CLEAR;
 
 // The sweep goes on past a mismatch, so that every offset is judged, and fails with the first
@@ -470,14 +470,61 @@ task automatic mark_race_prepare(int unsigned device, ref line_t lines[$]);
   clear_interrupts();
 endtask
 
+// Cycles from the launch of a write on an idle APB master to its last access cycle
+task automatic mark_race_write_lag(output longint unsigned lag);
+  longint unsigned launch;
+  race_offset = REG_INT_ENABLE;
+  race_write_end = 0;
+  race_wait_until(cycle + 4);
+  launch = cycle;
+  reg_write(REG_INT_ENABLE, 32'h1 << IRQ_DEV_MARKED);
+  wait_cycles(2);
+  if (race_write_end == 0) fail("INT_ENABLE write not seen on the APB pins");
+  lag = race_write_end - launch;
+endtask
+
+// One corrected read, and a MARK CLEAR launched from the cycle of its read data at the PHY, so
+// that the line is reported offset cycles after the last access cycle of the write (r - W). We
+// time the launch from the data rather than from AR so that the read's own latency does not move
+// the offset.
+task automatic mark_race_trial(logic [AXI_ADDR_W-1:0] addr, int offset,
+                               longint unsigned write_lag, output longint unsigned write_end);
+  @(posedge clk);
+  #1;
+  race_offset = REG_MARK;
+  race_write_end = 0;
+  race_data_cycle = 0;
+  fork
+    u_axi.read(8'h06, addr);
+    begin
+      longint unsigned data_at;
+      longint launch;
+      do @(posedge clk); while (phy_rd_valid !== 1'b1);
+      data_at = cycle;
+      #1;
+      launch = longint'(data_at + MARK_RACE_REPORT_LAG) - offset - longint'(write_lag);
+      if (launch <= longint'(data_at)) begin
+        fail($sformatf("MARK race: offset %0d needs a launch in cycle %0d, before the read data of cycle %0d is seen",
+                       offset, launch, data_at));
+      end else begin
+        race_wait_until(launch);
+        reg_write(REG_MARK, MARK_RACE_CLEAR);
+      end
+    end
+  join
+  wait_quiet();
+  wait_cycles(8);
+  write_end = race_write_end;
+  if (write_end == 0) fail("MARK write not seen on the APB pins");
+endtask
+
 task automatic test_mark_clear_race();
   int unsigned     device;
   line_t           lines[$];
   record_t         records[$];
   longint unsigned write_end;
   longint unsigned irq_rise;
-  longint unsigned report_lag;
-  int              center;
+  longint unsigned write_lag;
   bit              seen_offset[int];
   bit              valid;
   int unsigned     marked;
@@ -488,9 +535,9 @@ task automatic test_mark_clear_race();
   device = rand_below(DEVICES);
   set_ctrl_bit(CTRL_DEMAND_ENABLE, 0);
   program_buckets(MARK_RACE_THRESHOLD);
-  reg_write(REG_INT_ENABLE, 32'h1 << IRQ_DEV_MARKED);
+  mark_race_write_lag(write_lag);
 
-  // Decoder lag, and the skew that puts W on the report cycle
+  // A crossing with no write in the way
   mark_race_prepare(device, lines);
   race_trial(REG_INT_ENABLE, 32'h1 << IRQ_DEV_MARKED, 200, line_addr(lines[1]), write_end,
              irq_rise);
@@ -499,27 +546,25 @@ task automatic test_mark_clear_race();
     return;
   end
   expect_mark(0, device, "second corrected line with no write in the way");
-  report_lag = irq_rise - 3 - race_data_cycle;
-  center = int'(irq_rise - 3 - race_ar_cycle) - (int'(write_end - race_ar_cycle) - 200);
-  $display("[%0d] MARK race: device %0d, report %0d cycles after the read data, sweep around skew %0d",
-           cycle, device, report_lag, center);
+  $display("[%0d] MARK race: device %0d, IRQ_DEV_MARKED %0d cycles after the read data, write end %0d cycles after its launch",
+           cycle, device, irq_rise - race_data_cycle, write_lag);
 
   // Sweep. With o = r - W: o <= -2 marks the device before the write, which then clears the
   // mark. At o = -1 the crossing of W + 1 is dropped and the rise of W is emptied. From o = 0 the
   // rise is counted in the emptied bucket, so the third line crosses.
-  for (int skew = center - int'(MARK_RACE_SPREAD);
-       skew <= center + int'(MARK_RACE_SPREAD) && !verdict_given; skew++) begin
+  for (int planned = -int'(MARK_RACE_SPREAD); planned <= int'(MARK_RACE_SPREAD) && !verdict_given;
+       planned++) begin
     int offset;
     bit marked_before;
     bit rise_kept;
 
     mark_race_prepare(device, lines);
-    race_trial(REG_MARK, MARK_RACE_CLEAR, skew, line_addr(lines[1]), write_end, irq_rise, 0);
+    mark_race_trial(line_addr(lines[1]), planned, write_lag, write_end);
     if (race_data_cycle == 0) begin
       fail("race read gave no read data at the PHY");
       return;
     end
-    offset = int'(race_data_cycle + report_lag) - int'(write_end);
+    offset = int'(race_data_cycle + MARK_RACE_REPORT_LAG) - int'(write_end);
     seen_offset[offset] = 1;
     marked_before = offset <= -2;
     rise_kept = offset >= 0;
@@ -527,16 +572,16 @@ task automatic test_mark_clear_race();
     read_mark(0, valid, marked);
     pop_records(records);
     reg_read(REG_INT_STATUS, status);
-    $display("[%0d] MARK race: CLEAR ending in cycle %0d, second line reported in cycle %0d (r - W = %0d): mark %0b, %0d DEV_MARKED",
-             cycle, write_end, race_data_cycle + report_lag, offset, valid,
+    $display("[%0d] MARK race: CLEAR ending in cycle %0d, second line reported in cycle %0d (r - W = %0d, planned %0d): mark %0b, %0d DEV_MARKED",
+             cycle, write_end, race_data_cycle + MARK_RACE_REPORT_LAG, offset, planned, valid,
              count_records(records, EV_DEV_MARKED));
     if (valid)
       mark_race_error($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: rank 0 has device %0d marked after the write",
-                     write_end, race_data_cycle + report_lag, marked));
+                     write_end, race_data_cycle + MARK_RACE_REPORT_LAG, marked));
     if (count_records(records, EV_DEV_MARKED) != int'(marked_before) ||
         status[IRQ_DEV_MARKED] !== marked_before)
       mark_race_error($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: %0d DEV_MARKED records and IRQ_DEV_MARKED %0b, expected %0d and %0b",
-                     write_end, race_data_cycle + report_lag,
+                     write_end, race_data_cycle + MARK_RACE_REPORT_LAG,
                      count_records(records, EV_DEV_MARKED), status[IRQ_DEV_MARKED],
                      marked_before, marked_before));
     clear_interrupts();
@@ -548,7 +593,7 @@ task automatic test_mark_clear_race();
     read_mark(0, valid, marked);
     if (valid !== rise_kept || (valid && marked != device))
       mark_race_error($sformatf("MARK CLEAR ending in cycle %0d, line reported in cycle %0d: after a third line rank 0 mark %0b device %0d, expected mark %0b device %0d",
-                     write_end, race_data_cycle + report_lag, valid, marked, rise_kept, device));
+                     write_end, race_data_cycle + MARK_RACE_REPORT_LAG, valid, marked, rise_kept, device));
     pop_records(records);
     clear_interrupts();
   end
