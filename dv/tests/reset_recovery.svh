@@ -8,10 +8,10 @@
 // are in flight, the monitor resets the controller in the cycle after that REFab.
 //
 // The refresh of the busy rank falls due in the same cycle and blocks its ACTs, so its rows
-// would all close within a few cycles. HIT_LIMIT is therefore written with MAINT_HIT 255, which
-// the register block refuses at the default set, so the rounds run at the reset MAINT_HIT. In
-// the quiet time the busy rank takes bursts of 16 reads along its hot rows, so that an open row
-// keeps its queued hits past the due cycle.
+// would all close within a few cycles. HIT_LIMIT is therefore written with the largest MAINT_HIT
+// that the postponement limit accepts at the default set and POSTPONE (21), which lets a blocked
+// row take a whole burst of hits. In the quiet time the busy rank takes bursts of 16 reads along
+// its hot rows, so that an open row keeps its queued hits past the due cycle.
 //
 // Each round starts from a power-up reset, because the warm reset of the round before starts
 // the hammer guard. Under the guard every ACT is followed by a DRFM, and a REFab must wait tDRFM
@@ -19,7 +19,6 @@
 // rank came 67 to 169 cycles after the due cycle, by when the busy rank had closed every row
 // for its own refresh.
 localparam int unsigned RESET_QUIET_LEAD = 600;
-localparam int unsigned RESET_HIT_LIMIT = 32'hFF10;
 localparam int unsigned RESET_BURST_LINES = 16;
 localparam int unsigned RESET_TICK_WAIT = 300;
 localparam int unsigned RESET_TICK_TRIES = 6;
@@ -28,6 +27,25 @@ localparam int unsigned RESET_RD_LATENCY = 40;
 
 line_t reset_hot_lines[RANKS][$];
 longint unsigned reset_refab_delay[$];
+
+// MAINT_HIT as high as the postponement limit allows at the active set, with the write taken
+// and read back
+task automatic reset_raise_maint_hit(string what);
+  int          most = limit_most_hits(timing_active, ref_postpone, ref_same_bank);
+  logic [31:0] hit_limit;
+  if (most < int'(RESET_BURST_LINES)) begin
+    fail($sformatf("%s: the postponement limit allows MAINT_HIT %0d at most, below a burst of %0d hits (%s)",
+                   what, most, RESET_BURST_LINES,
+                   limit_text(timing_active, ref_postpone, most, ref_same_bank)));
+    return;
+  end
+  set_maint_hit(most);
+  reg_read(REG_HIT_LIMIT, hit_limit);
+  if (hit_limit[HIT_LIMIT_MAINT_HIT+:8] != 8'(most) ||
+      hit_limit[HIT_LIMIT_ROW_HIT+:8] != HIT_LIMIT_RESET[HIT_LIMIT_ROW_HIT+:8])
+    fail($sformatf("%s: HIT_LIMIT reads 0x%08h after a write of MAINT_HIT %0d", what, hit_limit,
+                   most));
+endtask
 
 // Cycle in which the controller's next refresh falls due after a given cycle. The timers start
 // at the rise of phy_init_done, or at the end of reset when it is already high.
@@ -187,7 +205,7 @@ task automatic reset_mid_refresh(int unsigned round);
            round, post_reset_returns, first_act_cycle[0], first_act_cycle[1], reset_end_cycle);
 
   restore_after_reset();
-  reg_write(REG_HIT_LIMIT, RESET_HIT_LIMIT);
+  reset_raise_maint_hit($sformatf("reset %0d, after recovery", round));
   wait_quiet();
 endtask
 
@@ -271,13 +289,13 @@ task automatic test_reset_recovery();
   end
   make_hot_set(6, 8);
   u_axi.r_ready_pct = 80;
-  reg_write(REG_HIT_LIMIT, RESET_HIT_LIMIT);
+  reset_raise_maint_hit("power-up");
   reset_refab_delay.delete();
 
   for (int unsigned round = 0; round < 2; round++) begin
     if (round != 0) begin
       reset_power_up();
-      reg_write(REG_HIT_LIMIT, RESET_HIT_LIMIT);
+      reset_raise_maint_hit($sformatf("power-up before reset %0d", round));
     end
     reset_mid_refresh(round);
   end
@@ -293,7 +311,7 @@ task automatic test_reset_recovery();
   begin
     string delays = "";
     foreach (reset_refab_delay[i]) delays = {delays, $sformatf(" %0d", reset_refab_delay[i])};
-    $display("RESULT reset_recovery: REFab of the quiet rank after its refresh fell due, in cycles:%s (tREFI %0d nCK)",
-             delays, timing_active.refi);
+    $display("RESULT reset_recovery: REFab of the quiet rank after its refresh fell due, in cycles:%s (tREFI %0d nCK, MAINT_HIT %0d)",
+             delays, timing_active.refi, maint_hit);
   end
 endtask
