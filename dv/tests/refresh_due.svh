@@ -35,11 +35,11 @@ task automatic due_calibrate();
   due_read_lag = due_reads[0].cycle - launch;
 endtask
 
-// An APB read takes at least two cycles, so one interval can have a read in its due cycle or in
-// the cycle after it, not both. Trial 0 reads in every due cycle and trial 1 in every cycle after
-// one, each with a read DUE_READ_SPACING cycles either side. A read in or before the due cycle
-// must see no refresh owed and one in the next cycle one owed, because the count rises in the
-// cycle after the due cycle and falls only in the cycle after the command that pays.
+// Two APB reads end at least two cycles apart, so one interval can have a read in its due cycle
+// or in the cycle after it, not both. Trial 0 reads in every due cycle and trial 1 in every cycle
+// after one, each with a read DUE_READ_SPACING cycles either side. A read in or before the due
+// cycle must see no refresh owed and one in the next cycle one owed, because the count rises in
+// the cycle after the due cycle and falls only in the cycle after the command that pays.
 task automatic due_probe(longint unsigned dues[$], int unsigned trial, string what);
   logic  [31:0] status;
   string        trace = "";
