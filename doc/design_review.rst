@@ -1857,9 +1857,9 @@ open are listed in the README's known issues.
        from the rises of that cycle, so the example leaves the bucket at 1
        and no mark. The bucket update and the crossing of the clear's cycle
        both start from the emptied bucket.
-     - ``mark_clear_bucket`` (25 distances of the write from the read data).
-       ``mark_clear_race`` misses the reports in cycles W - 2 to W and is
-       a listed known failure.
+     - ``mark_clear_bucket`` (25 distances of the write from the read data),
+       ``mark_clear_race`` (reports in cycles W - 4 to W + 4 of the MARK
+       write, placed from the read data at the PHY).
    * - R160
      - The CNT_CLEAR rule keys every counter on the cycle in which it
        steps, but only the command counters had a step cycle tied to a

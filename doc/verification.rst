@@ -370,8 +370,9 @@ cycles in which it was held. Each refresh falls due in the first cycle that
 starts at or after its nCK, as the Refresh section states, and
 ``refresh_due_cycle`` checks these cycles at STATUS.OWED_R0 and OWED_R1,
 which must read the old count in a due cycle and one more in the cycle
-after it. Its reads come every 4 cycles, and an idle rank pays within a few
-cycles, so it misses some due cycles and is a listed known failure. A tREFI swap applies from the interval after the one that is
+after it. Two STATUS reads are at least two cycles apart, so the test runs
+its settings twice from power-up, reading in every due cycle in one trial
+and in every cycle after a due cycle in the other. A tREFI swap applies from the interval after the one that is
 running. The bench knows the swap cycle only to within its polls of COMMIT,
 so when a due cycle falls into that window the count is marked unknown, and
 the checks that need it stop until the timer restarts. The checks below run

@@ -508,9 +508,6 @@ does. This tree is not a release.
   the whole controller at reduced sizes, which oxl_top cannot take as
   parameters, and the testbench does not compile in Icarus. `make
   pnr-gate-top` (smoke_rw with unit netlists) has not been run.
-- reset_recovery writes HIT_LIMIT with MAINT_HIT 255, which the register
-  block refuses at the default set, so that part of the test runs at the
-  reset MAINT_HIT.
 - The hammer and guard tests run at tREFI 685 nCK and MAINT_HIT 0, the
   shortest row period inside both limits, so a guard run takes 1.43
   million cycles in all-bank mode and 2.86 million in same-bank mode (up to
