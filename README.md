@@ -280,8 +280,11 @@ a routed netlist race the flops in Icarus.
 Every figure in the table was measured by `make pnr-unit-<unit>
 PNR_CORES=4` (`PNR_CORES=2` for oxl_map) on this tree, with the port delays and the hold repair above.
 The cell count is the unit's synthesized netlist, before placement adds
-port, hold and clock buffers. In oxl_map and oxl_regs no endpoint missed
-hold after the clock tree, so the repair inserted no hold buffer.
+port, hold and clock buffers. In oxl_map, oxl_regs and oxl_scrub no
+endpoint missed hold after the clock tree, so the repair inserted no hold
+buffer. The worst setup path of oxl_scrub at WC runs through the unit from
+the register port cfg.pulse to the output cfg.scrub_st, so it spends both
+500 ps port budgets.
 In oxl_timing 61 endpoints missed hold after the clock tree, and the repair
 met them with 73 buffers. Its worst hold path of the routed unit at BC runs
 from the timing port cfg.tim into a timing counter, whose flop is clocked
@@ -294,7 +297,7 @@ register.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | oxl_map | whole | 253 | 2,344 um2 | 0 | 0 | +854.9 ps | +23.6 ps | +1,026.4 ps | +9.9 ps | every output known |
 | oxl_regs | whole | 8,302 | 2,482 um2 | 0 | 0 | +254.6 ps | +37.7 ps | +466.5 ps | +16.7 ps | every output known |
-| oxl_scrub | whole | | not laid out with the present port delays and RTL | | | | | | | not run |
+| oxl_scrub | whole | 13,844 | 3,904 um2 | 0 | 0 | +56.9 ps | +41.5 ps | +393.7 ps | +20.4 ps | every output known |
 | oxl_timing | 2 ranks of 2 groups of 2 banks | 24,331 | 7,019 um2 | 0 | 0 | +28.8 ps | +12.3 ps | +639.1 ps | +3.3 ps | every output known |
 | oxl_refresh | whole | | not laid out with the present port delays and RTL | | | | | | | not run |
 | oxl_sched | 2 ranks of 2 groups of 2 banks | 74,458 | not laid out with the present port delays and RTL | | | | | | | not run |
@@ -304,12 +307,7 @@ register.
 oxl_refresh, oxl_sched, oxl_ecc and oxl_host have no layout with the
 present port delays, so `make pnr` has not passed (see Known issues). They
 are the four largest units, and only one layout at a time fits in memory
-beside the testbench builds, so we laid out the smaller units first and
-did not start these. The RTL of oxl_scrub, oxl_refresh, oxl_sched and
-oxl_host changed on this tree (the counters at a CNT_CLEAR, the record
-FIFO and the buckets in oxl_scrub, and the refresh drain in oxl_refresh)
-and has not been synthesized again as a unit. The layout of oxl_scrub on
-this tree did not finish detailed routing in time for these figures.
+beside the testbench builds, so we laid out the smaller units first.
 
 `make pnr` lays out the refresh unit whole and places its macros with a
 script. Its frequent-row table is 64 words of 596 bits, which the RAM
@@ -494,8 +492,8 @@ does. This tree is not a release.
 - A reset loses writes whose WR has not issued (interface specification,
   Reset and recovery).
 - `make pnr` has not passed. With the present port delays oxl_map,
-  oxl_regs and oxl_timing (reduced) are laid out and meet setup and hold
-  at both corners, while oxl_scrub, oxl_refresh (with its macro columns),
+  oxl_regs, oxl_scrub and oxl_timing (reduced) are laid out and meet setup
+  and hold at both corners, while oxl_refresh (with its macro columns),
   oxl_sched, oxl_ecc and oxl_host have no layout with them (see Layout). The hold budget gives a
   neighbour's flop no clock-to-Q, and the clock skew between the
   neighbour's flops and ours must stay inside that margin (about 29 ps at
