@@ -1961,7 +1961,7 @@ The RTL of the refresh unit's drain and mode take and of the statistics
 counters and record FIFO was read against the interface specification by
 one more reviewer, who worked cases cycle by cycle through operations that
 meet on one state. R180 was found by reasoning while the bucket fix of R159
-was made. The rows marked open are listed in the README's known issues.
+was made.
 
 .. list-table::
    :header-rows: 1
@@ -2002,6 +2002,12 @@ was made. The rows marked open are listed in the README's known issues.
        testbench cannot place a corrected line against a MARK write from
        the text alone, as R160 found for the counters.
      - low
-     - None yet. ``mark_clear_race`` finds the dropped distance from the
-       outcomes on either side of it instead of from a stated cycle.
-     - none
+     - Scrub and marking gives the report cycle against the PHY read-data
+       port. A corrected or poisoned line whose read data is on the PHY in
+       cycle d is reported in cycle d + 9 whatever its source, and the R
+       beat of an AXI read starts no earlier than its report. Registers ties
+       CNT_CORRECTED and CNT_UNCORR to the same cycle.
+     - ``mark_clear_race``, whose calibration trial measures 9 cycles from
+       the read data to the report. It takes the value it measures and does
+       not compare it with the text, and it is a listed known failure
+       because its sweep misses reports in cycles W - 2 to W.

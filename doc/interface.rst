@@ -2915,6 +2915,8 @@ cycles:
 
 - CNT_REFAB, CNT_REFSB, CNT_RFM and CNT_DRFM in the cycle in which their
   command is on the PHY
+- CNT_CORRECTED and CNT_UNCORR in the cycle in which their line is reported
+  to scrub (see `Scrub and marking`_)
 - CNT_BLACKLIST in the cycle in which the column command that blacklists
   its requester is on the PHY
 - CNT_BUBBLE in the cycle in which the bubble's empty column slot is on the
@@ -3336,6 +3338,17 @@ while reads are in flight, and it is not used for this. A line is "in the
 mark" when it was decoded with a mark and every device it corrected is the
 marked one.
 
+A corrected line, or a poisoned line that is not lost, is reported to scrub
+in cycle ``d + 9``, where ``d`` is the cycle in which its read data is on the
+PHY read-data port (``phy_rd_valid`` high in the due cycle of its RD). This
+holds for every source (AXI read, merge read, and patrol or demand scrub
+read), because such a line always takes the correction path of `Decoder
+timing`_, which gives ``dec_valid`` in ``d + 8``, and the host registers the
+report one cycle later. The R beat of an AXI read cannot serve as the
+reference, because it starts in cycle ``d + 9`` at the earliest and later
+whenever the line waits in the reorder buffer or the R queue. The report
+therefore comes at or before the first cycle of the beat.
+
 Every corrected AXI read that is not in the mark queues its line for a demand
 scrub (when DEMAND_ENABLE is set). The queue holds 8 lines. A line that finds
 it full is dropped and counted in CNT_DEMAND_DROP, and the patrol reaches it
@@ -3396,5 +3409,6 @@ means. A CLEAR restarts the rank's buckets from the rises of cycle
 buckets and crosses only at a BUCKET_THRESHOLD of 1. Every crossing decided
 from cycle ``W + 2`` on is judged against the mark that the write left. For
 example, at BUCKET_THRESHOLD 2 a CLEAR of rank 0 in cycle ``W + 1`` and a
-corrected line of device 3 reported in cycle ``W`` leave device 3's bucket
-at 1 and rank 0 without a mark.
+corrected line of device 3 whose read data is on the PHY in cycle ``W - 9``
+(so it is reported in cycle ``W``) leave device 3's bucket at 1 and rank 0
+without a mark.

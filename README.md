@@ -467,10 +467,6 @@ does. This tree is not a release.
   review R155) or places a drain start or a column bubble against the
   clear (R160), and none reads OVERFLOW and DROP_COUNT in the cycles that
   a REC_POP race gives them (R161).
-- Scrub and marking in the interface specification does not tie the cycle
-  in which a line is reported to scrub to a port, so a testbench cannot
-  place a corrected line against a MARK write from the text (design review
-  R180, found by reasoning).
 - The programming limits are conservative. POSTPONE 0 or 1 at tREFI2 is
   accepted only at MAINT_HIT 0, and the postponement limit at the default
   set needs 9,316 nCK.
