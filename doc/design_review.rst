@@ -1728,7 +1728,8 @@ open are listed in the README's known issues.
      - The whole rank is closed to ACTs in every cycle in which it is in
        same-bank mode, owes a refresh and REF_SAME_BANK holds 0, so the
        cycle before the take is closed already.
-     - ``a_early_close``, ``mode_take_act_block``
+     - ``a_early_close``, ``mode_take_act_block``, refresh unit test
+       ``mode_take_early_close``
    * - R149
      - With 4 + tRANK above tCCD_S (tRANK 6, say), rank 0 issues a RD at
        phase 0 in every even cycle and a rank-1 RD without auto-precharge

@@ -2544,6 +2544,94 @@ module oxl_refresh_tb;
     drain();
   endtask
 
+  // Early close before a take of all-bank mode. REF_SAME_BANK is cleared with REF_ENABLE set
+  // while rank 0 owes one refresh in same-bank mode, with each bank set in turn next, so that
+  // the per-set block alone would leave three sets open. From the first cycle with the register
+  // at 0 until its take, a rank in same-bank mode that owes a refresh must block all 32 banks.
+  localparam int unsigned EARLY_CLOSE_TRIALS = 8;
+
+  task automatic test_mode_take_early_close();
+    int unsigned guard;
+    int unsigned checked[RANKS];
+    int unsigned held[RANKS];
+    int unsigned open_cycles = 0;
+    longint      take_at[RANKS];
+    default_config();
+    tim.refi = 16'd800;
+    reset_unit(1'b0);
+    bench.background_pct = 30;
+    foreach (checked[r]) begin
+      checked[r] = 0;
+      held[r] = 0;
+    end
+
+    for (int unsigned trial = 0; trial < EARLY_CLOSE_TRIALS; trial++) begin
+      longint written;
+
+      // Same-bank mode, then a refresh owed with the trial's set next
+      bench.maint_delay_max = 0;
+      cfg.ref_same_bank = 1'b1;
+      guard = 0;
+      while (!(cfg_bus.ref_mode[0] && cfg_bus.ref_mode[1]) && guard < 5000) begin
+        step();
+        for (int unsigned r = 0; r < RANKS; r++)
+          if (cfg_bus.ref_mode[r] && !bench.mode_settled(r)) bench.take_mode(r);
+        guard++;
+      end
+      if (guard == 5000) begin
+        bench.fail($sformatf("trial %0d: the ranks never took same-bank mode", trial));
+        break;
+      end
+      bench.maint_delay_max = 40;
+      guard = 0;
+      while (!(owed_now(0) == 1 && bench.refsb_next[0] == trial % SETS) && guard < 50_000) begin
+        step();
+        guard++;
+      end
+      if (guard == 50_000) begin
+        bench.fail($sformatf("trial %0d: rank 0 never owed one refresh with set %0d next", trial,
+                             trial % SETS));
+        break;
+      end
+
+      // Clear and check from the first cycle in which the register holds 0
+      cfg.ref_same_bank = 1'b0;
+      bench.maint_delay_max = 2;
+      written = now;
+      foreach (take_at[r]) take_at[r] = -1;
+      #1;
+      for (int unsigned i = 0; i < 3000 && (take_at[0] < 0 || take_at[1] < 0); i++) begin
+        for (int unsigned r = 0; r < RANKS; r++) begin
+          if (take_at[r] >= 0) continue;
+          if (!cfg_bus.ref_mode[r]) begin
+            take_at[r] = now;
+            bench.take_mode(r);
+          end else if (owed_now(r) != 0) begin
+            checked[r]++;
+            if (now > written) held[r] += (r == 0);
+            if (banks_blocked(r) != BANKS_PER_RANK) begin
+              open_cycles++;
+              bench.fail($sformatf("trial %0d: rank %0d in same-bank mode owes %0d with REF_SAME_BANK 0 in cycle %0d (write in effect from %0d), but %0d of its banks are open",
+                                   trial, r, owed_now(r), now, written,
+                                   BANKS_PER_RANK - banks_blocked(r)));
+            end
+          end
+        end
+        if (take_at[0] < 0 || take_at[1] < 0) step();
+      end
+      foreach (take_at[r])
+        if (take_at[r] < 0)
+          bench.fail($sformatf("trial %0d: rank %0d never took all-bank mode", trial, r));
+    end
+
+    $display("RESULT %s: %0d trials, cycles checked %0d and %0d, %0d of rank 0 after the first, %0d with a bank open",
+             test_name, EARLY_CLOSE_TRIALS, checked[0], checked[1], held[0], open_cycles);
+    if (held[0] == 0)
+      bench.fail("rank 0 always took all-bank mode in the cycle after the write, so the stimulus missed its purpose");
+    bench.background_pct = 0;
+    drain();
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "refresh";
     bench.name = test_name;
@@ -2577,6 +2665,7 @@ module oxl_refresh_tb;
       "ref_enable_take": test_ref_enable_take();
       "ref_enable_take_owed": test_ref_enable_take_owed(0);
       "ref_enable_take_owed_same_bank": test_ref_enable_take_owed(1);
+      "mode_take_early_close": test_mode_take_early_close();
       "ref_enable_commit": test_ref_enable_commit(0, 0);
       "ref_enable_commit_same_bank": test_ref_enable_commit(1, 0);
       "ref_enable_commit_urgent": test_ref_enable_commit(0, 1);

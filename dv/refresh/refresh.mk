@@ -10,7 +10,7 @@ REFRESH_SOURCES := $(REFRESH_RTL) $(REFRESH_CHK) dv/refresh/oxl_refresh_tb.sv
 REFRESH_TESTS := refresh refresh_same_bank hammer hammer_same_bank hammer_saturated raa guard_reset \
 	guard_power_up guard_mode_change sampler refresh_behind_drfm rfm_behind_refresh drfm_yield drfm_reset_cold refresh_same_bank_block refresh_same_bank_limit_one \
 	refresh_recovery_same_bank postpone_lowered ref_enable_drain ref_enable_drain_same_bank ref_enable_timer \
-	ref_enable_take ref_enable_take_owed ref_enable_take_owed_same_bank ref_enable_commit ref_enable_commit_same_bank ref_enable_commit_urgent \
+	ref_enable_take ref_enable_take_owed ref_enable_take_owed_same_bank mode_take_early_close ref_enable_commit ref_enable_commit_same_bank ref_enable_commit_urgent \
 	ref_enable_commit_urgent_same_bank ref_enable_due_at_clear ref_enable_due_at_clear_same_bank
 REFRESH_SEED ?= 1
 
