@@ -459,10 +459,14 @@ does. This tree is not a release.
   sets 1 to 3 with a read waiting whose ACT is first legal in that cycle,
   but it cannot see inside the controller whether the bank is ready. In
   control writes that keep same-bank mode the predicted ACT came in about
-  a third to a half of the trials, so a take without the early close would
-  be expected to let some ACTs through, but no run with the early close
-  removed has been made. The early close itself is checked by
-  `a_early_close` in the refresh checker.
+  a third to a half of the trials. A copy of the RTL without the early
+  close fails the test on seeds 1 and 2, with an ACT of rank 0 at least
+  five cycles after the access phase of the write, which the DRAM model
+  also reports as an ACT with a refresh pending. Whether
+  the test alone catches the single ACT of R148, chosen in the cycle before
+  a take two cycles after the write, is not known. The early close itself
+  is checked by `a_early_close` in the refresh checker and by the refresh
+  unit test mode_take_early_close.
 - No test drives an event drop into the cycle of a CNT_CLEAR (design
   review R155) or places a drain start or a column bubble against the
   clear (R160), and none reads OVERFLOW and DROP_COUNT in the cycles that
