@@ -1728,7 +1728,8 @@ open are listed in the README's known issues.
      - The whole rank is closed to ACTs in every cycle in which it is in
        same-bank mode, owes a refresh and REF_SAME_BANK holds 0, so the
        cycle before the take is closed already.
-     - ``a_early_close``, ``mode_take_act_block``
+     - ``a_early_close``, ``mode_take_act_block``, refresh unit test
+       ``mode_take_early_close``
    * - R149
      - With 4 + tRANK above tCCD_S (tRANK 6, say), rank 0 issues a RD at
        phase 0 in every even cycle and a rank-1 RD without auto-precharge
@@ -1961,7 +1962,7 @@ The RTL of the refresh unit's drain and mode take and of the statistics
 counters and record FIFO was read against the interface specification by
 one more reviewer, who worked cases cycle by cycle through operations that
 meet on one state. R180 was found by reasoning while the bucket fix of R159
-was made. The rows marked open are listed in the README's known issues.
+was made.
 
 .. list-table::
    :header-rows: 1
@@ -2002,6 +2003,12 @@ was made. The rows marked open are listed in the README's known issues.
        testbench cannot place a corrected line against a MARK write from
        the text alone, as R160 found for the counters.
      - low
-     - None yet. ``mark_clear_race`` finds the dropped distance from the
-       outcomes on either side of it instead of from a stated cycle.
-     - none
+     - Scrub and marking gives the report cycle against the PHY read-data
+       port. A corrected or poisoned line whose read data is on the PHY in
+       cycle d is reported in cycle d + 9 whatever its source, and the R
+       beat of an AXI read starts no earlier than its report. Registers ties
+       CNT_CORRECTED and CNT_UNCORR to the same cycle.
+     - ``mark_clear_race``, whose calibration trial measures 9 cycles from
+       the read data to the report. It takes the value it measures and does
+       not compare it with the text, and it is a listed known failure
+       because its sweep misses reports in cycles W - 2 to W.
