@@ -2008,7 +2008,6 @@ was made.
        cycle d is reported in cycle d + 9 whatever its source, and the R
        beat of an AXI read starts no earlier than its report. Registers ties
        CNT_CORRECTED and CNT_UNCORR to the same cycle.
-     - ``mark_clear_race``, whose calibration trial measures 9 cycles from
-       the read data to the report. It takes the value it measures and does
-       not compare it with the text, and it is a listed known failure
-       because its sweep misses reports in cycles W - 2 to W.
+     - ``mark_clear_race``, which places each MARK CLEAR from the read
+       data at the PHY with the d + 9 of the text and checks that the
+       reports fall in cycles W - 4 to W + 4 of the write.
