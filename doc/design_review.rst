@@ -2009,5 +2009,5 @@ was made.
        beat of an AXI read starts no earlier than its report. Registers ties
        CNT_CORRECTED and CNT_UNCORR to the same cycle.
      - ``mark_clear_race``, which places each MARK CLEAR from the read
-       data at the PHY with the d + 9 of the text and checks that the
-       reports fall in cycles W - 4 to W + 4 of the write.
+       data at the PHY with the d + 9 of the text and judges the outcome
+       of a report in each cycle from W - 4 to W + 4 of the write.
