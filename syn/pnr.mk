@@ -18,14 +18,9 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # entries. Four bursts per requester leave a FIFO of three behind the head
 # register, whose pointers wrap at a depth that is not a power of two, as at
 # full size. The line-wide buffers and the return FIFO keep their full size
-# and are most of what remains.
-#
-# make synth-unit-oxl_host with OXL_PARAMS set to the line below gave 54,599
-# cells with an AW ring of 16 entries, above the 40,000 that a layout is meant
-# to stay under. It has not been run with the four-entry ring, which holds
-# about 720 fewer flops. A Yosys count of generic cells, also taken with the
-# 16-entry ring, puts even the smallest sizes allowed (two, two and three)
-# only about a fifth lower, which is still above 40,000.
+# and are most of what remains. At these sizes the synthesis step of make
+# pnr-unit-oxl_host gives 55,242 cells, above the 40,000 that a layout is
+# meant to stay under.
 PNR_PARAMS_oxl_host := -G ROB_DEPTH_P=8 -G WQ_DEPTH_P=4 -G AR_QUEUE_DEPTH_P=4
 
 # The ECC unit is laid out whole, because it has no size to reduce. Its four

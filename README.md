@@ -302,7 +302,7 @@ register.
 | oxl_refresh | whole | | not laid out with the present port delays and RTL | | | | | | | not run |
 | oxl_sched | 2 ranks of 2 groups of 2 banks | 74,458 | not laid out with the present port delays and RTL | | | | | | | not run |
 | oxl_ecc | whole | 50,161 | not laid out with the present port delays | | | | | | | not run |
-| oxl_host | reorder buffer 8, write queue 4, burst queues 4 | 54,599 | not laid out with the present port delays and RTL | | | | | | | not run |
+| oxl_host | reorder buffer 8, write queue 4, burst queues 4 | 55,242 | not laid out with the present port delays and RTL | | | | | | | not run |
 
 oxl_refresh, oxl_sched, oxl_ecc and oxl_host have no layout with the
 present port delays, so `make pnr` has not passed (see Known issues). They
