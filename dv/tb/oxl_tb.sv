@@ -1179,6 +1179,7 @@ module oxl_tb;
   // Register writes that meet an event in one cycle
   `include "regs_race.svh"
   `include "clear_race.svh"
+  `include "count_race.svh"
   // Refresh due cycles and refreshes owed at a clear of REF_ENABLE
   `include "refresh_due.svh"
   `include "ref_enable_owed.svh"
@@ -1571,6 +1572,8 @@ module oxl_tb;
     wait (dispatch_ready);
     case (test_name)
       "cnt_clear_race": test_cnt_clear_race();
+      "drain_clear_race": test_drain_clear_race();
+      "rec_pop_overflow_cycle": test_rec_pop_overflow_cycle();
       "refresh_due_cycle": test_refresh_due_cycle();
       "ref_enable_keep_owed": test_ref_enable_keep_owed();
       "ref_enable_mode_take": test_ref_enable_mode_take();

@@ -61,7 +61,21 @@ module oxl_tb_apb
 
   assign pprot = 3'd0;
 
-  // Setup, access, then one idle cycle between transfers
+  // Setup, access, then one idle cycle between transfers. With back_to_back set, a queued
+  // transfer starts its setup phase in the cycle after the access phase instead.
+  bit back_to_back = 0;
+
+  task start_next();
+    current = requests.pop_front();
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= current.write;
+    paddr <= current.addr;
+    pwdata <= current.write ? current.data : 32'd0;
+    pstrb <= current.write ? current.strb : 4'd0;
+    state <= APB_SETUP;
+  endtask
+
   always @(posedge clk) begin
     case (state)
       APB_SETUP: begin
@@ -79,9 +93,13 @@ module oxl_tb_apb
           result_data[completed]  = prdata;
           result_error[completed] = pslverr;
           completed++;
-          psel <= 1'b0;
-          penable <= 1'b0;
-          state <= APB_IDLE;
+          if (back_to_back && requests.size() != 0) begin
+            start_next();
+          end else begin
+            psel <= 1'b0;
+            penable <= 1'b0;
+            state <= APB_IDLE;
+          end
         end else begin
           waited++;
           if (waited == expected_waits(current) + 1)
@@ -91,14 +109,7 @@ module oxl_tb_apb
       end
       default: begin
         if (rst_n && requests.size() != 0) begin
-          current = requests.pop_front();
-          psel <= 1'b1;
-          penable <= 1'b0;
-          pwrite <= current.write;
-          paddr <= current.addr;
-          pwdata <= current.write ? current.data : 32'd0;
-          pstrb <= current.write ? current.strb : 4'd0;
-          state <= APB_SETUP;
+          start_next();
         end else begin
           psel <= 1'b0;
           penable <= 1'b0;
