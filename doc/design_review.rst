@@ -1805,9 +1805,9 @@ open are listed in the README's known issues.
      - high
      - The host's event-drop count and the refresh unit's saturation count
        and flag take the events of the clear's own cycle.
-     - ``cnt_clear_race`` (a record drop), which misses the saturation post
-       in the clear's cycle and is a listed known failure. No test drives an
-       event drop or a table saturation into the clear's cycle.
+     - ``cnt_clear_race`` (a record drop, and a saturation post in cycles
+       W and W + 1 against CNT_FRT_SAT and STATUS.FRT_SATURATED). No test
+       drives an event drop into the clear's cycle.
    * - R156
      - The stop paragraph let a PRE of a request issue four cycles after a
        CTRL write that clears SCHED_ENABLE while saying that nothing issues
@@ -1870,16 +1870,16 @@ open are listed in the README's known issues.
        the PHY ports or STATUS.DRAIN_MODE, and of DROP_COUNT against its
        drop.
      - ``regs_race`` (the command counters, CNT_POST_RESET and
-       CNT_BLACKLIST). No test places a drain start or a bubble against
-       the clear.
+       CNT_BLACKLIST), ``drain_clear_race`` (CNT_DRAIN against the rise of
+       STATUS.DRAIN_MODE). No test places a bubble against the clear.
    * - R161
      - The REC_POP row said that DROP_COUNT counts a drop of cycle W + 1
        but gave no cycle, and DROP_COUNT reads it one cycle after OVERFLOW.
      - low
      - The row gives cycle W + 2 for OVERFLOW and ``IRQ_REC_OVERFLOW`` and
        W + 3 for DROP_COUNT.
-     - none (``regs_race`` checks the drop, OVERFLOW and
-       ``IRQ_REC_OVERFLOW`` of the race, read later than W + 3)
+     - ``rec_pop_overflow_cycle`` (two records in cycle W + 1, with
+       REC_STATUS read in W + 2 and in W + 3 and ``irq`` from W + 2)
    * - R162
      - A rank owes one refresh below the limit with reads queued to closed
        rows, REF_ENABLE is cleared and a timing commit is written during

@@ -420,8 +420,58 @@ of a write of RAA_CFG or RFM_ENABLE are not judged against RAAMMT, and a
 rank's RAA counts are dropped until the next reset when a refresh or RFM
 comes within two cycles of a write that changes RAAIMT. The race outcomes
 of the register table (W1C, CNT_CLEAR and REC_POP against an event in one
-cycle) are checked only by the directed tests ``regs_race`` and
-``cnt_clear_race``, which read the registers after each race.
+cycle) are checked only by the directed tests below, which read the
+registers after each race.
+
+Each of these tests takes the cycle of its event from the ports. An
+interrupt rises in the cycle after its event, so a trial with only that
+interrupt enabled gives the event cycle, and a counter's step cycle comes
+from the list in Registers. Where the event cycle can only be measured
+without the write in the way, the test calibrates it first and fails if
+two calibrations disagree. The sweeps of ``cnt_clear_race``,
+``drain_clear_race`` and ``rec_pop_overflow_cycle`` aim their later trials
+at the cycles not yet reached, from the lag the last trial showed, and
+fail if they still miss one of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - check
+   * - ``regs_race``
+     - W1C of INT_STATUS against a DECERR in cycles W and W + 1, CNT_CLEAR
+       against CNT_AXI_ERR, REC_POP of a full FIFO against one record
+       (OVERFLOW, DROP_COUNT and the records left, read later than W + 3),
+       and rounds of CNT_CLEAR against the command counters,
+       CNT_POST_RESET and CNT_BLACKLIST
+   * - ``cnt_clear_race``
+     - CNT_CLEAR against a record drop in cycles W - 1 and W (DROP_COUNT,
+       CNT_AXI_ERR), and against a frequent-row table saturation post in
+       cycles W and W + 1 (CNT_FRT_SAT, STATUS.FRT_SATURATED). Each
+       saturation trial waits for the DRFM of the post before it and for
+       its tDRFM, because a pending DRFM delays the next ACT of the bank
+   * - ``drain_clear_race``
+     - CNT_CLEAR against a drain start stepping CNT_DRAIN in cycles W and
+       W + 1. At WQ_HIGH 1 and WQ_LOW 0 one write starts a drain, and the
+       rise of STATUS.DRAIN_MODE is found from the W handshake by STATUS
+       reads at three phases
+   * - ``rec_pop_overflow_cycle``
+     - REC_POP of a full FIFO against a CORRECTED and a DECERR record that
+       both arrive in cycle W + 1. The CORRECTED record takes the freed
+       entry, ``irq`` (IRQ_REC_OVERFLOW only) rises in W + 2, a REC_STATUS
+       read in W + 2 gives OVERFLOW 1 with DROP_COUNT unchanged, and one in
+       W + 3 gives the drop. The W + 2 read uses the back-to-back mode of
+       the APB master. Demand scrub and marking are off, so the corrected
+       line is read again unchanged
+
+No test places an event drop (CNT_EVENT_DROP) or a column bubble
+(CNT_BUBBLE) against a CNT_CLEAR. Registers gives no step cycle for
+CNT_EVENT_DROP, and IRQ_EVENT_DROP shows only the first drop after the
+interrupt is cleared, while the depth and drain rate of the host event
+queue are not specified, so a testbench cannot place a single drop. A
+bubble leaves an empty column slot that the PHY ports show like any other
+empty slot, so it can be told apart only under traffic that fills every
+other column slot.
 
 Two directed tests check the rules that the issue stage and the sampler
 follow at the PHY. ``rank_tie_bound`` is listed in

@@ -464,9 +464,11 @@ does. This tree is not a release.
   removed has been made. The early close itself is checked by
   `a_early_close` in the refresh checker.
 - No test drives an event drop into the cycle of a CNT_CLEAR (design
-  review R155) or places a drain start or a column bubble against the
-  clear (R160), and none reads OVERFLOW and DROP_COUNT in the cycles that
-  a REC_POP race gives them (R161).
+  review R155) or places a column bubble against the clear (R160). The
+  interface specification gives no step cycle for CNT_EVENT_DROP and no
+  depth or drain rate for the host event queue, so a single drop cannot
+  be placed from the ports, and a bubble's empty column slot looks at the
+  PHY like any other empty slot.
 - Scrub and marking in the interface specification does not tie the cycle
   in which a line is reported to scrub to a port, so a testbench cannot
   place a corrected line against a MARK write from the text (design review
