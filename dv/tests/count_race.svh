@@ -8,6 +8,7 @@ localparam int unsigned COUNT_RACE_RETRIES = 8;
 localparam logic [31:0] DRAIN_RACE_WM = (32'd512 << 16) | (32'd0 << 8) | 32'd1;
 localparam int unsigned DRAIN_RACE_BANK = 3;
 localparam int unsigned DRAIN_RACE_POLL_LIMIT = 400;
+localparam int unsigned DRAIN_RACE_PHASES = 8;
 
 // One lone write launched in cycle base, with STATUS read back to back from cycle base + phase
 // until DRAIN_MODE reads 1. Returns the W handshake and the range of cycles, from the W
@@ -101,9 +102,10 @@ task automatic test_drain_clear_race();
   start();
   reg_write(REG_SCHED_WM, DRAIN_RACE_WM);
 
-  // Where DRAIN_MODE rises. A poll every three cycles gives a range, and three phases of the
-  // polls narrow it to one cycle as long as the lag is fixed.
-  for (int unsigned phase = 0; phase < 3 && !verdict_given; phase++) begin
+  // Where DRAIN_MODE rises. A poll every four cycles gives a range, and polls at further phases
+  // narrow it to one cycle as long as the lag is fixed.
+  for (int unsigned phase = 0; phase < DRAIN_RACE_PHASES && !verdict_given && low < high;
+       phase++) begin
     int trial_low;
     int trial_high;
     drain_race_poll(row++, phase, w, trial_low, trial_high);
