@@ -454,7 +454,8 @@ fail if they still miss one of them.
      - CNT_CLEAR against a drain start stepping CNT_DRAIN in cycles W and
        W + 1. At WQ_HIGH 1 and WQ_LOW 0 one write starts a drain, and the
        rise of STATUS.DRAIN_MODE is found from the W handshake by STATUS
-       reads at three phases
+       reads every four cycles, repeated at shifted phases until one cycle
+       is left
    * - ``rec_pop_overflow_cycle``
      - REC_POP of a full FIFO against a CORRECTED and a DECERR record that
        both arrive in cycle W + 1. The CORRECTED record takes the freed
@@ -1307,9 +1308,8 @@ Results
 The figures below were measured by ``make coverage`` within ``make ci`` on
 a clean clone of this tree before its last list of known issues. In that
 run 224 top-level tests passed, 8 failed as listed, and cnt_clear_race,
-mark_clear_race and refresh_due_cycle (5 runs) failed with the failures
-that dv/tests/known_issues.txt now lists for them, so the target reported
-a failed run. No coverage file was missing, and 7 of 7 cover points of the
+mark_clear_race and refresh_due_cycle (5 runs) failed because their
+sweeps missed part of their cases, so the target reported a failed run. No coverage file was missing, and 7 of 7 cover points of the
 test plan were hit. Verilator counts a line point for each block of procedural
 statements, so continuous assignments carry none, and a branch
 point for each arm of an ``if``, ``case`` or ``?:`` in those blocks. Points
