@@ -466,9 +466,11 @@ does. This tree is not a release.
   is checked by `a_early_close` in the refresh checker and by the refresh
   unit test mode_take_early_close.
 - No test drives an event drop into the cycle of a CNT_CLEAR (design
-  review R155) or places a drain start or a column bubble against the
-  clear (R160), and none reads OVERFLOW and DROP_COUNT in the cycles that
-  a REC_POP race gives them (R161).
+  review R155) or places a column bubble against the clear (R160). The
+  interface specification gives no step cycle for CNT_EVENT_DROP and no
+  depth or drain rate for the host event queue, so a single drop cannot
+  be placed from the ports, and a bubble's empty column slot looks at the
+  PHY like any other empty slot.
 - The programming limits are conservative. POSTPONE 0 or 1 at tREFI2 is
   accepted only at MAINT_HIT 0, and the postponement limit at the default
   set needs 9,316 nCK.
