@@ -467,10 +467,12 @@ does. This tree is not a release.
   unit test mode_take_early_close.
 - No test drives an event drop into the cycle of a CNT_CLEAR (design
   review R155) or places a column bubble against the clear (R160). The
-  interface specification gives no step cycle for CNT_EVENT_DROP and no
-  depth or drain rate for the host event queue, so a single drop cannot
-  be placed from the ports, and a bubble's empty column slot looks at the
-  PHY like any other empty slot.
+  interface specification gives no depth or drain rate for the host event
+  queue, so a single drop cannot be placed from the ports, and a bubble's
+  empty column slot looks at the PHY like any other empty slot. Registers
+  gives no step cycle for CNT_EVENT_DROP, CNT_DEMAND_DROP, CNT_SCRUB_WRITE
+  and CNT_PHY_ERR, and only a window for CNT_AXI_ERR, so for those
+  counters the CNT_CLEAR rule of R160 cannot be placed from the text.
 - The programming limits are conservative. POSTPONE 0 or 1 at tREFI2 is
   accepted only at MAINT_HIT 0, and the postponement limit at the default
   set needs 9,316 nCK.
