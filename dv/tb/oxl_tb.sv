@@ -1173,7 +1173,7 @@ module oxl_tb;
   `include "refresh_take.svh"
   // Full ties between the ranks' column finalists
   `include "rank_tie.svh"
-  // Rank ties and sampler draws
+  // Rank ties, rank losses and sampler draws
   `include "rank_tie_check.svh"
   `include "sampler_draw.svh"
   // Register writes that meet an event in one cycle
@@ -1559,6 +1559,7 @@ module oxl_tb;
       "mode_take_act_block": test_mode_take_act_block();
       "rank_tie_alternate": test_rank_tie_alternate();
       "rank_tie_bound": test_rank_tie_bound();
+      "rank_loss_phase": test_rank_loss_phase();
       "sampler_draw_fresh": test_sampler_draw_fresh();
       "regs_race": test_regs_race();
       "mark_clear_race": test_mark_clear_race();

@@ -28,7 +28,7 @@ endfunction
 // maintenance stay idle, so no uncounted cycle comes from them. Every read must take its RD
 // within B (design review R101), and X and Y must end with their last writes.
 task automatic test_wr_beats_two_slots();
-  localparam int unsigned BEATS = 3000;
+  localparam int unsigned BEATS = 6000;
   line_t           x = make_line(0, 0, 410, 5);
   line_t           y = make_line(0, 1 * BANKS_PER_GROUP + 2, 420, 9);
   int unsigned     read_banks[$] = '{0, 1 * BANKS_PER_GROUP + 2, 1, 3 * BANKS_PER_GROUP, 5 * BANKS_PER_GROUP + 1, 7 * BANKS_PER_GROUP + 3};
@@ -69,7 +69,7 @@ task automatic test_wr_beats_two_slots();
         foreach (read_banks[i]) begin
           int unsigned bank = read_banks[i];
           if (pending.exists(bank) && u_mon.reads_of(pending[bank]) == 0) continue;
-          if (!rand_pct(25)) continue;
+          if (!rand_pct(40)) continue;
           pending[bank] = make_line(0, bank, 3000 + next, (3 * next) % 128);
           read_lines.push_back(pending[bank]);
           read_line(req_id(2 + next % 4, next / 4), pending[bank]);
