@@ -274,7 +274,7 @@ task automatic test_rank_tie_alternate();
     if (r1.lost == 0) alone++;
 
     // With neither rank owed a full tie goes to rank 0, so R1 never wins one at its first contest
-    if (r1.lost == 0 && r1.phase == 0 && tie_stream_held(r1.cycle - 2, r1.cycle - 2)) won++;
+    if (r1.lost == 0 && r1.phase == 0 && tie_rank0_rds(r1.cycle - 2, r1.cycle - 1) != 0) won++;
 
     if (r1.cycle > legal + TIE_BOUND || r1.lost > 1) begin
       late++;
