@@ -423,22 +423,43 @@ of the register table (W1C, CNT_CLEAR and REC_POP against an event in one
 cycle) are checked only by the directed tests ``regs_race`` and
 ``cnt_clear_race``, which read the registers after each race.
 
-Two directed tests check the rules that the issue stage and the sampler
-follow at the PHY. ``rank_tie_bound`` is listed in
-``dv/tests/known_issues.txt``, with rank 1's RD losing two full ties where
-the example allows one.
+Four directed tests check the rules that the issue stage and the sampler
+follow at the PHY. The three rank tests see only the PHY commands, so they
+take a rejected RD without auto-precharge to be offered again exactly three
+cycles later, as the examples of Scheduling do, back to the fifth cycle
+after its bank's ACT or last column command. Such an offer is a lost
+contest when the RD had a legal phase in it (tRCD, tCCD, the rank
+turnaround and the command bus, from the commands before that cycle) and
+rank 0's RD took the slot, and a full tie when both had the same earliest
+phase. The rank-1 RDs in these tests are in the top age bucket and not
+demoted, like rank 0's.
 
 .. list-table::
    :header-rows: 1
 
    * - test
      - check
+   * - ``rank_tie_alternate``
+     - rank 0 streams RDs at phase 0 of every other cycle while a rank-1 RD
+       without auto-precharge waits behind one to three older reads of its
+       bank. Half of the 12 rounds run at tRAS 81 and tRC 120 nCK, so the
+       RD's first legal offer falls both in the stream's cycles and between
+       them. The RD issues within 5 cycles of the cycle in which tRCD first
+       allows phase 0 and loses at most one contest, it never wins a full
+       tie at its first contest (neither rank is owed), and in at least one
+       round it meets the stream in a full tie
    * - ``rank_tie_bound``
-     - the rank-1 RD of the Scheduling example (rank 0 streaming RDs over
-       eight bank groups, all requests in the top age bucket, blacklist,
-       sampler and refresh off, default tRANK) loses at most one full tie
-       to rank 0. A rank-0 RD counts as a full tie when the rank-1 RD was
-       legal at the same nCK
+     - the rank-1 RDs of the Scheduling example at the default set (rank 0
+       streaming over eight bank groups, three hits in one bank of rank 1,
+       blacklist, sampler and refresh off) each lose at most one contest,
+       and the first of them loses exactly one
+   * - ``rank_loss_phase``
+     - the same stimulus at tRANK 6 nCK, where 4 + tRANK is above tCCD_S,
+       with a stream of 96 RDs. The stream holds phase 0 of every other
+       cycle until the first rank-1 RD issues, each rank-1 RD loses at
+       most one contest, and at most three rank-0 RDs pass the first one
+       from its lost contest and at most five from the first cycle in
+       which tRCD allows it
    * - ``sampler_draw_fresh``
      - after seed writes to both LFSRs, every ACT is predicted sampled or
        not from the 16-step leap-forward rule, at PROB 0x0100 over 3,000

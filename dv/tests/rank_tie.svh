@@ -267,7 +267,7 @@ task automatic test_rank_tie_alternate();
                                                  r1.cycle - 1 : legal + TIE_BOUND);
     $display("rank_tie: round %0d, %0d reads ahead, tRC %0d nCK: R1 ACT %0d, legal from %0d, RD %0d.%0d, %0d contests lost (%0d full ties) at nCK%s, stream %s",
              round, lead, timing_active.rc, r1.act_cycle, legal, r1.cycle, r1.phase, r1.lost,
-             r1.ties, r1.lost_at, held ? "held" : "not held");
+             r1.ties, r1.lost_at, held ? string'("held") : string'("not held"));
     if (!held) continue;
     reached++;
     if (r1.ties != 0) tied++;
