@@ -93,11 +93,30 @@ def prepare(args):
         bound = re.findall(r"^bind\s+(\w+)", text, re.M)
         if not set(bound) & set(args.units):
             checkers.append(checker)
-    (out / "gate_top.f").write_text("\n".join(rtl + checkers + files) + "\n")
+    # Tests other than the given ones are taken out, because some of them read
+    # signals inside the replaced units or their checkers by name
+    tb_entries = Path(args.tb_list).read_text().split()
+    tb_top = testbench_file(tb_entries, args.tb_file, args.tb_list)
+    include_dirs = [entry[len("+incdir+"):] for entry in tb_entries if entry.startswith("+incdir+")]
+    text, removed = reduced_testbench(tb_top, include_dirs, args.tests)
+    reduced = out / Path(tb_top).name
+    reduced.write_text(f"// Written by scripts/gate_top.py from {tb_top} with only "
+                       f"{' '.join(args.tests)}\n" + text)
+    tb = [str(reduced) if entry == tb_top else entry for entry in tb_entries]
+
+    (out / "gate_top.f").write_text("\n".join(rtl + checkers + files + tb) + "\n")
     left_out = sorted(set(Path(args.checker_list).read_text().split()) - set(checkers))
     print(f"gate_top: {' '.join(args.units)} from their netlists, checkers left out: "
-          f"{' '.join(left_out)}")
+          f"{' '.join(left_out)}, tests kept: {' '.join(args.tests)}, {len(removed)} taken out")
     return 0
+
+
+def testbench_file(tb_entries, tb_file, tb_list):
+    tb_top = next((entry for entry in tb_entries
+                   if not entry.startswith("+") and Path(entry).name == tb_file), None)
+    if tb_top is None:
+        sys.exit(f"gate_top: {tb_file} is not in {tb_list}")
+    return tb_top
 
 
 # Whole-controller netlist
@@ -283,10 +302,7 @@ def flat(args):
     packages = [name for name in rtl_files
                 if name.endswith(".sv") and re.search(r"^package\s", Path(name).read_text(), re.M)]
     tb_entries = Path(args.tb_list).read_text().split()
-    tb_files = [entry for entry in tb_entries if not entry.startswith("+")]
-    tb_top = next((name for name in tb_files if Path(name).name == args.tb_file), None)
-    if tb_top is None:
-        sys.exit(f"gate_top: {args.tb_file} is not in {args.tb_list}")
+    tb_top = testbench_file(tb_entries, args.tb_file, args.tb_list)
     gate = netlist_top_ports(netlist, args.top)
     rtl = rtl_top_ports(args.rtl_list, args.top, out)
     instance = testbench_instance(tb_top, args.top, packages, out)
@@ -334,6 +350,9 @@ def main():
     build.add_argument("--rtl-list", required=True, help="RTL file list")
     build.add_argument("--checker-list", required=True, help="bound checker file list")
     build.add_argument("--netlists", required=True, help="folder of make synth-unit-<unit>")
+    build.add_argument("--tb-list", required=True, help="testbench file list")
+    build.add_argument("--tb-file", default="oxl_tb.sv", help="testbench file with the dispatch")
+    build.add_argument("--tests", nargs="+", default=["smoke_rw"])
     build.add_argument("--out", required=True)
     build.add_argument("units", nargs="+")
     whole = sub.add_parser("flat", help="check the ports of a flat netlist of the top and "

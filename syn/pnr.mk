@@ -69,10 +69,11 @@ $(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%: syn-sources
 # The full-size netlists of make synth-unit-<unit> take the place of their
 # RTL under the top-level testbench, and smoke_rw runs on the result. A
 # netlist older than any RTL source is made again first. Checkers bound to
-# those units look inside them, so they are left out of this build. Reset
-# from unknown values is checked in Icarus on each unit netlist by make pnr
-# and on the whole controller by make gate-top-reset, so this target has no
-# reset run of its own.
+# those units look inside them, and some tests read signals inside them by
+# name, so those checkers and every test other than smoke_rw are left out of
+# this build. Reset from unknown values is checked in Icarus on each unit
+# netlist by make pnr and on the whole controller by make gate-top-reset, so
+# this target has no reset run of its own.
 PNR_GATE_UNITS := oxl_map oxl_regs oxl_refresh oxl_scrub oxl_ecc
 PNR_GATE_DIR := $(abspath $(BUILD)/gate_top)
 PNR_GATE_NETLISTS := $(foreach unit,$(PNR_GATE_UNITS),$(SYN_UNIT_DIR)/$(unit)/results/asap7/$(unit)/base/1_2_yosys.v)
@@ -94,11 +95,12 @@ pnr-gate-top: $(PNR_GATE_NETLISTS)
 	rm -rf $(PNR_GATE_DIR)
 	mkdir -p $(PNR_GATE_DIR)
 	python3 scripts/gate_top.py prepare --rtl-list $(RTL_F) --checker-list $(CHK_F) \
-	  --netlists $(SYN_UNIT_DIR) --out $(PNR_GATE_DIR)/src $(PNR_GATE_UNITS)
+	  --tb-list $(TB_F) --tests smoke_rw --netlists $(SYN_UNIT_DIR) --out $(PNR_GATE_DIR)/src \
+	  $(PNR_GATE_UNITS)
 	@start=$$(date +%s); \
 	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal --x-initial unique --x-assign unique \
 	  -f $(PNR_GATE_DIR)/src/gate_top.f $(PNR_COMB_MODELS) \
-	  syn/asap7_dff_model.v syn/fakeregfile_64x64_model.v -f $(TB_F) --top-module oxl_tb \
+	  syn/asap7_dff_model.v syn/fakeregfile_64x64_model.v --top-module oxl_tb \
 	  -Mdir $(PNR_GATE_DIR)/obj -o ../Voxl_tb > $(PNR_GATE_DIR)/build.log 2>&1 \
 	  || { tail -40 $(PNR_GATE_DIR)/build.log; exit 1; }; \
 	echo "pnr-gate-top: testbench built in $$(( $$(date +%s) - start )) s"
