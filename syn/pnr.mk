@@ -104,9 +104,12 @@ pnr-gate-top: $(PNR_GATE_NETLISTS)
 	  -Mdir $(PNR_GATE_DIR)/obj -o ../Voxl_tb > $(PNR_GATE_DIR)/build.log 2>&1 \
 	  || { tail -40 $(PNR_GATE_DIR)/build.log; exit 1; }; \
 	echo "pnr-gate-top: testbench built in $$(( $$(date +%s) - start )) s"
-	@# A width mismatch at a netlist port would be cut or padded silently
-	@! grep -h "%Warning-WIDTH.*$(PNR_GATE_DIR)/src/oxl_" $(PNR_GATE_DIR)/build.log \
-	  || { echo "pnr-gate-top: width mismatch at a netlist port"; exit 1; }
+	@# A width mismatch at a netlist port would be cut or padded silently. The
+	@# reduced testbench sits in the same folder and has width warnings of its own.
+	@for unit in $(PNR_GATE_UNITS); do \
+	  ! grep -h "%Warning-WIDTH[A-Z]*: $(PNR_GATE_DIR)/src/$$unit\(_gate\.v\|\.sv\):" $(PNR_GATE_DIR)/build.log \
+	    || { echo "pnr-gate-top: width mismatch at a port of the $$unit netlist"; exit 1; }; \
+	done
 	echo "smoke_rw 1" > $(PNR_GATE_DIR)/tests.txt
 	python3 scripts/run_tests.py $(PNR_GATE_DIR)/Voxl_tb --list $(PNR_GATE_DIR)/tests.txt \
 	  --known dv/tests/known_issues.txt --logs $(PNR_GATE_DIR)/logs \
