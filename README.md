@@ -210,7 +210,7 @@ Other runs:
 | ordering models, at one and two read tags with every boundary register, the WR cutoff, the fetch merge, the column bubble and the copy buffer | message model 540,506 states in 34 s; pipeline model 588,265 states in 289 s without the DRAM fault or another requester's read, 416,691 in 156 s without scrub, 563,707 in 225 s with merge fills of another line, and at two read tags 468,724 in 178 s with the fills and 197,515 in 75 s without fills, scrub or fault; all 23 deliberately weakened copies are caught, among them the fetch one cycle early and the slot freed before its last copy | `make model` (outside CI) |
 | timing unit at one rank of two banks, both issue orders | every rule assertion and the column-bubble hold proved unbounded in 529 s, every cover reached in 37 s | `make formal-ci` (in CI) |
 | scheduler at one rank of two banks | bounded proof at depth 17 in 19 s, every cover reached in 31 s, and the blacklist bound by bounded model checking to depth 58 in 59 s (what that depth covers is in the interface specification, Scheduling) | `make formal-ci` (in CI) |
-| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_timing 86,203 cells, 9,071 flops, worst slack +2.9 ps (port cand.fin into the issue stage's slot register), 13 minutes; oxl_regs 8,302 cells, 1,158 flops, +362.9 ps. On RTL that this tree keeps unchanged: oxl_map +471 ps, oxl_ecc +663 ps. oxl_refresh, oxl_scrub, oxl_host and oxl_sched were not synthesized as units after this tree's changes | `make synth-unit-<unit>` (outside CI) |
+| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_host 168,470 cells, 26,228 flops, worst slack +147.5 ps (port ecc.dec_merge_sel into a write-queue macro's write mask); oxl_ecc 50,161 cells, 6,731 flops, +651.9 ps; oxl_refresh 38,429 cells, 4,491 flops, +103.4 ps; oxl_scrub 13,844 cells, 1,665 flops, +148.5 ps (port to port, cfg.pulse to cfg.scrub_st); oxl_regs 8,302 cells, 1,158 flops, +362.9 ps; oxl_map 253 cells, 84 flops, +951.0 ps. On RTL that this tree keeps unchanged: oxl_timing 86,203 cells, 9,071 flops, +2.9 ps (port cand.fin into the issue stage's slot register). oxl_sched was not synthesized as a unit after this tree's changes | `make synth-unit-<unit>` (outside CI) |
 
 `make synth` of the whole controller and `make gate-top-reset` have not been
 run on this tree.
@@ -503,9 +503,9 @@ does. This tree is not a release.
   neighbour's flops and ours must stay inside that margin (about 29 ps at
   BC), which no run of the whole controller checks.
 - `make synth` of the whole controller and `make gate-top-reset` have not
-  been run on this tree, and oxl_host and oxl_sched have not been
-  synthesized after its changes. The timing unit meets setup by only
-  +2.9 ps before placement.
+  been run on this tree, and oxl_sched has not been synthesized as a unit
+  after its changes. The timing unit meets setup by only +2.9 ps before
+  placement.
 - The gate-level top test has not passed. `make gate-top-test` would need
   the whole controller at reduced sizes, which oxl_top cannot take as
   parameters, and the testbench does not compile in Icarus. `make
