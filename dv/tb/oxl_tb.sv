@@ -1175,6 +1175,7 @@ module oxl_tb;
   `include "rank_tie.svh"
   // Rank ties and sampler draws
   `include "rank_tie_check.svh"
+  `include "rank_phase_lock.svh"
   `include "sampler_draw.svh"
   // Register writes that meet an event in one cycle
   `include "regs_race.svh"
@@ -1559,6 +1560,7 @@ module oxl_tb;
       "mode_take_act_block": test_mode_take_act_block();
       "rank_tie_alternate": test_rank_tie_alternate();
       "rank_tie_bound": test_rank_tie_bound();
+      "rank_phase_lock": test_rank_phase_lock();
       "sampler_draw_fresh": test_sampler_draw_fresh();
       "regs_race": test_regs_race();
       "mark_clear_race": test_mark_clear_race();

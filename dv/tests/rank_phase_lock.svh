@@ -1,0 +1,194 @@
+// Phase lock of a rank-1 RD against a rank-0 stream in one bank group (offer period equal to tCCD_L)
+
+// Rank 0 streams row-hit reads over the four banks of bank group 0, so its RDs go every tCCD_L,
+// three cycles apart. Rank-1 bank b takes two reads of one row, so its first RD has no
+// auto-precharge and its bank offers it every third cycle. When such an offer falls in the cycle
+// after a rank-0 RD at phase 2 or 3, the rank turnaround has no legal phase for it in that cycle,
+// and the next offer meets the next rank-0 RD in the same way. Each trial places b's reads a
+// swept number of cycles after a rank-0 RD, and the wait of b's first RD is read from the PHY.
+localparam int unsigned LOCK_BANK = 21;
+localparam int unsigned LOCK_STREAM_ROW = 'h0240;
+localparam int unsigned LOCK_B_ROW = 'h0380;
+localparam int unsigned LOCK_IN_FLIGHT = 32;
+localparam int unsigned LOCK_OFFSETS = 6;
+localparam int unsigned LOCK_ROUNDS = 2;
+localparam int unsigned LOCK_WARMUP = 300;
+localparam int unsigned LOCK_TRIAL_LIMIT = 4_000;
+localparam int unsigned LOCK_ROW_HIT = 255;
+
+// A trial reached the case when this many rank-0 RDs passed b's RD after it met tRCD, more than
+// the command path and one offer period can explain
+localparam int unsigned LOCK_REACHED = 4;
+
+// B at the reset values with no read ahead is 258 + (N + 4) x 7 = 510 counted cycles. We count
+// the slots lost to rank 0 as B counts those lost to other banks of the read's own rank, one per
+// bank of the other rank and command, which gives 258 + (2N + 4) x 7 = 734. The wait is counted
+// in every cycle from b's AR handshake up to the first refresh due after it, because the
+// top-level checks of B leave out the cycles in which maintenance is requested.
+localparam int unsigned LOCK_BOUND = 258 + (2 * BANKS_PER_RANK + 4) * 7;
+
+bit              lock_watch = 0;
+bit              lock_feed = 0;
+longint unsigned lock_rd0 [$];
+longint unsigned lock_refab0 [$];
+logic [AXI_ADDR_W-1:0] lock_b_addr;
+int unsigned     lock_b_row;
+longint          lock_b_ar;
+longint          lock_b_act;
+longint          lock_b_rd;
+
+always @(posedge clk) begin
+  if (rst_n && lock_watch) begin
+    if (phy_cmd1_valid && phy_cmd1_cmd == CMD_RD && phy_cmd1_rank == 0)
+      lock_rd0.push_back(cycle * NCK_PER_CYCLE + phy_cmd1_phase);
+    if (phy_cmd0_valid && phy_cmd0_cmd == CMD_REFAB && phy_cmd0_rank == 0)
+      lock_refab0.push_back(cycle);
+    if (s_axi_arvalid && s_axi_arready && s_axi_araddr == lock_b_addr && lock_b_ar < 0)
+      lock_b_ar = longint'(cycle);
+    if (phy_cmd0_valid && phy_cmd0_cmd == CMD_ACT && phy_cmd0_rank == 1 &&
+        phy_cmd0_bank == LOCK_BANK && phy_cmd0_row == lock_b_row && lock_b_act < 0)
+      lock_b_act = longint'(cycle * NCK_PER_CYCLE + phy_cmd0_phase);
+    if (phy_cmd1_valid && phy_cmd1_cmd == CMD_RD && phy_cmd1_rank == 1 &&
+        phy_cmd1_bank == LOCK_BANK && phy_cmd1_col == 0 && lock_b_act >= 0 && lock_b_rd < 0)
+      lock_b_rd = longint'(cycle * NCK_PER_CYCLE + phy_cmd1_phase);
+  end
+end
+
+// Stream feed, staggered so that the four banks change rows at different times
+task automatic lock_stream_feed();
+  int unsigned index = 0;
+  while (lock_feed) begin
+    if (model.outstanding_reads() < LOCK_IN_FLIGHT && u_axi.ar_backlog() == 0) begin
+      int unsigned bank = index % BANKS_PER_GROUP;
+      int unsigned position = index / BANKS_PER_GROUP + 32 * bank;
+      read_line(req_id(1 + index % 3, (index / 3) % 32),
+                make_line(0, bank, LOCK_STREAM_ROW + position / 128, position % 128));
+      index++;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// First cycle in which the refresh due at or after the given cycle falls
+function automatic longint unsigned lock_next_due(longint unsigned from);
+  longint unsigned count = 1;
+  longint unsigned due;
+  do begin
+    due = init_cycle + (count * timing_active.refi + NCK_PER_CYCLE - 1) / NCK_PER_CYCLE;
+    count++;
+  end while (due < from);
+  return due;
+endfunction
+
+task automatic test_rank_phase_lock();
+  logic [31:0] hit_limit;
+  int unsigned trial = 0;
+  int unsigned late = 0;
+  int unsigned locked = 0;
+  int unsigned most_passed = 0;
+  longint unsigned worst = 0;
+  string first_late = "";
+
+  watchdog_limit = 40_000;
+  start();
+  wait_rfm_quiet();
+
+  // Every row of the stream takes its 128 hits even with the next row queued behind
+  reg_read(REG_HIT_LIMIT, hit_limit);
+  hit_limit[HIT_LIMIT_ROW_HIT+:8] = 8'(LOCK_ROW_HIT);
+  reg_write_taken(REG_HIT_LIMIT, hit_limit, "HIT_LIMIT.ROW_HIT");
+
+  lock_b_addr = '1;
+  lock_b_row = 0;
+  lock_b_act = 0;
+  lock_b_rd = 0;
+  lock_b_ar = 0;
+  lock_rd0.delete();
+  lock_refab0.delete();
+  lock_watch = 1;
+  lock_feed = 1;
+  fork
+    lock_stream_feed();
+  join_none
+  wait_cycles(LOCK_WARMUP);
+
+  for (int unsigned round = 0; round < LOCK_ROUNDS; round++) begin
+    // Later rounds start after a rank-0 REFab, so that a lock can last most of a tREFI
+    if (round > 0) begin
+      int unsigned refabs = lock_refab0.size();
+      while (lock_refab0.size() == refabs) @(posedge clk);
+      wait_cycles(LOCK_WARMUP);
+    end
+
+    for (int unsigned offset = 0; offset < LOCK_OFFSETS; offset++) begin
+      int unsigned rd0_seen = lock_rd0.size();
+      longint unsigned start_cycle;
+      longint unsigned due;
+      longint unsigned counted;
+      longint legal;
+      int unsigned passed = 0;
+      int unsigned phase_late = 0;
+      line_t first_line;
+
+      // Place b's reads a swept number of cycles after a rank-0 RD
+      while (lock_rd0.size() == rd0_seen) @(posedge clk);
+      wait_cycles(offset);
+      first_line = make_line(1, LOCK_BANK, LOCK_B_ROW + trial, 0);
+      lock_b_row = LOCK_B_ROW + trial;
+      lock_b_ar = -1;
+      lock_b_act = -1;
+      lock_b_rd = -1;
+      lock_b_addr = line_addr(first_line);
+      read_line(req_id(5, trial % 32), first_line);
+      read_line(req_id(6, trial % 32), make_line(1, LOCK_BANK, LOCK_B_ROW + trial, 1));
+      start_cycle = cycle;
+      while (lock_b_rd < 0 && cycle < start_cycle + LOCK_TRIAL_LIMIT) @(posedge clk);
+      if (lock_b_ar < 0 || lock_b_act < 0 || lock_b_rd < 0) begin
+        fail($sformatf("trial %0d: no AR handshake, ACT or RD of rank 1 bank %0d within %0d cycles (AR %0d, ACT nCK %0d)",
+                       trial, LOCK_BANK, LOCK_TRIAL_LIMIT, lock_b_ar, lock_b_act));
+        return;
+      end
+
+      // Rank-0 RDs from the nCK at which b's RD met tRCD up to its own RD
+      legal = lock_b_act + longint'(timing_active.rcd);
+      foreach (lock_rd0[i])
+        if (longint'(lock_rd0[i]) >= legal && longint'(lock_rd0[i]) < lock_b_rd) begin
+          passed++;
+          if (lock_rd0[i] % NCK_PER_CYCLE >= 2) phase_late++;
+        end
+      due = lock_next_due(longint'(lock_b_ar));
+      counted = ((lock_b_rd / NCK_PER_CYCLE < due) ? lock_b_rd / NCK_PER_CYCLE : due) - lock_b_ar;
+      $display("RESULT %s: trial %0d, offset %0d: AR in cycle %0d, ACT at nCK %0d, RD legal by tRCD at nCK %0d, RD at nCK %0d (cycle %0d), wait %0d cycles (%0d before the refresh due in cycle %0d), %0d rank-0 RDs passed it, %0d of them at phase 2 or 3",
+               test_name, trial, offset, lock_b_ar, lock_b_act, legal, lock_b_rd,
+               lock_b_rd / NCK_PER_CYCLE, lock_b_rd / NCK_PER_CYCLE - lock_b_ar, counted, due,
+               passed, phase_late);
+      if (passed >= LOCK_REACHED) locked++;
+      if (passed > most_passed) most_passed = passed;
+      if (counted > worst) worst = counted;
+      if (counted > LOCK_BOUND) begin
+        late++;
+        if (first_late == "")
+          first_late = $sformatf(
+              "trial %0d: rank 1's RD waited %0d cycles from its AR handshake before a refresh fell due, past the bound of %0d, with %0d rank-0 RDs passing it",
+              trial, counted, LOCK_BOUND, passed);
+      end
+
+      // The second read closes b's row before the next trial
+      wait_cycles(100);
+      trial++;
+    end
+  end
+
+  lock_feed = 0;
+  wait_quiet();
+  lock_watch = 0;
+  $display("RESULT %s: %0d trials, %0d with %0d or more rank-0 RDs passing b, longest counted wait %0d cycles, bound %0d, %0d rank-0 REFab",
+           test_name, trial, locked, LOCK_REACHED, worst, LOCK_BOUND, lock_refab0.size());
+  if (late != 0) begin
+    fail(first_late);
+    return;
+  end
+  if (most_passed < LOCK_REACHED)
+    fail($sformatf("at most %0d rank-0 RDs passed b's RD in any trial, so the stimulus missed its purpose",
+                   most_passed));
+endtask
