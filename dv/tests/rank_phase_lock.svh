@@ -6,7 +6,6 @@
 // after a rank-0 RD at phase 2 or 3, the rank turnaround has no legal phase for it in that cycle,
 // and the next offer meets the next rank-0 RD in the same way. Each trial places b's reads a
 // swept number of cycles after a rank-0 RD, and the wait of b's first RD is read from the PHY.
-localparam int unsigned LOCK_BANK = 21;
 localparam int unsigned LOCK_STREAM_ROW = 'h0240;
 localparam int unsigned LOCK_B_ROW = 'h0380;
 localparam int unsigned LOCK_IN_FLIGHT = 32;
@@ -27,6 +26,8 @@ localparam int unsigned LOCK_REACHED = 4;
 // top-level checks of B leave out the cycles in which maintenance is requested.
 localparam int unsigned LOCK_BOUND = 258 + (2 * BANKS_PER_RANK + 4) * 7;
 
+// The seed picks b's bank and rows, in a bank group other than the stream's
+int unsigned     lock_bank;
 bit              lock_watch = 0;
 bit              lock_feed = 0;
 longint unsigned lock_rd0 [$];
@@ -46,10 +47,10 @@ always @(posedge clk) begin
     if (s_axi_arvalid && s_axi_arready && s_axi_araddr == lock_b_addr && lock_b_ar < 0)
       lock_b_ar = longint'(cycle);
     if (phy_cmd0_valid && phy_cmd0_cmd == CMD_ACT && phy_cmd0_rank == 1 &&
-        phy_cmd0_bank == LOCK_BANK && phy_cmd0_row == lock_b_row && lock_b_act < 0)
+        phy_cmd0_bank == lock_bank && phy_cmd0_row == lock_b_row && lock_b_act < 0)
       lock_b_act = longint'(cycle * NCK_PER_CYCLE + phy_cmd0_phase);
     if (phy_cmd1_valid && phy_cmd1_cmd == CMD_RD && phy_cmd1_rank == 1 &&
-        phy_cmd1_bank == LOCK_BANK && phy_cmd1_col == 0 && lock_b_act >= 0 && lock_b_rd < 0)
+        phy_cmd1_bank == lock_bank && phy_cmd1_col == 0 && lock_b_act >= 0 && lock_b_rd < 0)
       lock_b_rd = longint'(cycle * NCK_PER_CYCLE + phy_cmd1_phase);
   end
 end
@@ -90,6 +91,7 @@ task automatic test_rank_phase_lock();
   string first_late = "";
 
   watchdog_limit = 40_000;
+  lock_bank = BANKS_PER_GROUP * (1 + seed % (BANK_GROUPS - 1)) + seed % BANKS_PER_GROUP;
   start();
   wait_rfm_quiet();
 
@@ -133,19 +135,19 @@ task automatic test_rank_phase_lock();
       // Place b's reads a swept number of cycles after a rank-0 RD
       while (lock_rd0.size() == rd0_seen) @(posedge clk);
       wait_cycles(offset);
-      first_line = make_line(1, LOCK_BANK, LOCK_B_ROW + trial, 0);
-      lock_b_row = LOCK_B_ROW + trial;
+      first_line = make_line(1, lock_bank, LOCK_B_ROW + 16 * seed + trial, 0);
+      lock_b_row = LOCK_B_ROW + 16 * seed + trial;
       lock_b_ar = -1;
       lock_b_act = -1;
       lock_b_rd = -1;
       lock_b_addr = line_addr(first_line);
       read_line(req_id(5, trial % 32), first_line);
-      read_line(req_id(6, trial % 32), make_line(1, LOCK_BANK, LOCK_B_ROW + trial, 1));
+      read_line(req_id(6, trial % 32), make_line(1, lock_bank, LOCK_B_ROW + 16 * seed + trial, 1));
       start_cycle = cycle;
       while (lock_b_rd < 0 && cycle < start_cycle + LOCK_TRIAL_LIMIT) @(posedge clk);
       if (lock_b_ar < 0 || lock_b_act < 0 || lock_b_rd < 0) begin
         fail($sformatf("trial %0d: no AR handshake, ACT or RD of rank 1 bank %0d within %0d cycles (AR %0d, ACT nCK %0d)",
-                       trial, LOCK_BANK, LOCK_TRIAL_LIMIT, lock_b_ar, lock_b_act));
+                       trial, lock_bank, LOCK_TRIAL_LIMIT, lock_b_ar, lock_b_act));
         return;
       end
 
