@@ -439,6 +439,20 @@ the example allows one.
        sampler and refresh off, default tRANK) loses at most one full tie
        to rank 0. A rank-0 RD counts as a full tie when the rank-1 RD was
        legal at the same nCK
+   * - ``rank_phase_lock``
+     - a rank-1 RD without auto-precharge meets a rank-0 stream of row hits
+       over the four banks of bank group 0, one RD per tCCD_L, at the
+       default set. In each of two rounds the rank-1 reads are placed zero
+       to five cycles after a rank-0 RD, and the first RD must reach the PHY
+       within 734 cycles of its AR handshake, counting up to the next
+       refresh due. The figure is B with no read ahead at the reset values
+       (510 cycles) with one lost slot per command added for each bank of
+       rank 0. A run in which no trial has four rank-0 RDs pass the rank-1
+       RD after its tRCD fails as having missed its case
+   * - ``rank_phase_lock_mixed``
+     - as ``rank_phase_lock``, with both ranks loaded with single reads of
+       random rows (RDs with auto-precharge, none in the rank-1 bank) in
+       place of the stream
    * - ``sampler_draw_fresh``
      - after seed writes to both LFSRs, every ACT is predicted sampled or
        not from the 16-step leap-forward rule, at PROB 0x0100 over 3,000

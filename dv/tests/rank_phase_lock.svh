@@ -6,8 +6,12 @@
 // after a rank-0 RD at phase 2 or 3, the rank turnaround has no legal phase for it in that cycle,
 // and the next offer meets the next rank-0 RD in the same way. Each trial places b's reads a
 // swept number of cycles after a rank-0 RD, and the wait of b's first RD is read from the PHY.
+// The mixed run loads both ranks with single reads of random rows instead (RDs with
+// auto-precharge), so that b's offers can meet cycles in which it loses on phase or has no legal
+// phase while other rank-1 banks take rank 1's slots.
 localparam int unsigned LOCK_STREAM_ROW = 'h0240;
 localparam int unsigned LOCK_B_ROW = 'h0380;
+localparam int unsigned LOCK_MIXED_ROW = 'h1000;
 localparam int unsigned LOCK_IN_FLIGHT = 32;
 localparam int unsigned LOCK_OFFSETS = 6;
 localparam int unsigned LOCK_ROUNDS = 2;
@@ -30,6 +34,7 @@ localparam int unsigned LOCK_BOUND = 258 + (2 * BANKS_PER_RANK + 4) * 7;
 int unsigned     lock_bank;
 bit              lock_watch = 0;
 bit              lock_feed = 0;
+bit              lock_mixed = 0;
 longint unsigned lock_rd0 [$];
 longint unsigned lock_refab0 [$];
 logic [AXI_ADDR_W-1:0] lock_b_addr;
@@ -55,15 +60,22 @@ always @(posedge clk) begin
   end
 end
 
-// Stream feed, staggered so that the four banks change rows at different times
+// Stream feed, staggered so that the four banks change rows at different times. The mixed
+// feed keeps its reads out of b's bank.
 task automatic lock_stream_feed();
   int unsigned index = 0;
   while (lock_feed) begin
     if (model.outstanding_reads() < LOCK_IN_FLIGHT && u_axi.ar_backlog() == 0) begin
       int unsigned bank = index % BANKS_PER_GROUP;
       int unsigned position = index / BANKS_PER_GROUP + 32 * bank;
-      read_line(req_id(1 + index % 3, (index / 3) % 32),
-                make_line(0, bank, LOCK_STREAM_ROW + position / 128, position % 128));
+      line_t line = make_line(0, bank, LOCK_STREAM_ROW + position / 128, position % 128);
+      if (lock_mixed) begin
+        int unsigned rank = rand_below(RANKS);
+        int unsigned random_bank = rand_below(BANKS_PER_RANK);
+        if (rank == 1 && random_bank == lock_bank) random_bank = (random_bank + 1) % BANKS_PER_RANK;
+        line = make_line(rank, random_bank, LOCK_MIXED_ROW + rand_below(1024), rand_below(128));
+      end
+      read_line(req_id(1 + index % 3, (index / 3) % 32), line);
       index++;
     end
     @(posedge clk);
@@ -81,7 +93,7 @@ function automatic longint unsigned lock_next_due(longint unsigned from);
   return due;
 endfunction
 
-task automatic test_rank_phase_lock();
+task automatic test_rank_phase_lock(bit mixed);
   logic [31:0] hit_limit;
   int unsigned trial = 0;
   int unsigned late = 0;
@@ -91,6 +103,7 @@ task automatic test_rank_phase_lock();
   string first_late = "";
 
   watchdog_limit = 40_000;
+  lock_mixed = mixed;
   lock_bank = BANKS_PER_GROUP * (1 + seed % (BANK_GROUPS - 1)) + seed % BANKS_PER_GROUP;
   start();
   wait_rfm_quiet();
