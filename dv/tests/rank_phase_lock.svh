@@ -14,7 +14,9 @@ localparam int unsigned LOCK_B_ROW = 'h0380;
 localparam int unsigned LOCK_MIXED_ROW = 'h1000;
 localparam int unsigned LOCK_IN_FLIGHT = 32;
 localparam int unsigned LOCK_OFFSETS = 6;
-localparam int unsigned LOCK_ROUNDS = 2;
+localparam int unsigned LOCK_ROUNDS = 3;
+localparam int unsigned LOCK_ALIGN_RUN = 3;
+localparam int unsigned LOCK_ALIGN_LIMIT = 1_000;
 localparam int unsigned LOCK_WARMUP = 300;
 localparam int unsigned LOCK_TRIAL_LIMIT = 4_000;
 localparam int unsigned LOCK_ROW_HIT = 255;
@@ -82,6 +84,16 @@ task automatic lock_stream_feed();
   end
 endtask
 
+// The last rank-0 RDs are tCCD_L apart and the last one is at phase 2 or 3
+function automatic bit lock_stream_aligned();
+  int unsigned size = lock_rd0.size();
+  if (size < LOCK_ALIGN_RUN + 1) return 0;
+  if (lock_rd0[size-1] % NCK_PER_CYCLE < 2) return 0;
+  for (int unsigned i = size - LOCK_ALIGN_RUN; i < size; i++)
+    if (lock_rd0[i] - lock_rd0[i-1] != longint'(timing_active.ccd_l)) return 0;
+  return 1;
+endfunction
+
 // First cycle in which the refresh due at or after the given cycle falls
 function automatic longint unsigned lock_next_due(longint unsigned from);
   longint unsigned count = 1;
@@ -99,10 +111,13 @@ task automatic test_rank_phase_lock(bit mixed);
   int unsigned late = 0;
   int unsigned locked = 0;
   int unsigned most_passed = 0;
+  int unsigned aligned_trials = 0;
+  int unsigned phase_count [NCK_PER_CYCLE];
+  int unsigned spaced = 0;
   longint unsigned worst = 0;
   string first_late = "";
 
-  watchdog_limit = 40_000;
+  watchdog_limit = 60_000;
   lock_mixed = mixed;
   lock_bank = BANKS_PER_GROUP * (1 + seed % (BANK_GROUPS - 1)) + seed % BANKS_PER_GROUP;
   start();
@@ -144,9 +159,21 @@ task automatic test_rank_phase_lock(bit mixed);
       int unsigned passed = 0;
       int unsigned phase_late = 0;
       line_t first_line;
+      bit aligned = 0;
 
-      // Place b's reads a swept number of cycles after a rank-0 RD
+      // Place b's reads a swept number of cycles after a rank-0 RD. The stream run waits for a
+      // rank-0 RD at phase 2 or 3 that ends a run of RDs tCCD_L apart, because at phase 0 or 1
+      // an offer in the next cycle is legal.
       while (lock_rd0.size() == rd0_seen) @(posedge clk);
+      if (!mixed) begin
+        longint unsigned align_start = cycle;
+        while (!lock_stream_aligned() && cycle < align_start + LOCK_ALIGN_LIMIT) begin
+          rd0_seen = lock_rd0.size();
+          while (lock_rd0.size() == rd0_seen) @(posedge clk);
+        end
+        aligned = lock_stream_aligned();
+        if (aligned) aligned_trials++;
+      end
       wait_cycles(offset);
       first_line = make_line(1, lock_bank, LOCK_B_ROW + 16 * seed + trial, 0);
       lock_b_row = LOCK_B_ROW + 16 * seed + trial;
@@ -173,8 +200,8 @@ task automatic test_rank_phase_lock(bit mixed);
         end
       due = lock_next_due(longint'(lock_b_ar));
       counted = ((lock_b_rd / NCK_PER_CYCLE < due) ? lock_b_rd / NCK_PER_CYCLE : due) - lock_b_ar;
-      $display("RESULT %s: trial %0d, offset %0d: AR in cycle %0d, ACT at nCK %0d, RD legal by tRCD at nCK %0d, RD at nCK %0d (cycle %0d), wait %0d cycles (%0d before the refresh due in cycle %0d), %0d rank-0 RDs passed it, %0d of them at phase 2 or 3",
-               test_name, trial, offset, lock_b_ar, lock_b_act, legal, lock_b_rd,
+      $display("RESULT %s: trial %0d, offset %0d%s: AR in cycle %0d, ACT at nCK %0d, RD legal by tRCD at nCK %0d, RD at nCK %0d (cycle %0d), wait %0d cycles (%0d before the refresh due in cycle %0d), %0d rank-0 RDs passed it, %0d of them at phase 2 or 3",
+               test_name, trial, offset, mixed ? "" : (aligned ? ", stream aligned" : ", stream not aligned"), lock_b_ar, lock_b_act, legal, lock_b_rd,
                lock_b_rd / NCK_PER_CYCLE, lock_b_rd / NCK_PER_CYCLE - lock_b_ar, counted, due,
                passed, phase_late);
       if (passed >= LOCK_REACHED) locked++;
@@ -197,8 +224,17 @@ task automatic test_rank_phase_lock(bit mixed);
   lock_feed = 0;
   wait_quiet();
   lock_watch = 0;
-  $display("RESULT %s: %0d trials, %0d with %0d or more rank-0 RDs passing b, longest counted wait %0d cycles, bound %0d, %0d rank-0 REFab",
-           test_name, trial, locked, LOCK_REACHED, worst, LOCK_BOUND, lock_refab0.size());
+  foreach (phase_count[p]) phase_count[p] = 0;
+  foreach (lock_rd0[i]) begin
+    phase_count[lock_rd0[i] % NCK_PER_CYCLE]++;
+    if (i > 0 && lock_rd0[i] - lock_rd0[i-1] == longint'(timing_active.ccd_l)) spaced++;
+  end
+  $display("RESULT %s: %0d rank-0 RDs, at phase 0 to 3: %0d %0d %0d %0d, %0d of them tCCD_L after the one before",
+           test_name, lock_rd0.size(), phase_count[0], phase_count[1], phase_count[2],
+           phase_count[3], spaced);
+  $display("RESULT %s: %0d trials, %0d placed after an aligned stream, %0d with %0d or more rank-0 RDs passing b, longest counted wait %0d cycles, bound %0d, %0d rank-0 REFab",
+           test_name, trial, aligned_trials, locked, LOCK_REACHED, worst, LOCK_BOUND,
+           lock_refab0.size());
   if (late != 0) begin
     fail(first_late);
     return;
