@@ -423,10 +423,14 @@ of the register table (W1C, CNT_CLEAR and REC_POP against an event in one
 cycle) are checked only by the directed tests ``regs_race`` and
 ``cnt_clear_race``, which read the registers after each race.
 
-Two directed tests check the rules that the issue stage and the sampler
+Directed tests check the rules that the issue stage and the sampler
 follow at the PHY. ``rank_tie_bound`` is listed in
 ``dv/tests/known_issues.txt``, with rank 1's RD losing two full ties where
-the example allows one.
+the example allows one. The two ``rank_phase_lock`` tests look for a rank-1
+RD without auto-precharge whose offers, one every tCCD_L, each fall in the
+cycle after a rank-0 RD, where the rank turnaround leaves it no legal
+phase. B does not count those cycles, so the tests bound the wait in every
+cycle instead.
 
 .. list-table::
    :header-rows: 1
@@ -442,17 +446,20 @@ the example allows one.
    * - ``rank_phase_lock``
      - a rank-1 RD without auto-precharge meets a rank-0 stream of row hits
        over the four banks of bank group 0, one RD per tCCD_L, at the
-       default set. In each of two rounds the rank-1 reads are placed zero
-       to five cycles after a rank-0 RD, and the first RD must reach the PHY
-       within 734 cycles of its AR handshake, counting up to the next
-       refresh due. The figure is B with no read ahead at the reset values
-       (510 cycles) with one lost slot per command added for each bank of
-       rank 0. A run in which no trial has four rank-0 RDs pass the rank-1
-       RD after its tRCD fails as having missed its case
+       default set. In each of three rounds the rank-1 reads are placed zero
+       to five cycles after a rank-0 RD at phase 2 or 3 that ends a run of
+       four RDs tCCD_L apart, or after the next RD when no such run comes
+       within 1,000 cycles. The first rank-1 RD must reach the PHY within 734
+       cycles of its AR handshake, counting up to the next refresh due. The
+       figure is B with no read ahead at the reset values (510 cycles) with
+       one lost slot per command added for each bank of rank 0. A run in
+       which no trial has four rank-0 RDs at phase 2 or 3 pass the rank-1 RD
+       after its tRCD
+       fails as having missed its case
    * - ``rank_phase_lock_mixed``
-     - as ``rank_phase_lock``, with both ranks loaded with single reads of
-       random rows (RDs with auto-precharge, none in the rank-1 bank) in
-       place of the stream
+     - the same trials and bound with both ranks loaded with single reads
+       of random rows (RDs with auto-precharge, none in the rank-1 bank) in
+       place of the stream and no wait for an aligned stream
    * - ``sampler_draw_fresh``
      - after seed writes to both LFSRs, every ACT is predicted sampled or
        not from the 16-step leap-forward rule, at PROB 0x0100 over 3,000

@@ -21,8 +21,8 @@ localparam int unsigned LOCK_WARMUP = 300;
 localparam int unsigned LOCK_TRIAL_LIMIT = 4_000;
 localparam int unsigned LOCK_ROW_HIT = 255;
 
-// A trial reached the case when this many rank-0 RDs passed b's RD after it met tRCD, more than
-// the command path and one offer period can explain
+// A trial reached the case when this many rank-0 RDs at phase 2 or 3 passed b's RD after it met
+// tRCD, more than the command path and one offer period can explain
 localparam int unsigned LOCK_REACHED = 4;
 
 // B at the reset values with no read ahead is 258 + (N + 4) x 7 = 510 counted cycles. We count
@@ -110,7 +110,7 @@ task automatic test_rank_phase_lock(bit mixed);
   int unsigned trial = 0;
   int unsigned late = 0;
   int unsigned locked = 0;
-  int unsigned most_passed = 0;
+  int unsigned most_late = 0;
   int unsigned aligned_trials = 0;
   int unsigned phase_count [NCK_PER_CYCLE];
   int unsigned spaced = 0;
@@ -204,8 +204,8 @@ task automatic test_rank_phase_lock(bit mixed);
                test_name, trial, offset, mixed ? "" : (aligned ? ", stream aligned" : ", stream not aligned"), lock_b_ar, lock_b_act, legal, lock_b_rd,
                lock_b_rd / NCK_PER_CYCLE, lock_b_rd / NCK_PER_CYCLE - lock_b_ar, counted, due,
                passed, phase_late);
-      if (passed >= LOCK_REACHED) locked++;
-      if (passed > most_passed) most_passed = passed;
+      if (phase_late >= LOCK_REACHED) locked++;
+      if (phase_late > most_late) most_late = phase_late;
       if (counted > worst) worst = counted;
       if (counted > LOCK_BOUND) begin
         late++;
@@ -232,14 +232,14 @@ task automatic test_rank_phase_lock(bit mixed);
   $display("RESULT %s: %0d rank-0 RDs, at phase 0 to 3: %0d %0d %0d %0d, %0d of them tCCD_L after the one before",
            test_name, lock_rd0.size(), phase_count[0], phase_count[1], phase_count[2],
            phase_count[3], spaced);
-  $display("RESULT %s: %0d trials, %0d placed after an aligned stream, %0d with %0d or more rank-0 RDs passing b, longest counted wait %0d cycles, bound %0d, %0d rank-0 REFab",
+  $display("RESULT %s: %0d trials, %0d placed after an aligned stream, %0d with %0d or more rank-0 RDs at phase 2 or 3 passing b, longest counted wait %0d cycles, bound %0d, %0d rank-0 REFab",
            test_name, trial, aligned_trials, locked, LOCK_REACHED, worst, LOCK_BOUND,
            lock_refab0.size());
   if (late != 0) begin
     fail(first_late);
     return;
   end
-  if (most_passed < LOCK_REACHED)
-    fail($sformatf("at most %0d rank-0 RDs passed b's RD in any trial, so the stimulus missed its purpose",
-                   most_passed));
+  if (most_late < LOCK_REACHED)
+    fail($sformatf("at most %0d rank-0 RDs at phase 2 or 3 passed b's RD in any trial, so the stimulus missed its purpose",
+                   most_late));
 endtask
