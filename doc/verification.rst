@@ -454,8 +454,7 @@ cycle instead.
        figure is B with no read ahead at the reset values (510 cycles) with
        one lost slot per command added for each bank of rank 0. A run in
        which no trial has four rank-0 RDs at phase 2 or 3 pass the rank-1 RD
-       after its tRCD
-       fails as having missed its case
+       after its tRCD fails as having missed its case
    * - ``rank_phase_lock_mixed``
      - the same trials and bound with both ranks loaded with single reads
        of random rows (RDs with auto-precharge, none in the rank-1 bank) in
