@@ -430,7 +430,14 @@ the example allows one. The two ``rank_phase_lock`` tests look for a rank-1
 RD without auto-precharge whose offers, one every tCCD_L, each fall in the
 cycle after a rank-0 RD, where the rank turnaround leaves it no legal
 phase. B does not count those cycles, so the tests bound the wait in every
-cycle instead.
+cycle instead. Neither test reaches the lock on this tree.
+``rank_phase_lock`` passes, but its stream issues 5,735 of its 5,959
+rank-0 RDs at phase 0, where an offer in the next cycle is legal, and its
+check of the case is met by three trials in which four or five rank-0 RDs
+at phase 2 or 3 passed the rank-1 RD and the RD still issued within 37
+cycles. The check is therefore weaker than the case it names.
+``rank_phase_lock_mixed`` is listed in ``dv/tests/known_issues.txt`` as
+missing its case.
 
 .. list-table::
    :header-rows: 1
