@@ -484,7 +484,15 @@ contest when the RD had a legal phase in it (tRCD, tCCD, the rank
 turnaround and the command bus, from the commands before that cycle) and
 rank 0's RD took the slot, and a full tie when both had the same earliest
 phase. The rank-1 RDs in these tests are in the top age bucket and not
-demoted, like rank 0's.
+demoted, like rank 0's. The two ``rank_phase_lock`` tests look for a rank-1
+RD without auto-precharge whose offers, one every tCCD_L, each fall in the
+cycle after a rank-0 RD, where the rank turnaround leaves it no legal phase
+(design review R181 and R182). B does not count those cycles, so the tests
+bound the wait in every cycle instead. Neither test reaches the lock on
+this tree, and both are listed in ``dv/tests/known_issues.txt`` as missing
+their case. The stream of ``rank_phase_lock`` keeps the tCCD_L cadence but
+issues 5,735 of its 5,959 RDs at phase 0, where an offer in the next cycle
+is legal.
 
 .. list-table::
    :header-rows: 1
@@ -513,6 +521,22 @@ demoted, like rank 0's.
        which tRCD allows it. B does not bound the slots lost to the other rank
        (design review R149), so this bound is that of a limit of one lost
        contest per column command, and the test is a listed known failure
+   * - ``rank_phase_lock``
+     - a rank-1 RD without auto-precharge meets a rank-0 stream of row hits
+       over the four banks of bank group 0, one RD per tCCD_L, at the
+       default set. In each of three rounds the rank-1 reads are placed zero
+       to five cycles after a rank-0 RD at phase 2 or 3 that ends a run of
+       four RDs tCCD_L apart, or after the next RD when no such run comes
+       within 1,000 cycles. The first rank-1 RD must reach the PHY within 734
+       cycles of its AR handshake, counting up to the next refresh due. The
+       figure is B with no read ahead at the reset values (510 cycles) with
+       one lost slot per command added for each bank of rank 0. A run in
+       which no trial has 20 rank-0 RDs at phase 2 or 3 pass the rank-1 RD
+       after its tRCD fails as having missed its case
+   * - ``rank_phase_lock_mixed``
+     - the same trials and bound with both ranks loaded with single reads
+       of random rows (RDs with auto-precharge, none in the rank-1 bank) in
+       place of the stream and no wait for an aligned stream
    * - ``sampler_draw_fresh``
      - after seed writes to both LFSRs, every ACT is predicted sampled or
        not from the 16-step leap-forward rule, at PROB 0x0100 over 3,000

@@ -1175,6 +1175,7 @@ module oxl_tb;
   `include "rank_tie.svh"
   // Rank ties, rank losses and sampler draws
   `include "rank_tie_check.svh"
+  `include "rank_phase_lock.svh"
   `include "sampler_draw.svh"
   // Register writes that meet an event in one cycle
   `include "regs_race.svh"
@@ -1563,6 +1564,8 @@ module oxl_tb;
       "rank_tie_alternate": test_rank_tie_alternate();
       "rank_tie_bound": test_rank_tie_bound();
       "rank_loss_phase": test_rank_loss_phase();
+      "rank_phase_lock": test_rank_phase_lock(0);
+      "rank_phase_lock_mixed": test_rank_phase_lock(1);
       "sampler_draw_fresh": test_sampler_draw_fresh();
       "regs_race": test_regs_race();
       "mark_clear_race": test_mark_clear_race();
