@@ -1738,10 +1738,10 @@ open are listed in the README's known issues.
        alternation never acts.
      - high
      - Open. The text states the case and keeps the slots lost to the other
-       rank outside B. A rule that favours a finalist after it lost the
-       slot to the other rank would also undo the earlier-phase choice that
-       keeps the data bus busy, and it is not built.
-     - none
+       rank outside B. A debt that favours a rank after it lost the slot to
+       the other rank does not close it (R181 to R183).
+     - ``rank_loss_phase``, a listed known failure (the read loses every
+       contest of the stream on phase)
    * - R150
      - The alternation text said that only a PRE at an activation-bound set
        leaves a full tie without a column command, but a cycle granted to
@@ -2011,3 +2011,102 @@ was made.
      - ``mark_clear_race``, which places each MARK CLEAR from the read
        data at the PHY with the d + 9 of the text and judges the outcome
        of a report in each cycle from W - 4 to W + 4 of the write.
+
+Review of the issue stage's choice between the ranks
+----------------------------------------------------
+
+A fresh reviewer read the requirements and the Scheduling text with a
+proposed rank-loss debt, under which a rank whose column finalist loses a
+contest to the other rank takes the next contest ahead of phase and
+priority. The reviewer worked cases by hand and in a small model of the
+column slot (two ranks, RDs only, four phases, the three-cycle offer of a
+rejected RD without auto-precharge). The debt is not built, because the
+cases below defeat it, and the faults it was meant to close stay open.
+Findings that concern only the debt's own text are not listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covering test
+   * - R181
+     - At the default set (tCCD_L 12 nCK, 4 + tRANK = 6 nCK), rank 0
+       streams RDs to the four banks of one bank group, one every tCCD_L
+       at phase 3 (cycles 0, 3, 6 and so on). A rank-1 RD without
+       auto-precharge offered in cycle 1 is legal only from nCK 9 and is
+       rejected by the rank turnaround. It is offered again in cycle 4,
+       one cycle after the next rank-0 RD, and so on, so it never has a
+       legal phase while the stream lasts. No cycle is counted in B, and a
+       closing RD of rank 1 can be held the same way, so the REFab that
+       waits for it is postponed past its bound.
+     - high
+     - Open. A fix must keep the other rank's column commands out of the
+       cycles that would leave a rejected finalist without auto-precharge
+       with no legal phase at its next offer, together with the change of
+       R182. The reviewer's model served the read within 9 cycles with
+       both changes, at tRANK 2 and 6 nCK, and not with either alone.
+     - ``rank_phase_lock``, which misses its case on this tree and is a
+       listed known failure
+   * - R182
+     - At the default set with random readers on both ranks (RDs with
+       auto-precharge, offered in every cycle) and one rank-1 bank b
+       holding a streamer's row hit, the column slot settles into rank 0
+       at phase 0, rank 1 at phase 2 and one empty cycle. When b's offers
+       fall on rank 0's cycles b loses on phase every time, and a debt
+       owed to rank 1 is spent by the other rank-1 banks in b's off
+       cycles. When they fall on the empty cycle b has no legal phase. In
+       the model b was never served from two thirds of the start offsets.
+     - high
+     - Open. A debt must name the bank whose finalist lost, and only that
+       bank's column command may clear it (see R181).
+     - ``rank_phase_lock_mixed``, which misses its case on this tree and
+       is a listed known failure
+   * - R183
+     - With 4 + tRANK above tCCD_S (tRANK 6 nCK), a RD stream of one rank
+       at phase 2 or 3 keeps the other rank's finalists from any legal
+       phase in every cycle in which the stream can go, so they never meet
+       it in a contest, and class never applies. A demoted streamer on one
+       rank therefore holds back reads of the other rank that are not
+       demoted, and refresh of that rank, for as long as it streams. A
+       stream at phase 0 makes the other rank's read lose on phase instead
+       (R149).
+     - high
+     - Open, as R181.
+     - ``rank_loss_phase`` (the phase-0 stream)
+   * - R184
+     - At the default set the last closing bank of rank 1 has a RD hit
+       without auto-precharge that tCCD_L allows from nCK 44, and rank 0
+       has reads ready in other bank groups. Rank-0 RDs at nCK 44, 52 and
+       60 go ahead of it (the first and last in cycles in which it is not
+       offered) and it issues at nCK 66, where the postponement limit's
+       t_step allows one other-rank column command per command.
+     - medium
+     - Open. The limit must count the other-rank commands that the two
+       cycles after a rejection allow, or rest on the hold of R181.
+     - none
+   * - R185
+     - At an activation-bound set the row slot chooses first and takes a
+       PRE to rank-0 bank X while rank 0's column finalist is a RD to X
+       and rank 1's has a legal phase 2 nCK from the PRE. Scheduling keeps
+       the column slot empty (the PRE to the winner's bank), while PHY
+       command slots takes the best finalist with a legal phase 2 nCK from
+       the row command, which is rank 1's, so the text gives two outcomes.
+     - medium
+     - Open. The text should decide legality after the row command is
+       applied, so that a finalist to the row command's bank cannot go.
+     - none
+   * - R186
+     - "Offered in cycle X" means the column slot's cycle in the rank
+       examples and the candidate stage in Command pipeline, the lost-slot
+       rule does not say whether a bank kept out by the offer rule is in
+       its bank candidate register, and the offer rule says "X + 3 at the
+       earliest" while both examples rely on exactly X + 3.
+     - low
+     - Open. One stage name for an offer, and the exact cycle of the next
+       offer, are needed before the examples and the lost-slot count can be
+       checked at the ports.
+     - none

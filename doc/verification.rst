@@ -475,7 +475,7 @@ bubble leaves an empty column slot that the PHY ports show like any other
 empty slot, so it can be told apart only under traffic that fills every
 other column slot.
 
-Four directed tests check the rules that the issue stage and the sampler
+Directed tests check the rules that the issue stage and the sampler
 follow at the PHY. The three rank tests see only the PHY commands, so they
 take a rejected RD without auto-precharge to be offered again exactly three
 cycles later, as the examples of Scheduling do, back to the fifth cycle

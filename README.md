@@ -437,14 +437,23 @@ does. This tree is not a release.
   not refresh itself, software must keep the time at 0 short enough for the
   devices' own refresh requirement (design review R163).
 - The blacklist bound B of the interface specification does not bound the
-  slots a read loses to the other rank. Full ties between the ranks' column
-  finalists alternate, but when 4 + tRANK exceeds tCCD_S a rank-1 read
-  loses on phase in the cycles of a rank-0 RD stream and has no legal
-  phase between them, for as long as the stream lasts (found by review and by
-  reasoning, not shown by a test). The postponement limit's count of one
-  other-rank command per closing command is not promised by the scheduler
-  either, because a closing command of lower priority can lose the slot to
-  the other rank more than once.
+  slots a read loses to the other rank, and the scheduler does not promise
+  the postponement limit's count of one other-rank command per closing
+  command (design review R149, R181 to R184). When 4 + tRANK exceeds
+  tCCD_S a rank-1 read loses on phase in the cycles of a rank-0 RD stream
+  and has no legal phase between them, for as long as the stream lasts
+  (rank_loss_phase, a listed known failure: at tRANK 6 nCK the read lost
+  15 contests and issued after 46 rank-0 RDs). At the default set a rank-0
+  stream in one bank group goes every tCCD_L, which is the three-cycle
+  offer period of a rejected RD without auto-precharge, so a rank-1 RD
+  whose offers each fall one cycle after a rank-0 RD at phase 2 or 3 has no
+  legal phase while the stream lasts, and a REFab that waits for such a
+  closing RD is postponed past its bound. This was found by review and in a
+  model of the column slot. rank_phase_lock and rank_phase_lock_mixed look
+  for it and miss the case on this tree, so it is not shown at the ports.
+  A debt owed to the rank that lost a contest does not close these cases,
+  because another bank of the rank can spend it and a lock holds no
+  contest, so no such rule is built.
 - The row slot still breaks a priority tie between the ranks' row
   finalists in favour of rank 0 and does not look at phase. Row finalists
   are never masked, so the offer pattern of the column slot does not arise
