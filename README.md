@@ -518,7 +518,10 @@ does. This tree is not a release.
 - The gate-level top test has not passed. `make gate-top-test` would need
   the whole controller at reduced sizes, which oxl_top cannot take as
   parameters, and the testbench does not compile in Icarus. `make
-  pnr-gate-top` (smoke_rw with unit netlists) has not been run.
+  pnr-gate-top` (smoke_rw with the full-size netlists of oxl_map, oxl_regs,
+  oxl_refresh, oxl_scrub and oxl_ecc) was started on this tree, and its
+  testbench build at Verilator's default -Os did not finish, so it has no
+  result.
 - The hammer and guard tests run at tREFI 685 nCK and MAINT_HIT 0, the
   shortest row period inside both limits, so a guard run takes 1.43
   million cycles in all-bank mode and 2.86 million in same-bank mode (up to
