@@ -97,12 +97,7 @@ def prepare(args):
     # signals inside the replaced units or their checkers by name
     tb_entries = Path(args.tb_list).read_text().split()
     tb_top = testbench_file(tb_entries, args.tb_file, args.tb_list)
-    include_dirs = [entry[len("+incdir+"):] for entry in tb_entries if entry.startswith("+incdir+")]
-    text, removed = reduced_testbench(tb_top, include_dirs, args.tests)
-    reduced = out / Path(tb_top).name
-    reduced.write_text(f"// Written by scripts/gate_top.py from {tb_top} with only "
-                       f"{' '.join(args.tests)}\n" + text)
-    tb = [str(reduced) if entry == tb_top else entry for entry in tb_entries]
+    tb, removed = write_reduced_testbench(tb_entries, tb_top, args.tests, out)
 
     (out / "gate_top.f").write_text("\n".join(rtl + checkers + files + tb) + "\n")
     left_out = sorted(set(Path(args.checker_list).read_text().split()) - set(checkers))
@@ -289,6 +284,16 @@ def reduced_testbench(tb_file, include_dirs, tests):
     return text, removed
 
 
+def write_reduced_testbench(tb_entries, tb_top, tests, out):
+    # The file list of the testbench, with its top file replaced by a reduced copy
+    include_dirs = [entry[len("+incdir+"):] for entry in tb_entries if entry.startswith("+incdir+")]
+    text, removed = reduced_testbench(tb_top, include_dirs, tests)
+    reduced = out / Path(tb_top).name
+    reduced.write_text(f"// Written by scripts/gate_top.py from {tb_top} with only "
+                       f"{' '.join(tests)}\n" + text)
+    return [str(reduced) if entry == tb_top else entry for entry in tb_entries], removed
+
+
 def flat(args):
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -330,12 +335,7 @@ def flat(args):
                     and re.search(r"^\s*module\s", Path(name).read_text(), re.M)]
     kept_rtl = [name for name in rtl_files if name not in module_files]
     checkers = Path(args.checker_list).read_text().split()
-    include_dirs = [entry[len("+incdir+"):] for entry in tb_entries if entry.startswith("+incdir+")]
-    text, removed = reduced_testbench(tb_top, include_dirs, args.tests)
-    reduced = out / Path(tb_top).name
-    reduced.write_text(f"// Written by scripts/gate_top.py from {tb_top} with only "
-                       f"{' '.join(args.tests)}\n" + text)
-    tb = [str(reduced) if entry == tb_top else entry for entry in tb_entries]
+    tb, removed = write_reduced_testbench(tb_entries, tb_top, args.tests, out)
     (out / "gate_top.f").write_text("\n".join(kept_rtl + [str(netlist)] + tb) + "\n")
     print(f"gate_top: {netlist} in place of {len(module_files)} RTL files, "
           f"{len(checkers)} checkers left out, tests kept: {' '.join(args.tests)}, "
