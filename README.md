@@ -302,12 +302,15 @@ register.
 | oxl_refresh | whole | | not laid out with the present port delays and RTL | | | | | | | not run |
 | oxl_sched | 2 ranks of 2 groups of 2 banks | 74,458 | not laid out with the present port delays and RTL | | | | | | | not run |
 | oxl_ecc | whole | 50,161 | not laid out with the present port delays | | | | | | | not run |
-| oxl_host | reorder buffer 8, write queue 4, burst queues 4 | 55,242 | not laid out with the present port delays and RTL | | | | | | | not run |
+| oxl_host | reorder buffer 8, write queue 4, burst queues 4 | 55,242 | stopped in clock-tree synthesis (DPL-0036) | | | | | | | fails (wq.eligible, wq.cancel) |
 
 oxl_refresh, oxl_sched, oxl_ecc and oxl_host have no layout with the
 present port delays, so `make pnr` has not passed (see Known issues). They
 are the four largest units, and only one layout at a time fits in memory
-beside the testbench builds, so we laid out the smaller units first.
+beside the testbench builds, so we laid out the smaller units first. The
+run of oxl_host on this tree (`make pnr-unit-oxl_host PNR_CORES=4`) stopped
+in clock-tree synthesis after 78 minutes, because detailed placement could
+not place the leaf clock buffer clkbuf_leaf_5_clk (DPL-0036).
 
 `make pnr` lays out the refresh unit whole and places its macros with a
 script. Its frequent-row table is 64 words of 596 bits, which the RAM
@@ -511,6 +514,16 @@ does. This tree is not a release.
   neighbour's flop no clock-to-Q, and the clock skew between the
   neighbour's flops and ours must stay inside that margin (about 29 ps at
   BC), which no run of the whole controller checks.
+- The reset run of the reduced oxl_host netlist (`make pnr-unit-oxl_host`)
+  fails. The write queue's outputs wq.eligible and wq.cancel are unknown
+  from cycle 9 after reset, while the random inputs bring in writes. The
+  run's trace reaches the slot-state flops of oxl_host_wq, which are reset,
+  fed by about 140 unknown flop bits that carry no source location and by
+  others of the same block. Whether this is the gate models' pessimism on
+  state without a reset that the RTL qualifies, or control that reads such
+  state, has not been traced. The data outputs ecc.enc_data, s_axi_rdata,
+  scrub.ev and scrub.rep are unknown too, which the unit run does not set
+  apart from control.
 - `make synth` of the whole controller and `make gate-top-reset` have not
   been run on this tree, and oxl_sched has not been synthesized as a unit
   after its changes. The timing unit meets setup by only +2.9 ps before
