@@ -1363,11 +1363,14 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` within ``make ci`` on
-a clean clone of this tree before its last list of known issues. In that
-run 224 top-level tests passed, 8 failed as listed, and cnt_clear_race,
-mark_clear_race and refresh_due_cycle (5 runs) failed because their
-sweeps missed part of their cases, so the target reported a failed run. No coverage file was missing, and 7 of 7 cover points of the
-test plan were hit. Verilator counts a line point for each block of procedural
+a clean clone of a tree whose RTL differs from this one only in the size
+of the host's AW ring, and which had fewer tests. In that run 224
+top-level tests passed, 8 failed as listed, and cnt_clear_race,
+mark_clear_race and refresh_due_cycle (5 runs), whose sweeps then missed
+part of their cases, failed, so the target reported a failed run. No
+coverage file was missing, and 7 of 7 cover points of the test plan were
+hit. A run of ``make coverage`` on this tree had not finished when these
+notes were written, so its figures are not given. Verilator counts a line point for each block of procedural
 statements, so continuous assignments carry none, and a branch
 point for each arm of an ``if``, ``case`` or ``?:`` in those blocks. Points
 are kept per instance path, so a line of ``oxl_refresh`` or ``oxl_ecc`` has
