@@ -1363,14 +1363,9 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` within ``make ci`` on
-a clean clone of a tree whose RTL differs from this one only in the size
-of the host's AW ring, and which had fewer tests. In that run 224
-top-level tests passed, 8 failed as listed, and cnt_clear_race,
-mark_clear_race and refresh_due_cycle (5 runs), whose sweeps then missed
-part of their cases, failed, so the target reported a failed run. No
-coverage file was missing, and 7 of 7 cover points of the test plan were
-hit. A run of ``make coverage`` on this tree had not finished when these
-notes were written, so its figures are not given. Verilator counts a line point for each block of procedural
+a clean clone of this tree, the notes aside. In that run 239 top-level tests
+passed and 10 failed as listed, no coverage file was missing, and 7 of 7
+cover points of the test plan were hit. Verilator counts a line point for each block of procedural
 statements, so continuous assignments carry none, and a branch
 point for each arm of an ``if``, ``case`` or ``?:`` in those blocks. Points
 are kept per instance path, so a line of ``oxl_refresh`` or ``oxl_ecc`` has
@@ -1384,8 +1379,8 @@ each counts as uncovered until its own testbench reaches it.
      - line points
      - branch points
    * - oxl_host
-     - 100.0% (154/154)
-     - 99.3% (288/290)
+     - 100.0% (155/155)
+     - 99.3% (290/292)
    * - oxl_map
      - 100.0% (2/2)
      - 100.0% (2/2)
@@ -1411,13 +1406,13 @@ each counts as uncovered until its own testbench reaches it.
      - 100.0% (8/8)
      - 100.0% (16/16)
    * - total
-     - 98.7% (980/993)
-     - 97.5% (1324/1358)
+     - 98.7% (981/994)
+     - 97.5% (1326/1360)
 
 The per-line figures of verilator_coverage and the uncovered points have
 not been reviewed for this run.
 
-The whole ``make ci`` of that clone, coverage included, took 83 minutes of
+The whole ``make ci`` of that clone, coverage included, took 67 minutes of
 wall-clock time on 8 cores shared with a unit layout.
 
 Note that Verilator concatenates the generated C++ into as many units as
