@@ -1363,7 +1363,8 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` within ``make ci`` on
-a clean clone of this tree, the notes aside. In that run 239 top-level tests
+a clean clone of this tree before its last documentation commits and a
+change to ``scripts/gate_top.py``, which ``make ci`` does not run. In that run 239 top-level tests
 passed and 10 failed as listed, no coverage file was missing, and 7 of 7
 cover points of the test plan were hit. Verilator counts a line point for each block of procedural
 statements, so continuous assignments carry none, and a branch
