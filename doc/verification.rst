@@ -728,8 +728,8 @@ Mutants
 one-line faults in a copy of the RTL and runs each against the test that
 ``dv/mutants/mutants.tsv`` names for it. The faults are deliberate test bugs.
 They exist only in the copy that ``dv/mutants/mutants.py`` writes under the
-build folder, never in ``rtl/``. The table holds 30 drawn faults and five
-faults carried over from the first draw.
+build folder, never in ``rtl/``. The table holds 30 drawn faults, five
+faults carried over from the first draw and one reported fault.
 
 Shares by unit
 ~~~~~~~~~~~~~~
@@ -901,6 +901,23 @@ none of them. They keep their drawn text, their fault and their rules.
      - ``oxl_sched_queue.sv``, same-requester bit of the write pool
      - smoke_rw (``a_wr_next_same``)
 
+Reported faults
+~~~~~~~~~~~~~~~
+
+A reported fault is a one-line fault found outside the draws that passed
+every test of ``make ci``. It stays in the table with the test that was
+written for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - line
+     - test
+   * - ``m66``
+     - ``oxl_refresh.sv``, reset of STATUS.FRT_SATURATED
+     - reset_frt_saturated
+
 Tests and benches
 ~~~~~~~~~~~~~~~~~
 
@@ -950,7 +967,7 @@ stale claim. The table has no outcome for an equivalent fault, because no
 equivalence proof runs inside the target yet. A fault proved equivalent by
 eqy or mcy would need that proof added to the target first. The target
 prints one line a fault and then the counts per unit (drawn, carried,
-killed, equivalent, waived, survived and without a verdict) and their
+reported, killed, equivalent, waived, survived and without a verdict) and their
 total.
 
 Runs

@@ -146,8 +146,9 @@ def read_table(path):
             sys.exit(f"{path}:{number}: unknown bench {row['bench']}")
         if row["unit"] not in UNITS or unit_of(row["file"]) != row["unit"]:
             sys.exit(f"{path}:{number}: {row['file']} is not part of unit {row['unit']}")
-        if row["origin"] != "drawn" and not re.fullmatch(r"carried m\d+", row["origin"]):
-            sys.exit(f"{path}:{number}: origin must be drawn or carried mNN")
+        if row["origin"] not in ("drawn", "reported") \
+                and not re.fullmatch(r"carried m\d+", row["origin"]):
+            sys.exit(f"{path}:{number}: origin must be drawn, reported or carried mNN")
         if row["expect"] != "killed" and not row["note"].strip():
             sys.exit(f"{path}:{number}: {row['expect']} without a reason")
         rows.append(row)
@@ -345,14 +346,14 @@ def run_all(rows, binaries, logs, jobs, timeout, only):
                                          row["test"],
                                          logs / f"{row['id']}.{row['test']}.{row['seed']}.log",
                                          timeout)) for row in selected]
-        names = ("drawn", "carried", "killed", "equivalent", "waived", "survived", "error")
+        names = ("drawn", "carried", "reported", "killed", "equivalent", "waived", "survived", "error")
         counts = {}
         for row, job in jobs_by_row:
             outcome, reason, elapsed = job.result()
             verdict, bad = judge(row, outcome)
             status |= bad
             group = counts.setdefault(row["unit"], dict.fromkeys(names, 0))
-            group["drawn" if row["origin"] == "drawn" else "carried"] += 1
+            group[row["origin"].split()[0]] += 1
             group[verdict] += 1
             where = f"{row['file']}:{row['at']}"
             if verdict == "survived" or (verdict == "killed" and bad):
@@ -363,7 +364,7 @@ def run_all(rows, binaries, logs, jobs, timeout, only):
                   f"{row['seed']} {verdict}{' UNEXPECTED' if bad else ''} ({elapsed:.0f} s) "
                   f"{detail}", flush=True)
 
-    # Counts per unit, carried faults included
+    # Counts per unit, carried and reported faults included
     print(f"{'unit':12} " + " ".join(f"{name:>10}" for name in names))
     total = dict.fromkeys(names, 0)
     for unit in UNITS:
@@ -372,7 +373,8 @@ def run_all(rows, binaries, logs, jobs, timeout, only):
             total[name] += group[name]
         print(f"{unit:12} " + " ".join(f"{group[name]:10}" for name in names))
     print(f"{'total':12} " + " ".join(f"{total[name]:10}" for name in names))
-    print(f"mutants: {total['drawn']} drawn and {total['carried']} carried, "
+    print(f"mutants: {total['drawn']} drawn, {total['carried']} carried and "
+          f"{total['reported']} reported, "
           f"{total['killed']} killed, {total['equivalent']} equivalent, "
           f"{total['waived']} waived, {total['survived']} survived, "
           f"{total['error']} without a verdict; {'FAIL' if status else 'pass'}")

@@ -135,7 +135,7 @@ because its largest generated coroutines take GCC many minutes at -Os.
 | `make test` | the ECC unit testbench with target 4, the refresh unit testbench, and the top-level suite of `dv/tests/tests.txt` with assertions on and random initial state |
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
 | `make formal-ci` | every SymbiYosys proof of `make formal`, the scheduler's blacklist bound included, and the same properties in Verilator |
-| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, shared among the units by size, and five carried from an earlier draw, each on a copy of the RTL against its unit testbench or a top-level test, after the unmutated copy passes every listed test. It fails on any survivor that is not waived. |
+| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, shared among the units by size, five carried from an earlier draw and one reported fault, each on a copy of the RTL against its unit testbench or a top-level test, after the unmutated copy passes every listed test. It fails on any survivor that is not waived. |
 | `make coverage` | line, branch and cover-point coverage of the RTL over the top-level suite and both unit testbenches, failing under 90%, on an unhit cover point that is not listed, or on a stale exclusion |
 
 Other targets, not run in CI: `make formal` (the same proofs at a time-out
@@ -199,7 +199,7 @@ tree are printed in the test logs and were not collected here.
 
 `make coverage` and `make mutants` run in CI on this tree. The coverage
 target is 90% of lines and branches and every cover point of the test plan.
-The mutant table holds 30 drawn and 5 carried planted faults, with m33 (the
+The mutant table holds 30 drawn, 5 carried and 1 reported planted faults, with m33 (the
 host's read-issue flag without the column slot's valid bit) waived by
 reasoning, because an idle slot is all zero.
 
