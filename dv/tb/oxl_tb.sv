@@ -1108,6 +1108,7 @@ module oxl_tb;
   // Scheduler and reset tests
   `include "reset_recovery.svh"
   `include "reset_drfm.svh"
+  `include "reset_frt_saturated.svh"
   `include "sched_limits.svh"
   `include "patrol_interval.svh"
   `include "drain_write_only.svh"
@@ -1451,6 +1452,7 @@ module oxl_tb;
       "regs_limit_check": test_regs_limit_check();
       "reset_recovery": test_reset_recovery();
       "reset_drfm": test_reset_drfm();
+      "reset_frt_saturated": test_reset_frt_saturated();
       "drain_read_wait": test_drain_read_wait();
       "maint_hit_limit": test_maint_hit_limit();
       "row_hit_limit": test_row_hit_limit();
