@@ -195,6 +195,7 @@ tree are printed in the test logs and were not collected here.
 | blacklisted requester against saturating requesters | every listed read within the bound B | blacklist_age_bound, blacklist_age_bound_min, blacklist_age_bound_writer, top_bucket_bound |
 | W beats around their slot's cutoff | every beat accepted up to the broadcast cycle carried by its WR, in the DRAM model | wr_cutoff_sweep, wr_fill_hold, wq_fetch_merge |
 | reset one to four cycles after a WR | the line holds exactly the data written up to the cutoff | wr_reset_data |
+| resets after saturation posts, with the DRAM kept and from power-up | STATUS.FRT_SATURATED and CNT_FRT_SAT read 0 before the first ACT, the hammer guard's posts leave them at 0, and a later saturation post sets them again | reset_frt_saturated |
 | writes refused by the register block | PSLVERR, no register change and no change of the PHY command stream | regs_limit_check, refused_write_schedule, commit_refused_writes |
 
 `make coverage` and `make mutants` run in CI on this tree. The coverage
