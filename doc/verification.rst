@@ -1532,9 +1532,9 @@ bit samples, and the trace named that flop (the always block at line 649 of
 that has the ports of oxl_top and no logic. It passed the port check, built
 in 39 seconds, and failed smoke_rw, because nothing drives the outputs.
 Verilating eight copies of the oxl_regs netlist (37,928 cells) took 462 MB
-against 132 MB for one copy, so the 606,490 cells (79,695 flops and 26
-register-file macros) of the whole-controller netlist of ``make synth``
-should take about 6 GB in Verilator itself. The C++ is split into files of
+against 132 MB for one copy, so the 619,307 cells (82,034 flops and 26
+register-file macros) of this tree's whole-controller netlist of ``make
+synth`` should take about 6 GB in Verilator itself. The C++ is split into files of
 about 2 MB, each compiled in about 0.6 GB. These figures are estimates.
 
 ``make gate-top-reset`` on a whole-controller netlist of earlier RTL (606,490

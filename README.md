@@ -212,9 +212,9 @@ Other runs:
 | timing unit at one rank of two banks, both issue orders | every rule assertion and the column-bubble hold proved unbounded in 529 s, every cover reached in 37 s | `make formal-ci` (in CI) |
 | scheduler at one rank of two banks | bounded proof at depth 17 in 19 s, every cover reached in 31 s, and the blacklist bound by bounded model checking to depth 58 in 59 s (what that depth covers is in the interface specification, Scheduling) | `make formal-ci` (in CI) |
 | every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_host 168,470 cells, 26,228 flops, worst slack +147.5 ps (port ecc.dec_merge_sel into a write-queue macro's write mask); oxl_ecc 50,161 cells, 6,731 flops, +651.9 ps; oxl_refresh 38,429 cells, 4,491 flops, +103.4 ps; oxl_scrub 13,844 cells, 1,665 flops, +148.5 ps (port to port, cfg.pulse to cfg.scrub_st); oxl_regs 8,302 cells, 1,158 flops, +362.9 ps; oxl_map 253 cells, 84 flops, +951.0 ps. On RTL that this tree keeps unchanged: oxl_timing 86,203 cells, 9,071 flops, +2.9 ps (port cand.fin into the issue stage's slot register). oxl_sched was not synthesized as a unit after this tree's changes | `make synth-unit-<unit>` (outside CI) |
+| whole controller at 1,667 ps, slow corner, before placement | 619,307 cells, 82,034 flops, 26 register-file macros, 88,268 um^2, worst slack +157.9 ps (port s_axi_awlen into the host's event-drop count), no violating endpoint; worst inside a unit +158.9 ps in oxl_timing (issue-stage slot register to itself) | `make synth` (outside CI) |
 
-`make synth` of the whole controller and `make gate-top-reset` have not been
-run on this tree.
+`make gate-top-reset` has not been run on this tree.
 
 The formal harnesses, their fixed small timing set and their limits are in
 `doc/verification.rst`.
@@ -525,10 +525,10 @@ does. This tree is not a release.
   state, has not been traced. The data outputs ecc.enc_data, s_axi_rdata,
   scrub.ev and scrub.rep are unknown too, which the unit run does not set
   apart from control.
-- `make synth` of the whole controller and `make gate-top-reset` have not
-  been run on this tree, and oxl_sched has not been synthesized as a unit
-  after its changes. The timing unit meets setup by only +2.9 ps before
-  placement.
+- `make gate-top-reset` has not been run on this tree, and oxl_sched has
+  not been synthesized as a unit after its changes. The timing unit meets
+  setup by only +2.9 ps before placement when synthesized alone, with 500 ps
+  on every port.
 - The gate-level top test has not passed. `make gate-top-test` would need
   the whole controller at reduced sizes, which oxl_top cannot take as
   parameters, and the testbench does not compile in Icarus. `make
