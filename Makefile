@@ -21,7 +21,7 @@ TB_SRC := $(filter-out +%,$(shell cat $(RTL_F) $(CHK_F) $(TB_F) 2>/dev/null)) $(
 
 # The targets share no output, so CI runs them side by side. Coverage builds
 # its own top-level testbench and runs the suite again, so it is the longest
-# of the six (a clean run took about 30 minutes on 8 cores).
+# of the six.
 ci:
 	$(MAKE) --no-print-directory -j6 --output-sync=target lint test elab formal-ci mutants coverage
 

@@ -1380,9 +1380,11 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` within ``make ci`` on
-a clean clone of this tree before its last documentation commits and a
-change to ``scripts/gate_top.py``, which ``make ci`` does not run. In that run 239 top-level tests
-passed and 10 failed as listed, no coverage file was missing, and 7 of 7
+a clean clone of this tree before its last documentation commits and the
+change of the coverage build's cold code to -O0 (``dv/cov/cov.mk``). That
+change leaves the coverage files as they were: smoke_rw, random_rw and
+reset_frt_saturated gave the same files byte for byte on both builds. In
+that run 241 top-level tests passed and 10 failed as listed, no coverage file was missing, and 7 of 7
 cover points of the test plan were hit. Verilator counts a line point for each block of procedural
 statements, so continuous assignments carry none, and a branch
 point for each arm of an ``if``, ``case`` or ``?:`` in those blocks. Points
@@ -1430,28 +1432,31 @@ each counts as uncovered until its own testbench reaches it.
 The per-line figures of verilator_coverage and the uncovered points have
 not been reviewed for this run.
 
-The whole ``make ci`` of that clone, coverage included, took 67 minutes of
-wall-clock time on 8 cores shared with a unit layout.
+The whole ``make ci`` of that clone, coverage included, took 122 minutes of
+wall-clock time on 8 cores, shared for its first minutes with ``make
+synth``. Of that, 96 minutes were the coverage build of the top-level
+testbench, 80 of them in one file of cold code that holds the function
+registering every coverage point. Built at -O0, that file took 66 seconds,
+and the whole coverage build 13 minutes beside the coverage runs of that
+``make ci``. No ``make ci`` has run since that change.
 
 Note that Verilator concatenates the generated C++ into as many units as
 its build jobs (``-j``), so at ``JOBS=3`` the top-level testbench compiles as
 three large units and three smaller ones, and the build cannot use more
 cores than that. The C++ of the coverage build is 78 MB, against 75 MB to
-77 MB for the plain top-level testbench, so the coverage build costs about
-as much as the build of ``make test``.
+77 MB for the plain top-level testbench, so apart from its cold code the
+coverage build costs about as much as the build of ``make test``.
 
 CI
 ~~
 
-``make ci`` runs coverage beside the other five targets. CI runs on a clean
-clone, and those five took about 13 minutes on 8 cores. Coverage adds about
-31 CPU minutes of build and at most 49 of runs, about 80 in all, which is
-about 10 minutes of the 8 cores if they were already busy. On 8 free cores
-its own path would be about 4 minutes of build and 6 to 8 of runs at
-``JOBS=8``. One clean run of ``.ci/run`` with coverage took 17 minutes 39
-seconds on 8 cores, and the ``make ci`` of the results above took 41
-minutes, so CI has met the half hour that it aims at in one run and missed
-it in the other.
+``make ci`` runs coverage beside the other five targets on a clean clone.
+Its longest path is the coverage build of the top-level testbench followed
+by the coverage runs of the suite, whose longest tests (the same-bank guard
+runs hammer_window_change_samebank and hammer_reset_samebank) take about
+22 minutes each under coverage against 15 minutes without it. CI aims at
+ten minutes and misses that by far. The last clean run took 122 minutes,
+most of it the coverage build before its cold code went to -O0.
 
 Running the suite once, on the coverage build, for both ``make test`` and
 ``make coverage`` would remove the second build and the second run, and has

@@ -15,6 +15,10 @@ COV_KNOWN := dv/cov/known_unhit.txt
 COV_FLAGS := --coverage-line --coverage-user -CFLAGS -DVL_USER_FATAL $(COV_EXCLUSIONS) dv/cov/fatal.cpp
 COV_DEPS := $(COV_EXCLUSIONS) dv/cov/fatal.cpp
 
+# One cold function registers every coverage point of the top-level testbench (about 31,000),
+# and GCC takes over an hour on it at -O1. Cold code runs once at start-up, so it builds at -O0.
+COV_TB_OPT := $(subst OPT_SLOW=-O1,OPT_SLOW=-O0,$(TB_OPT))
+
 COV_TB_BIN := $(COV_BUILD)/tb/Voxl_tb
 COV_ECC_BIN := $(COV_BUILD)/ecc/Voxl_ecc_tb
 COV_REFRESH_BIN := $(COV_BUILD)/refresh/Voxl_refresh_tb
@@ -23,7 +27,7 @@ COV_REFRESH_BIN := $(COV_BUILD)/refresh/Voxl_refresh_tb
 
 $(COV_TB_BIN): $(TB_SRC) $(RTL_F) $(CHK_F) $(TB_F) $(COV_DEPS)
 	mkdir -p $(COV_BUILD)/tb
-	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal $(TB_OPT) \
+	verilator --binary --timing --assert -j $(JOBS) -Wno-fatal $(COV_TB_OPT) \
 	  --x-initial unique --x-assign unique $(COV_FLAGS) \
 	  -f $(RTL_F) -f $(CHK_F) -f $(TB_F) --top-module oxl_tb \
 	  -Mdir $(COV_BUILD)/tb/obj -o ../Voxl_tb > $(COV_BUILD)/tb/build.log 2>&1 \

@@ -127,7 +127,9 @@ make ci
 
 It runs six targets side by side, and the unit testbenches run while the
 top-level testbench builds. The top-level testbench is compiled at -O1,
-because its largest generated coroutines take GCC many minutes at -Os.
+because its largest generated coroutines take GCC many minutes at -Os. The
+cold code of its coverage build is compiled at -O0, because one function
+there registers every coverage point and took GCC 80 minutes at -O1.
 
 | target | what it runs |
 | --- | --- |
@@ -525,6 +527,10 @@ does. This tree is not a release.
   state, has not been traced. The data outputs ecc.enc_data, s_axi_rdata,
   scrub.ev and scrub.rep are unknown too, which the unit run does not set
   apart from control.
+- `make ci` misses the ten minutes that CI aims at. Its last clean run
+  took 122 minutes on 8 cores, 96 of them in the coverage build, before that
+  build's cold code went to -O0. No `make ci` has run since that change,
+  and the same-bank guard tests alone take about 22 minutes under coverage.
 - `make gate-top-reset` has not been run on this tree, and oxl_sched has
   not been synthesized as a unit after its changes. The timing unit meets
   setup by only +2.9 ps before placement when synthesized alone, with 500 ps
