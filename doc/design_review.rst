@@ -1928,10 +1928,9 @@ open are listed in the README's known issues.
      - medium
      - The drain bound leaves out every cycle in which a command of the
        rank loses its slot to the other rank, so it does not rest on that
-       count. The postponement limit itself still counts one loss per
-       closing command, and Programming limits states that longer runs of
-       the other rank are outside it.
-     - none
+       count. The postponement limit counts one loss per closing command,
+       which the closing hold of Scheduling keeps (see R181).
+     - ``a_closing_hold``
    * - R166
      - Software waits for OWED_R0 and OWED_R1 to read 0 before it enters
        self-refresh, but an RFM or DRFM still pending, or raised by a later
@@ -2044,13 +2043,15 @@ Findings that concern only the debt's own text are not listed.
        closing RD of rank 1 can be held the same way, so the REFab that
        waits for it is postponed past its bound.
      - high
-     - Open. A fix must keep the other rank's column commands out of the
-       cycles that would leave a rejected finalist without auto-precharge
-       with no legal phase at its next offer, together with the change of
-       R182. The reviewer's model served the read within 9 cycles with
-       both changes, at tRANK 2 and 6 nCK, and not with either alone.
-     - ``rank_phase_lock``, which misses its case on this tree and is a
-       listed known failure
+     - For a closing RD, fixed by the closing hold of Scheduling: while a
+       rank has a closing command, the other rank offers no column
+       finalist once its column command was the last on the PHY, so the
+       closing RD waits behind at most one column command of the other
+       rank. For any other read open, because B leaves out the slots lost
+       to the other rank.
+     - ``refresh_closing_rd`` and ``a_closing_hold`` for the closing RD;
+       ``rank_phase_lock``, which misses its case on this tree and is a
+       listed known failure, for other reads
    * - R182
      - At the default set with random readers on both ranks (RDs with
        auto-precharge, offered in every cycle) and one rank-1 bank b
@@ -2075,8 +2076,10 @@ Findings that concern only the debt's own text are not listed.
        stream at phase 0 makes the other rank's read lose on phase instead
        (R149).
      - high
-     - Open, as R181.
-     - ``rank_loss_phase`` (the phase-0 stream)
+     - For refresh, fixed by the closing hold (see R181). For reads that no
+       maintenance waits for open, as R181.
+     - ``refresh_closing_rd`` for refresh; ``rank_loss_phase`` (the phase-0
+       stream), a listed known failure, for reads
    * - R184
      - At the default set the last closing bank of rank 1 has a RD hit
        without auto-precharge that tCCD_L allows from nCK 44, and rank 0
@@ -2085,9 +2088,13 @@ Findings that concern only the debt's own text are not listed.
        offered) and it issues at nCK 66, where the postponement limit's
        t_step allows one other-rank column command per command.
      - medium
-     - Open. The limit must count the other-rank commands that the two
-       cycles after a rejection allow, or rest on the hold of R181.
-     - none
+     - The limit rests on the closing hold (see R181). From the cycle after
+       a closing command is first in its bank candidate register, the other
+       rank puts at most one column command on the PHY before the closing
+       rank's next one, which is the one loss per command that t_step
+       counts.
+     - ``a_closing_hold`` in every top-level test, ``refresh_closing_rd``,
+       ``refresh_closing_wr``
    * - R185
      - At an activation-bound set the row slot chooses first and takes a
        PRE to rank-0 bank X while rank 0's column finalist is a RD to X
@@ -2110,3 +2117,115 @@ Findings that concern only the debt's own text are not listed.
        offer, are needed before the examples and the lost-slot count can be
        checked at the ports.
      - none
+
+Review of the closing hold
+--------------------------
+
+A fresh reviewer read the requirements and the Refresh, Scheduling,
+Command pipeline and Programming limits text with the closing hold, and
+searched small models of the column slot (one closing bank against a rank
+that may offer in any cycle, and both ranks closing). The text under review
+left open whether a RD or WR without auto-precharge stays in its bank
+candidate register while its bank is kept out of the steps, which R187
+settles. The Timing commit, Ordering contract and Hammer management
+sections were not part of the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 34 15
+
+   * - id
+     - failing case
+     - severity
+     - fix, or reason for none
+     - covering test
+   * - R187
+     - A closing RD or WR without auto-precharge is offered every third
+       cycle. Read as leaving its bank candidate register in the other two,
+       the hold is off there, and the other rank's finalists chosen then
+       beat it on priority (a closing WR in read mode at the default set)
+       or on phase (tCCD_S 4, tRANK 6) with no bound.
+     - critical
+     - The command stays in its bank candidate register while its bank is
+       kept out of the group and rank steps, as the candidate stage forms
+       it in every cycle, and Scheduling now says so. The hold therefore
+       stays on until the command issues.
+     - ``refresh_closing_allbank`` (closing hits without auto-precharge),
+       ``refresh_closing_random``, ``a_closing_hold``
+   * - R188
+     - A blocked bank whose queued write hit cannot be offered in read mode
+       (a read of the rank is queued) or is not yet eligible was said to
+       stay open, since only a bank with no hit queued is precharged at
+       once. With RD_MIN reads owed after a drain, the refresh is never
+       paid.
+     - critical
+     - A blocked bank that offers no column command to its open row takes
+       its PRE at once, whatever the reason, and Scheduling now says so.
+       The candidate stage already does this (its PRE branch covers every
+       blocked bank without a column command to offer).
+     - none; the candidate stage was read for it
+   * - R189
+     - In a drain a closing RD is not offered while an eligible write is
+       at a head, so the hold never sees it and t_close has no term for
+       the drain.
+     - medium
+     - The bank offers no column command then, so it is precharged at once
+       (R188), and its read waits for the refresh instead of holding the
+       close up.
+     - ``refresh_during_drain``
+   * - R190
+     - A closing command is a closing command before it is ready, so a
+       rank whose every ACT posts a DRFM holds the other rank to one
+       column command per column command of its own, including the tRCD
+       wait of each closing RD.
+     - medium
+     - Open. The scheduler's readiness bits include the other rank's
+       turnaround, so they cannot tell a closing command that waits for
+       its own bank from one that the other rank keeps back. Listed in
+       the README's known issues.
+     - ``refresh_closing_guard_progress`` reports the RDs of each rank
+       under the guard
+   * - R191
+     - A rejected closing RD or WR without auto-precharge is offered again
+       three cycles later, so a column bubble or the other rank's one
+       command can cost it 12 nCK, where t_step counts 4 nCK for the
+       bubble and t_other for the other rank. At MAINT_HIT 4, 96 of the
+       rank's 160 closing commands carry no auto-precharge.
+     - medium
+     - Open. t_close undercounts this at sets close to the postponement
+       limit. No test shows a bound passed by it. Listed in the README's
+       known issues.
+     - none
+   * - R192
+     - The WR-eligibility paragraph listed a timing rule and a bubble as
+       the only reasons to reject a finalist, while B also lists a slot
+       given to the other rank.
+     - low
+     - The paragraph refers to the one list given with B.
+     - none
+   * - R193
+     - The other rank's one column command can be chosen after the closing
+       command was formed and beat it at the issue stage, so the closing
+       rank does not wait only for the timing rules and the bubble.
+     - low
+     - The text allows the closing rank that one command of the other
+       rank, which t_close counts.
+     - ``a_closing_hold``
+   * - R194
+     - The count of one other-rank command was stated in Scheduling from
+       the cycle after the closing command is first in its register, and
+       in Programming limits from that cycle itself, where tCCD_S 4 lets
+       two commands through.
+     - low
+     - Programming limits refers to Scheduling, which states the count
+       once, from the cycle after.
+     - ``a_closing_hold``
+   * - R195
+     - B left out the cycles "while the hold keeps the rank's finalists
+       back", which could mean the rank-step cycle or the cycle in which
+       the missing finalist would have been presented.
+     - low
+     - B leaves out the cycles in which the hold keeps the rank step of the
+       read's rank from offering a column finalist, and the scheduler
+       checker does the same.
+     - ``a_bl_age_bound``

@@ -642,7 +642,8 @@ whose bank candidate register holds it in cycle 5.
      - ``P - 2``
      - finalist registers
      - the choice among bank groups, the maintenance command that the rank
-       shows, act_block and the stops of SCHED_ENABLE and COMMIT
+       shows, act_block, the stops of SCHED_ENABLE and COMMIT and the
+       closing hold (see `Scheduling`_)
    * - issue
      - oxl_timing
      - ``P - 1``
@@ -1029,8 +1030,11 @@ has reached RAAMMT), the open row takes at most ``HIT_LIMIT.MAINT_HIT``
 further column commands and is then closed. A value of 0 closes the row with
 the next column command. This holds for urgent maintenance too, so a DRFM
 to a row with queued hits lets at most MAINT_HIT of them go first. A blocked
-bank whose open row has no hit queued is precharged at once, so one hot row
-cannot keep a rank's ACTs blocked. A miss or a block is seen by the column
+bank that offers no column command to its open row is precharged at once,
+whether no hit is queued or its hit is of a kind that the mode in force does
+not offer (see below) or is a write that is not yet eligible. So one hot
+row cannot keep a rank's ACTs blocked, and a blocked bank never waits for a
+drain, a W beat or the end of one. A miss or a block is seen by the column
 commands chosen from the cycle after it reaches the scheduler, so a command
 already chosen for the bank can still issue without auto-precharge, and the
 bank is then closed with a PRE.
@@ -1060,15 +1064,58 @@ reset go in bank order. A bank that wins such a tie and issues therefore
 ranks behind every bank of its rank that has waited since, and it cannot
 win a tie against one of them again until that bank has issued a command
 too. Each rank offers its own finalists, and the choice between ranks is
-left to the issue stage.
+left to the issue stage, except for the closing hold below.
+
+A RD or WR that the candidate stage forms for a bank whose ACTs maintenance
+blocks is a closing command, because the maintenance waits for the bank to
+close. The causes are those that the row-hit limits above list. The hold on
+a bank while the table update of its last ACT is in flight (see `Hammer
+management`_) is not one of them, because it follows every ACT. While a rank
+has a closing command in any of its bank candidate registers, or had one
+there in the cycle before, the rank step of the other rank offers no column
+finalist in a cycle in which that rank's column finalist register holds a
+command or its column command was the last on the PHY. This is the closing
+hold. It is decided in each cycle from the bank candidate registers, the
+finalist registers and the command on the PHY in that cycle. The cycle
+before counts because a bank's candidate register is empty in the cycle
+after its command is on the PHY, and a bank that keeps its row for a further
+closing hit would otherwise free the held rank for that cycle. A RD or WR
+without auto-precharge that was offered and not taken stays in its bank
+candidate register in the cycles in which its bank is kept out of the group
+and rank steps (see the blacklist bound below), so the hold stays on while
+it waits for its next offer. Like the stops, it acts at the rank step, so a
+column command of the held rank chosen before it can still reach the PHY.
+From the cycle after a closing command is first in its bank candidate
+register to the next column command of its rank, the other rank therefore
+puts at most one column command on the PHY, and the same holds after each
+column command of the closing rank while it keeps a closing command waiting.
+The hold ends when the closing rank has had no closing command for two
+cycles. When only one rank has closing commands, that rank is never held, so
+its column commands wait only for the DRAM timing rules, the column bubble
+and the one column command of the other rank above. When both have them,
+both ranks can be held in one cycle, but one of the two is then held only
+for a finalist that leaves the issue stage in that cycle, so in the next
+cycle at most one rank is held, and their column commands take turns. The
+hold keeps back no row command, so the PREs and maintenance commands of
+either rank go on as before.
+
+For example, take tRANK 6 nCK and rank 0 issuing a RD at phase 0 in every
+even cycle, the last one so far in cycle 100. A closing RD of rank 1 is
+first in its bank candidate register in cycle 101. Rank 0's RD chosen at
+the rank step in cycle 100 is on the PHY in cycle 102, and the hold keeps
+rank 0's column finalists back from the rank step of cycle 101. The rank-1
+RD is legal 4 + tRANK = 10 nCK after rank 0's RD, at phase 2 of cycle 104,
+and it is on the PHY there. Rank 0's column finalists are offered again
+from the rank step of cycle 104.
 
 A bank forms a WR candidate from the write-slot eligibility of the cycle
 before. The host keeps a slot eligible from the cycle it rises until the
 slot's WR issues (see `Ordering contract`_), so a WR that has been sampled
 stays a legal choice while it passes through the tree, and the issue stage
-takes it in the first cycle that the DRAM timing rules allow. A WR finalist,
-like every other column finalist, is rejected only by a timing rule or in a
-cycle granted to a column bubble.
+takes it in the first cycle that the DRAM timing rules allow, unless the
+closing hold keeps it back at the rank step. A WR finalist,
+like every other column finalist, is rejected only for the reasons that the
+blacklist bound below lists.
 
 The blacklist demotes a bank queue head only while every request in that
 queue (the bank's read queue or its write queue) belongs to the head's
@@ -1130,7 +1177,9 @@ from the rules above:
 A cycle is not counted while ``CTRL.SCHED_ENABLE`` is clear, in recovery or
 in a timing commit, nor while the bank's candidate waits for a DRAM timing
 rule (it is not ready, or its finalist is rejected), nor while a finalist
-for the command slot that the candidate needs is rejected. A finalist is
+for the command slot that the candidate needs is rejected, nor, for a RD or
+WR candidate, in a cycle in which the closing hold keeps the rank step of
+its rank from offering a column finalist. A finalist is
 rejected when a DRAM timing rule forbids it, in a cycle granted to a column
 bubble (column slot only), or when the issue stage gives the slot to a
 finalist of the other rank. Between the two ranks' column finalists that can
@@ -1167,7 +1216,8 @@ rank 0 has no RD that can go, so it issues at once. The RD therefore loses
 at most one full tie. When 4 + tRANK is larger than tCCD_S, the RD of rank
 1 has no legal phase in an odd cycle and is legal in an even cycle only at
 a later phase than rank 0's RD, so it loses on phase and waits for as long
-as rank 0 keeps the pattern.
+as rank 0 keeps the pattern, unless it is a closing command, which the
+closing hold lets through after at most one more RD of rank 0.
 
 Lost slots depend on the tie rule only. A bank whose finalist wins a tie
 and is then rejected keeps its place, so it can take the slot more than
@@ -3280,19 +3330,9 @@ Two of these counts rest on rates that other sections give. A bubble takes
 the slot at most once in the wait of each closing command, because only one
 bubble is outstanding at a time and the next is asked for after the empty
 entry of the last one has left the decoder, more than RD_LATENCY cycles
-later (see `Ordering contract`_). Scheduling gives the closing banks no
-priority over the other rank. It orders requests by urgent maintenance,
-demotion and age, and it leaves the choice between ranks to the issue
-stage, so a closing command can lose the slot to the other rank more than
-once, for example when its request is demoted or younger than the other
-rank's. The limit counts one such loss per closing command, and longer runs
-of the other rank are outside it. Such a run can last as long as the other
-rank's traffic. For example, in read mode rank 0 can issue a RD every tCCD_S
-across its bank groups, and a closing WR of rank 1 is then legal no earlier
-than rank 0's next RD (tRTW after the RD, 8 nCK at the default set, as is
-tCCD_S), with a lower priority because reads are preferred. The
-postponement bound of rank 1 then needs the scheduler to give its closing
-banks the slot, which it does not do.
+later (see `Ordering contract`_). The one column command of the other rank
+per closing command is what the closing hold of `Scheduling`_ allows,
+whatever the priority, age or phase of either rank's requests.
 
 At the default set t_pair is 12 + 66 = 78 nCK, t_other is 8 nCK and t_step is
 102 nCK, so at the reset MAINT_HIT of 4::
