@@ -142,6 +142,7 @@ module oxl_sched_fv
   assign wq.cancel = '0;
   assign maint.req = '0;
   assign maint.act_block = '0;
+  assign maint.close_block = '0;
   assign bank.open = '0;
   assign bank.row = '0;
   assign bank.act_ok = {BANKS_FV{ready_in[0]}};

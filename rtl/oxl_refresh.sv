@@ -196,8 +196,9 @@ module oxl_refresh
   logic [NUM_BANKS-1:0] take_block;
   logic [NUM_BANKS-1:0] drain_block;
 
-  assign maint.act_block = raa_block | rfm_block | ref_block | take_block | drain_block |
-      drfm_pending | in_flight;
+  assign maint.close_block = raa_block | rfm_block | ref_block | take_block | drain_block |
+      drfm_pending;
+  assign maint.act_block = maint.close_block | in_flight;
 
   // Per-rank request sources and the choice among them
   maint_t [RANKS_P-1:0]             ref_req;

@@ -215,6 +215,7 @@ module oxl_sched
   // A read that arrives at an empty read queue is offered in its arrival
   // cycle, one cycle before it reaches the head register.
   bank_cand_t [NUM_BANKS-1:0] bank_cand;
+  logic [NUM_BANKS-1:0] bank_closing;
   head_t [NUM_BANKS-1:0] rd_offer;
   head_t rd_fresh;
 
@@ -287,6 +288,7 @@ module oxl_sched
         .maint_pending  (maint_pending[b]),
         .maint_urgent   (maint_urgent[b]),
         .act_block      (maint.act_block[b]),
+        .close_block    (maint.close_block[b]),
         .quiesce        (cfg.commit_req),
         .row_hit_limit  (cfg.cfg.row_hit_limit),
         .maint_hit_limit(cfg.cfg.maint_hit_limit),
@@ -294,7 +296,8 @@ module oxl_sched
         .cas_issued     (col_issue_hit[b]),
         .wr_cas_issued  (col_issue_hit[b] && wr_issued),
         .kill           (kill[b]),
-        .cand_q         (bank_cand[b])
+        .cand_q         (bank_cand[b]),
+        .closing_q      (bank_closing[b])
     );
   end
 
@@ -328,6 +331,55 @@ module oxl_sched
     end
   end
 
+  // Closing hold
+  // While a rank has a RD or WR that its maintenance waits for, the other
+  // rank offers no column finalist while it has one in the issue stage or
+  // its column command was the last on the broadcast. A closing command
+  // therefore waits behind at most one column command of the other rank,
+  // whatever the phases and priorities, even at a tCCD_S of one cycle. A
+  // bank's candidate register is empty in the cycle after its command
+  // issues, so a closing command of the cycle before still holds.
+  logic [RANKS_P-1:0] rank_closing;
+  logic [RANKS_P-1:0] rank_closing_q;
+  logic [RANKS_P-1:0] closing_now;
+  logic [RANKS_P-1:0] col_hold;
+  logic               col_last_valid_q;
+  logic [ RANK_W-1:0] col_last_rank_q;
+  logic               col_last_valid;
+  logic [ RANK_W-1:0] col_last_rank;
+
+  assign col_last_valid = cas_issued || col_last_valid_q;
+  assign col_last_rank  = cas_issued ? issue.slot[1].rank : col_last_rank_q;
+
+  always_comb begin
+    rank_closing = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_closing[b]) rank_closing[b/RANK_BANKS] = 1'b1;
+    end
+    closing_now = rank_closing | rank_closing_q;
+    for (int r = 0; r < RANKS_P; r++) begin
+      col_hold[r] = 1'b0;
+      for (int o = 0; o < RANKS_P; o++) begin
+        if (o != r && closing_now[o] && (fin[r][FIN_COL].valid ||
+                                          (col_last_valid && col_last_rank == RANK_W'(r)))) begin
+          col_hold[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_last_valid_q <= 1'b0;
+      col_last_rank_q  <= '0;
+      rank_closing_q   <= '0;
+    end else begin
+      col_last_valid_q <= col_last_valid;
+      col_last_rank_q  <= col_last_rank;
+      rank_closing_q   <= rank_closing;
+    end
+  end
+
   // Rank arbitration
   for (genvar r = 0; r < RANKS_P; r++) begin : g_rank
     logic [RANK_BANKS-1:0] act_allowed;
@@ -350,7 +402,7 @@ module oxl_sched
         .kill       (kill[r*RANK_BANKS+:RANK_BANKS]),
         .issued     (bank_issued[r*RANK_BANKS+:RANK_BANKS]),
         .act_allowed(act_allowed),
-        .cas_allowed(!cfg.commit_req && cfg.cfg.sched_enable),
+        .cas_allowed(!cfg.commit_req && cfg.cfg.sched_enable && !col_hold[r]),
         .maint_valid(maint_valid[r]),
         .maint      (maint_cand[r]),
         .hold       (hold),

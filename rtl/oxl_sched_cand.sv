@@ -44,6 +44,7 @@ module oxl_sched_cand
     input logic                  maint_pending,
     input logic                  maint_urgent,
     input logic                  act_block,
+    input logic                  close_block,
     input logic                  quiesce,
     input logic [           7:0] row_hit_limit,
     input logic [           7:0] maint_hit_limit,
@@ -53,7 +54,8 @@ module oxl_sched_cand
     input logic wr_cas_issued,
 
     input  logic       kill,
-    output bank_cand_t cand_q
+    output bank_cand_t cand_q,
+    output logic       closing_q
 );
 
   // Column commands in this row
@@ -202,12 +204,15 @@ module oxl_sched_cand
   logic unused;
   assign unused = sel.valid || sel.mixed || |sel.requester;
 
+  // A RD or WR formed while ACTs are blocked is what the maintenance waits for
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cand_q <= '0;
+      closing_q <= 1'b0;
     end else begin
       cand_q <= cand;
       cand_q.valid <= cand.valid && !kill;
+      closing_q <= cand.valid && !kill && is_cas_cmd(cand.cmd) && (maint_pending || close_block);
     end
   end
 

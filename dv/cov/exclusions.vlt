@@ -18,5 +18,5 @@ coverage_off -file "rtl/oxl_regs.sv" -lines 187 // default arm of the timing rea
 //   187: default:  word = '0;
 coverage_off -file "rtl/oxl_regs.sv" -lines 239 // default arm of the timing write decode, whose callers pass only indices below TIMING_WORDS
 //   239: default: next = t;
-coverage_off -file "rtl/oxl_refresh.sv" -lines 596 // RANKS_P > 1 is constant true at the two ranks built, so the untaken arm of this test never runs
-//   596: if (RANKS_P > 1) cfg.refresh_st.owed_r1 = owed_status(owed_q[RANKS_P-1]);
+coverage_off -file "rtl/oxl_refresh.sv" -lines 597 // RANKS_P > 1 is constant true at the two ranks built, so the untaken arm of this test never runs
+//   597: if (RANKS_P > 1) cfg.refresh_st.owed_r1 = owed_status(owed_q[RANKS_P-1]);

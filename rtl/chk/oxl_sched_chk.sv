@@ -65,7 +65,9 @@ module oxl_sched_chk
     input logic       [          7:0]        row_hit_limit,
     input bank_cand_t [NUM_BANKS-1:0]        bank_cand,
     input logic       [NUM_BANKS-1:0]        kill,
-    input logic       [NUM_BANKS-1:0]        pres
+    input logic       [NUM_BANKS-1:0]        pres,
+    input logic       [NUM_BANKS-1:0]        bank_closing,
+    input logic       [  RANKS_P-1:0]        col_hold
 );
 
   localparam int unsigned QUEUES = 2 * NUM_BANKS;
@@ -613,6 +615,7 @@ module oxl_sched_chk
           col_rejected;
       bank_excused[b] = !sched_enable || recovery || commit_req || maint_live[b/RANK_BANKS] ||
           maint_pending[b] || act_block[b] ||
+          (col_hold[b/RANK_BANKS] && bank_cand[b].valid && is_cas_cmd(bank_cand[b].cmd)) ||
           (bank_cand[b].valid && (!bank_cand[b].prio[PRIO_READY] ||
                                   (is_cas_cmd(bank_cand[b].cmd) ? lost_col : lost_row)));
     end
@@ -873,6 +876,51 @@ module oxl_sched_chk
     else if (!(&disabled_for)) disabled_for <= disabled_for + 3'd1;
   end
 
+  // Closing hold
+  // From the cycle after a rank first has a closing command in a bank
+  // candidate register, the other rank puts at most one column command on
+  // the PHY before this rank's next one. The count starts again after each
+  // column command of the rank and whenever the rank has had no closing
+  // command for two cycles.
+  logic [RANKS_P-1:0] closing_rank;
+  logic [RANKS_P-1:0] closing_last;
+  logic [RANKS_P-1:0] closing_held;
+  logic [RANKS_P-1:0] closing_seen;
+  logic [RANKS_P-1:0][1:0] other_cas;
+
+  always_comb begin
+    closing_rank = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_closing[b]) closing_rank[b/RANK_BANKS] = 1'b1;
+    end
+    closing_held = closing_rank | closing_last;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      other_cas <= '0;
+      closing_last <= '0;
+      closing_seen <= '0;
+    end else begin
+      closing_last <= closing_rank;
+      closing_seen <= closing_held;
+      for (int r = 0; r < RANKS_P; r++) begin
+        if (!closing_held[r] || (cas_pop && slot[1].rank == RANK_W'(r))) begin
+          other_cas[r] <= '0;
+        end else if (cas_pop && closing_seen[r] && !(&other_cas[r])) begin
+          other_cas[r] <= other_cas[r] + 2'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < RANKS_P; r++) begin : g_closing
+    a_closing_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) other_cas[r] <= 2'd1)
+    else $error("rank %0d has a closing command and the other rank issued two column commands",
+                r);
+  end
+
   a_disabled_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       disabled_for == 3'd7 |-> !cas_pop && !(slot[0].valid && slot[0].cmd == CMD_ACT))
@@ -927,5 +975,7 @@ bind oxl_sched oxl_sched_chk #(
     .row_hit_limit  (cfg.cfg.row_hit_limit),
     .bank_cand      (bank_cand),
     .kill           (kill),
-    .pres           (pres)
+    .pres           (pres),
+    .bank_closing   (bank_closing),
+    .col_hold       (col_hold)
 );

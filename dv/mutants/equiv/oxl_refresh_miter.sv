@@ -95,6 +95,7 @@ module oxl_refresh_miter
     if (rst_n) begin
       assert (maint_gold.req == maint_mutant.req);
       assert (maint_gold.act_block == maint_mutant.act_block);
+      assert (maint_gold.close_block == maint_mutant.close_block);
       assert (cfg_gold.refresh_st == cfg_mutant.refresh_st);
     end
   end
