@@ -1155,6 +1155,7 @@ module oxl_tb;
 
   // Refresh and programming limits
   `include "refresh_limits.svh"
+  `include "refresh_closing.svh"
 
   // Write path at the WR cutoff
   `include "wr_cutoff_sweep.svh"
@@ -1187,12 +1188,14 @@ module oxl_tb;
   `include "ref_enable_owed.svh"
   // Write-queue capacity before scheduling is enabled
   `include "wq_partial_capacity.svh"
+  // Closing hold at sets just inside the postponement limit
+  `include "refresh_closing_random.svh"
 
   // Each initial block below dispatches a handful of tests. Verilator inlines
   // the tests into the block's coroutine, and the compile time of one such
   // function grows faster than its size, so many small groups build much
   // faster than a few large ones and can be compiled in parallel.
-  localparam int unsigned DISPATCH_GROUPS = 27;
+  localparam int unsigned DISPATCH_GROUPS = 29;
   bit          dispatch_ready;
   int unsigned dispatch_done;
   int unsigned dispatch_missed;
@@ -1586,6 +1589,28 @@ module oxl_tb;
       "ref_enable_keep_owed": test_ref_enable_keep_owed();
       "ref_enable_mode_take": test_ref_enable_mode_take();
       "wq_partial_capacity": test_wq_partial_capacity();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "refresh_closing_rd", "refresh_closing_rd_maint0", "refresh_closing_wr",
+          "refresh_closing_allbank":
+        test_refresh_closing(test_name);
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "refresh_closing_random": test_refresh_closing_random();
+      "refresh_closing_both": test_refresh_closing_both();
+      "refresh_closing_guard_progress": test_refresh_closing_guard_progress();
       default: dispatch_missed++;
     endcase
     dispatch_done++;

@@ -147,6 +147,7 @@ task automatic test_forward_hold_dense(bit marked);
   logic     [31:0] drain_cfg;
   logic     [31:0] bubbles;
   logic     [31:0] mark;
+  logic     [31:0] ctrl_dense;
   bit              bubble_error;
   int unsigned     forwarded = 0;
   int unsigned     second_beats = 0;
@@ -184,6 +185,14 @@ task automatic test_forward_hold_dense(bit marked);
   set_refresh(0, 0, ref_postpone);
   dense.rank_turn = 8'd0;
   commit_timing(dense);
+
+  // RFM and the sampler go off too. Each RFM or DRFM makes its banks' hits
+  // closing commands, which the other rank then alternates with, and at a
+  // rank turnaround of 0 that alone costs about a point of bus use.
+  reg_read(REG_CTRL, ctrl_dense);
+  ctrl_dense[CTRL_RFM_ENABLE] = 1'b0;
+  ctrl_dense[CTRL_SAMPLER_ENABLE] = 1'b0;
+  reg_write_taken(REG_CTRL, ctrl_dense, "CTRL without RFM and sampler");
 
   // The shortest FWD_WAIT, so that a copy kept off the ports for one cycle asks for its
   // bubble, a reorder-buffer cap that leaves the target requester its slots, and long read
