@@ -245,8 +245,11 @@ of the task, listed here until the bound or the depth changes.
      - 40
      - three covers
 
-``make formal-ci`` has not been run on the harnesses as they are, so no
-result or run time is given for any task.
+In the ``make ci`` run on this tree (see CI) every task passed:
+``timing.sby prove`` in 965 s, ``timing.sby cover`` in 130 s,
+``sched.sby bound`` in 147 s, ``sched.sby bmc`` in 20 s and
+``sched.sby cover`` in 31 s, each with the other targets of ``make ci``
+running beside it.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -329,6 +332,16 @@ killed nor presented. In ``a_col_fin_offered`` every column finalist is the
 entry (bank and tag) of a group that offers one. The cover
 ``c_read_over_write`` is hit when a RD takes the column finalist while a
 group offers a WR.
+
+The scheduler checker counts the column commands that get past the
+closing hold of the interface specification (Scheduling). In
+``a_closing_hold``, from the cycle after a rank first has a closing command
+in a bank candidate register, the other rank puts at most one column
+command on the PHY before this rank's next one. The count starts again
+after each column command of the rank and after two cycles without a
+closing command, as the hold itself does. The blacklist bound of the same
+checker leaves out the cycles in which the hold keeps the read's rank
+back, as B does.
 
 The register checker is bound into ``oxl_regs`` in every top-level test. A
 write to CTRL, COMMIT, REF_CFG or HIT_LIMIT takes exactly 16 wait states,
@@ -1380,8 +1393,9 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` within ``make ci`` on
-a clean clone of this tree before its last documentation commits and the
-change of the coverage build's cold code to -O0 (``dv/cov/cov.mk``). That
+a clean clone of the tree before the closing hold of the scheduler and
+before the change of the coverage build's cold code to -O0
+(``dv/cov/cov.mk``), so the new lines of oxl_sched are not in them. That
 change leaves the coverage files as they were: smoke_rw, random_rw and
 reset_frt_saturated gave the same files byte for byte on both builds. In
 that run 241 top-level tests passed and 10 failed as listed, no coverage file was missing, and 7 of 7
@@ -1438,7 +1452,10 @@ synth``. Of that, 96 minutes were the coverage build of the top-level
 testbench, 80 of them in one file of cold code that holds the function
 registering every coverage point. Built at -O0, that file took 66 seconds,
 and the whole coverage build 13 minutes beside the coverage runs of that
-``make ci``. No ``make ci`` has run since that change.
+``make ci``. The last clean ``make ci`` that finished, on the tree before
+the closing hold, took 3,395 seconds, with the coverage testbench built 20
+minutes into the run and the same totals of 98.7% of lines, 97.5% of
+branches and 7 of 7 cover points.
 
 Note that Verilator concatenates the generated C++ into as many units as
 its build jobs (``-j``), so at ``JOBS=3`` the top-level testbench compiles as
@@ -1455,8 +1472,12 @@ Its longest path is the coverage build of the top-level testbench followed
 by the coverage runs of the suite, whose longest tests (the same-bank guard
 runs hammer_window_change_samebank and hammer_reset_samebank) take about
 22 minutes each under coverage against 15 minutes without it. CI aims at
-ten minutes and misses that by far. The last clean run took 122 minutes,
-most of it the coverage build before its cold code went to -O0.
+ten minutes and misses that by far. The last clean run that finished,
+``.ci/run`` on a clean clone with an empty HOME on the tree before the
+closing hold, took 57 minutes on 8 cores. A run on this tree was started on
+a clean clone with an empty HOME beside testbench builds and synthesis. Its
+``formal-ci`` target passed, and its other targets had not finished when
+this tree was written, so no result of them is given.
 
 Running the suite once, on the coverage build, for both ``make test`` and
 ``make coverage`` would remove the second build and the second run, and has
@@ -1537,9 +1558,9 @@ bit samples, and the trace named that flop (the always block at line 649 of
 that has the ports of oxl_top and no logic. It passed the port check, built
 in 39 seconds, and failed smoke_rw, because nothing drives the outputs.
 Verilating eight copies of the oxl_regs netlist (37,928 cells) took 462 MB
-against 132 MB for one copy, so the 619,307 cells (82,034 flops and 26
-register-file macros) of this tree's whole-controller netlist of ``make
-synth`` should take about 6 GB in Verilator itself. The C++ is split into files of
+against 132 MB for one copy, so a whole-controller netlist of about
+620,000 cells (the size of the last finished ``make synth``, on RTL before
+this tree's scheduler change) should take about 6 GB in Verilator itself. The C++ is split into files of
 about 2 MB, each compiled in about 0.6 GB. These figures are estimates.
 
 ``make gate-top-reset`` on a whole-controller netlist of earlier RTL (606,490

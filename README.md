@@ -73,7 +73,9 @@ a frequent-row table and a checked random sampler.
   wait, ties in the top age bucket broken in favour of the bank whose last
   command issued earliest, reads past the read age limit that hold their
   bank from writes, closing commands of a bank blocked by maintenance that
-  are never demoted, maintenance arbitration, and a scheduling enable. A
+  are never demoted and that the other rank's column commands cannot hold
+  out of the column slot (the closing hold), maintenance arbitration, and a
+  scheduling enable. A
   WR that the tree has chosen is never withdrawn, because a write-queue
   slot stays eligible from the cycle it rises until its WR issues.
 - Forward hold bound: a forward copy that has waited HOST_CFG.FWD_WAIT
@@ -194,6 +196,7 @@ tree are printed in the test logs and were not collected here.
 | --- | --- | --- |
 | row hammer at and below the lowest victim limit without saturation, across refresh-mode and window changes and resets with the DRAM initialized | no victim above T, saturation posts counted, every ACT under the hammer guard followed by the DRFM of its row | hammer_*, hammer_*_low |
 | postponement bound under traffic, across a commit and at the sets the programming limits admit | at most POSTPONE + 1 refreshes owed in every cycle, COMMIT within T_commit | refresh_bound_*, refresh_bound_close, refresh_bound_bubbles |
+| closing RDs and WRs of one rank against the other rank's column stream, at tRANK 6 and 2 nCK, MAINT_HIT 1 and 0, in both refresh modes, and at random sets just inside the postponement limit | at most POSTPONE + 1 refreshes owed in every cycle, the waiting request completes with OKAY and its data, and at most one column command of the other rank per closing command (`a_closing_hold`) | refresh_closing_rd, refresh_closing_rd_maint0, refresh_closing_wr, refresh_closing_allbank, refresh_closing_random, refresh_closing_both, refresh_closing_guard_progress |
 | blacklisted requester against saturating requesters | every listed read within the bound B | blacklist_age_bound, blacklist_age_bound_min, blacklist_age_bound_writer, top_bucket_bound |
 | W beats around their slot's cutoff | every beat accepted up to the broadcast cycle carried by its WR, in the DRAM model | wr_cutoff_sweep, wr_fill_hold, wq_fetch_merge |
 | reset one to four cycles after a WR | the line holds exactly the data written up to the cutoff | wr_reset_data |
@@ -211,10 +214,9 @@ Other runs:
 | run | result | target |
 | --- | --- | --- |
 | ordering models, at one and two read tags with every boundary register, the WR cutoff, the fetch merge, the column bubble and the copy buffer | message model 540,506 states in 34 s; pipeline model 588,265 states in 289 s without the DRAM fault or another requester's read, 416,691 in 156 s without scrub, 563,707 in 225 s with merge fills of another line, and at two read tags 468,724 in 178 s with the fills and 197,515 in 75 s without fills, scrub or fault; all 23 deliberately weakened copies are caught, among them the fetch one cycle early and the slot freed before its last copy | `make model` (outside CI) |
-| timing unit at one rank of two banks, both issue orders | every rule assertion and the column-bubble hold proved unbounded in 529 s, every cover reached in 37 s | `make formal-ci` (in CI) |
-| scheduler at one rank of two banks | bounded proof at depth 17 in 19 s, every cover reached in 31 s, and the blacklist bound by bounded model checking to depth 58 in 59 s (what that depth covers is in the interface specification, Scheduling) | `make formal-ci` (in CI) |
-| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_host 168,470 cells, 26,228 flops, worst slack +147.5 ps (port ecc.dec_merge_sel into a write-queue macro's write mask); oxl_ecc 50,161 cells, 6,731 flops, +651.9 ps; oxl_refresh 38,429 cells, 4,491 flops, +103.4 ps; oxl_scrub 13,844 cells, 1,665 flops, +148.5 ps (port to port, cfg.pulse to cfg.scrub_st); oxl_regs 8,302 cells, 1,158 flops, +362.9 ps; oxl_map 253 cells, 84 flops, +951.0 ps. On RTL that this tree keeps unchanged: oxl_timing 86,203 cells, 9,071 flops, +2.9 ps (port cand.fin into the issue stage's slot register). oxl_sched was not synthesized as a unit after this tree's changes | `make synth-unit-<unit>` (outside CI) |
-| whole controller at 1,667 ps, slow corner, before placement | 619,307 cells, 82,034 flops, 26 register-file macros, 88,268 um^2, worst slack +157.9 ps (port s_axi_awlen into the host's event-drop count), no violating endpoint; worst inside a unit +158.9 ps in oxl_timing (issue-stage slot register to itself) | `make synth` (outside CI) |
+| timing unit at one rank of two banks, both issue orders | every rule assertion and the column-bubble hold proved unbounded in 965 s, every cover reached in 130 s, beside the other targets of `make ci` | `make formal-ci` (in CI) |
+| scheduler at one rank of two banks | bounded proof at depth 17 in 20 s, every cover reached in 31 s, and the blacklist bound by bounded model checking to depth 58 in 147 s, beside the other targets of `make ci` (what that depth covers is in the interface specification, Scheduling) | `make formal-ci` (in CI) |
+| every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_host 168,470 cells, 26,228 flops, worst slack +147.5 ps (port ecc.dec_merge_sel into a write-queue macro's write mask); oxl_ecc 50,161 cells, 6,731 flops, +651.9 ps; oxl_scrub 13,844 cells, 1,665 flops, +148.5 ps (port to port, cfg.pulse to cfg.scrub_st); oxl_regs 8,302 cells, 1,158 flops, +362.9 ps; oxl_map 253 cells, 84 flops, +951.0 ps. On RTL that this tree keeps unchanged: oxl_timing 86,203 cells, 9,071 flops, +2.9 ps (port cand.fin into the issue stage's slot register). oxl_sched and oxl_refresh were not synthesized as units after this tree's changes | `make synth-unit-<unit>` (outside CI) |
 
 `make gate-top-reset` has not been run on this tree.
 
@@ -443,23 +445,44 @@ does. This tree is not a release.
   not refresh itself, software must keep the time at 0 short enough for the
   devices' own refresh requirement (design review R163).
 - The blacklist bound B of the interface specification does not bound the
-  slots a read loses to the other rank, and the scheduler does not promise
-  the postponement limit's count of one other-rank command per closing
-  command (design review R149, R181 to R184). When 4 + tRANK exceeds
-  tCCD_S a rank-1 read loses on phase in the cycles of a rank-0 RD stream
+  slots that a read loses to the other rank (design review R149, R181 to
+  R183). The closing hold lets through only closing commands, the RDs and
+  WRs that a maintenance block waits for. When 4 + tRANK exceeds tCCD_S,
+  any other rank-1 read loses on phase in the cycles of a rank-0 RD stream
   and has no legal phase between them, for as long as the stream lasts
   (rank_loss_phase, a listed known failure: at tRANK 6 nCK the read lost
   15 contests and issued after 46 rank-0 RDs). At the default set a rank-0
   stream in one bank group goes every tCCD_L, which is the three-cycle
   offer period of a rejected RD without auto-precharge, so a rank-1 RD
   whose offers each fall one cycle after a rank-0 RD at phase 2 or 3 has no
-  legal phase while the stream lasts, and a REFab that waits for such a
-  closing RD is postponed past its bound. This was found by review and in a
+  legal phase while the stream lasts. This was found by review and in a
   model of the column slot. rank_phase_lock and rank_phase_lock_mixed look
   for it and miss the case on this tree, so it is not shown at the ports.
-  A debt owed to the rank that lost a contest does not close these cases,
-  because another bank of the rank can spend it and a lock holds no
-  contest, so no such rule is built.
+- The closing tests (refresh_closing_rd, refresh_closing_rd_maint0,
+  refresh_closing_wr and refresh_closing_allbank) also pass on a scheduler
+  without the closing hold. Their rank-0 stream issues only about two
+  thirds of its RDs at phase 0, and the rank-1 request gets its column
+  command about 550 cycles after it arrives, so they do not reach the
+  lock that the hold breaks. `a_closing_hold` checks the hold's count in
+  every top-level test, but no test is shown to fail without the hold.
+- The closing hold counts a closing command before it is ready (design
+  review R190). While one rank keeps a closing command waiting for its own
+  bank, the tRCD of a RD whose ACT posted a DRFM for example, the other
+  rank is held to one column command per column command of the closing
+  rank. Under the hammer guard, where every ACT posts, this lasts for the
+  guard's row period.
+- The postponement limit's t_close counts 4 nCK for a column bubble and
+  t_other for the other rank's one command in the wait of each closing
+  command, but a rejected RD or WR without auto-precharge is offered again
+  only three cycles later, so each can cost 12 nCK (design review R191). At
+  sets close to the limit the postponement bound can therefore fail. No
+  test shows it.
+- Under a different command order than this tree's (a scheduler that held
+  the other rank after every ACT), hammer_mode_to_samebank seed 1 once
+  showed a guard ACT of rank 0 bank 1 whose DRFM never issued. The bank's
+  next ACT came 23 cycles after the guard ended, and seven more followed
+  without the DRFM. The cause has not been traced, so a lost guard post
+  near the end of a guard is not ruled out. The test passes on this tree.
 - The row slot still breaks a priority tie between the ranks' row
   finalists in favour of rank 0 and does not look at phase. Row finalists
   are never masked, so the offer pattern of the column slot does not arise
@@ -528,11 +551,18 @@ does. This tree is not a release.
   scrub.ev and scrub.rep are unknown too, which the unit run does not set
   apart from control.
 - `make ci` misses the ten minutes that CI aims at. Its last clean run
-  took 122 minutes on 8 cores, 96 of them in the coverage build, before that
-  build's cold code went to -O0. No `make ci` has run since that change,
-  and the same-bank guard tests alone take about 22 minutes under coverage.
-- `make gate-top-reset` has not been run on this tree, and oxl_sched has
-  not been synthesized as a unit after its changes. The timing unit meets
+  that finished (`.ci/run` on a clean clone with an empty HOME, on the tree
+  before the closing hold) took 57 minutes on 8 cores, and the same-bank
+  guard tests alone take about 22 minutes under coverage. A run on this
+  tree had passed `formal-ci` and not yet finished its other targets when
+  this tree was written.
+- `make synth` of the whole controller has not finished on this tree. Both
+  runs were stopped by the kernel's out-of-memory handler while testbench
+  builds ran beside them, so it is not known whether the closing hold in
+  oxl_sched and the close_block output of oxl_refresh meet setup at 600
+  MHz before placement. oxl_sched and oxl_refresh have not been
+  synthesized as units after those changes either, and `make
+  gate-top-reset` has not been run on this tree. The timing unit meets
   setup by only +2.9 ps before placement when synthesized alone, with 500 ps
   on every port.
 - The gate-level top test has not passed. `make gate-top-test` would need
