@@ -1476,8 +1476,9 @@ ten minutes and misses that by far. The last clean run that finished,
 ``.ci/run`` on a clean clone with an empty HOME on the tree before the
 closing hold, took 57 minutes on 8 cores. A run on this tree was started on
 a clean clone with an empty HOME beside testbench builds and synthesis. Its
-``formal-ci`` target passed, and its other targets had not finished when
-this tree was written, so no result of them is given.
+``lint``, ``elab``, ``formal-ci`` and ``mutants`` targets passed (35 planted
+faults killed, 1 waived, none survived), and ``test`` and ``coverage`` had
+not finished when this tree was written, so no result of them is given.
 
 Running the suite once, on the coverage build, for both ``make test`` and
 ``make coverage`` would remove the second build and the second run, and has

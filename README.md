@@ -554,8 +554,9 @@ does. This tree is not a release.
   that finished (`.ci/run` on a clean clone with an empty HOME, on the tree
   before the closing hold) took 57 minutes on 8 cores, and the same-bank
   guard tests alone take about 22 minutes under coverage. A run on this
-  tree had passed `formal-ci` and not yet finished its other targets when
-  this tree was written.
+  tree had passed `lint`, `elab`, `formal-ci` and `mutants` (35 killed, 1
+  waived, 0 survived) and not yet finished `test` and `coverage` when this
+  tree was written.
 - `make synth` of the whole controller has not finished on this tree. Both
   runs were stopped by the kernel's out-of-memory handler while testbench
   builds ran beside them, so it is not known whether the closing hold in
