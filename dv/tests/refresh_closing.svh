@@ -32,6 +32,7 @@ localparam int unsigned CLOSING_POSTPONE_WR = 2;
 localparam int unsigned CLOSING_BURST_LINES = 64;
 localparam int unsigned CLOSING_OUTSTANDING = 12;
 localparam int unsigned CLOSING_STREAM_REQUESTERS = 7;
+localparam int unsigned CLOSING_RAMP_CYCLES = 16;
 
 // Rank-1 requests, all of requester 7
 localparam int unsigned CLOSING_PROBE_DELAY = 200;
@@ -43,6 +44,14 @@ localparam int unsigned CLOSING_PAIR_BURSTS = 4;
 localparam int unsigned CLOSING_PAIR_LINES = 4;
 localparam logic [7:0] CLOSING_PROBE_ID = 8'h87;
 localparam logic [7:0] CLOSING_DATA_ID = 8'h0F;
+
+// Closing hold (Scheduling): from the cycle after a closing command is first in its bank
+// candidate register to the next column command of its rank, the other rank puts at most one
+// column command on the PHY, and one more after each column command of the closing rank. The
+// bench opens its window in the first cycle of the block, the candidate stage sees the block a
+// cycle later and its register holds the closing command from the cycle after that, so the rule
+// counts from the third cycle of the window. We count from the fourth.
+localparam int unsigned CLOSING_HOLD_SETTLE = 4;
 
 typedef struct {
   line_t           line;
@@ -57,6 +66,13 @@ typedef struct {
   logic [1:0]      resp;
   int unsigned     rank0_at_act;
   int unsigned     rank0_at_column;
+  longint unsigned window;
+  longint unsigned blocked;
+  int unsigned     window_rank0;
+  int unsigned     window_rank1;
+  bit              closing;
+  int unsigned     passed;
+  int unsigned     allowed;
 } closing_probe_t;
 
 bit              closing_watch = 0;
@@ -67,6 +83,7 @@ int unsigned     closing_rank0_rds = 0;
 int unsigned     closing_rank0_phase0 = 0;
 longint unsigned closing_last_act [RANKS][BANKS_PER_RANK];
 int unsigned     closing_rank0_at_act [RANKS][BANKS_PER_RANK];
+int unsigned     closing_refsb [RANKS];
 bit              closing_open [RANKS][BANKS_PER_RANK];
 int unsigned     closing_pslverr = 0;
 int unsigned     closing_refusals = 0;
@@ -86,6 +103,7 @@ function automatic void closing_reset();
   closing_over_text = "";
   for (int unsigned r = 0; r < RANKS; r++) begin
     closing_owed[r] = u_dram.owed_refreshes(r);
+    closing_refsb[r] = 0;
     for (int unsigned b = 0; b < BANKS_PER_RANK; b++) begin
       closing_last_act[r][b] = 0;
       closing_rank0_at_act[r][b] = 0;
@@ -129,13 +147,15 @@ function automatic void closing_row_command(cmd_e command, int unsigned rank, in
       closing_rank0_at_act[rank][bank] = closing_rank0_rds;
     end
     CMD_PRE: closing_open[rank][bank] = 0;
-    CMD_REFAB, CMD_REFSB:
+    CMD_REFAB, CMD_REFSB: begin
+      if (command == CMD_REFSB) closing_refsb[rank]++;
       foreach (closing_probes[i]) begin
         dram_loc_t loc = line_to_loc(closing_probes[i].line);
         if (rank == loc.rank && closing_probes[i].column != 0 && closing_probes[i].refresh == 0 &&
             (command == CMD_REFAB || bank % BANKS_PER_GROUP == loc.bank % BANKS_PER_GROUP))
           closing_probes[i].refresh = cycle;
       end
+    end
     default: ;
   endcase
 endfunction
@@ -150,12 +170,50 @@ function automatic void closing_column_command(cmd_e command, int unsigned rank,
   end
   foreach (closing_probes[i]) begin
     dram_loc_t loc = line_to_loc(closing_probes[i].line);
-    if (closing_probes[i].handshake != 0 && closing_probes[i].column == 0 && rank == loc.rank &&
-        bank == loc.bank && col == loc.col) begin
+    bit        own = rank == loc.rank && bank == loc.bank && col == loc.col;
+    if (closing_probes[i].handshake == 0 || closing_probes[i].column != 0) continue;
+    if (closing_probes[i].window != 0 && cycle >= closing_probes[i].window + CLOSING_HOLD_SETTLE && !own) begin
+      if (rank == 0) closing_probes[i].window_rank0++;
+      else closing_probes[i].window_rank1++;
+    end
+    if (own) begin
       closing_probes[i].column = cycle;
       closing_probes[i].act = closing_last_act[rank][bank];
       closing_probes[i].rank0_at_act = closing_rank0_at_act[rank][bank];
       closing_probes[i].rank0_at_column = closing_rank0_rds;
+      if (closing_probes[i].window != 0) begin
+        closing_probes[i].closing = 1;
+        closing_probes[i].blocked = closing_probes[i].window;
+        closing_probes[i].passed = closing_probes[i].window_rank0;
+        closing_probes[i].allowed = closing_probes[i].window_rank1 + 1;
+      end
+    end
+  end
+endfunction
+
+// ACTs of a rank-1 bank set blocked by refresh, from the owed count of the DRAM model and the
+// REFsb that the rank has issued (Refresh and Scheduling in the interface specification)
+function automatic bit closing_blocked(int unsigned rank, int unsigned set);
+  longint owed = u_dram.owed_refreshes(rank);
+  if (owed < 1) return 0;
+  if (!ref_same_bank || owed >= 2 || ref_postpone == 0) return 1;
+  return closing_refsb[rank] % BANKS_PER_GROUP == set;
+endfunction
+
+// A window runs while the request's bank is open and blocked and its first column command has
+// not issued. It closes when the bank closes or the block ends, and its counts start again.
+function automatic void closing_windows();
+  foreach (closing_probes[i]) begin
+    dram_loc_t loc = line_to_loc(closing_probes[i].line);
+    bit        waiting = closing_probes[i].handshake != 0 && closing_probes[i].column == 0 &&
+                         closing_open[loc.rank][loc.bank] &&
+                         closing_blocked(loc.rank, loc.bank % BANKS_PER_GROUP);
+    if (!waiting) begin
+      closing_probes[i].window = 0;
+      closing_probes[i].window_rank0 = 0;
+      closing_probes[i].window_rank1 = 0;
+    end else if (closing_probes[i].window == 0) begin
+      closing_probes[i].window = cycle;
     end
   end
 endfunction
@@ -197,6 +255,7 @@ endfunction
 always @(negedge clk) begin : closing_owed_check
   if (closing_watch && rst_n === 1'b1) begin
     closing_check_owed();
+    closing_windows();
     if (closing_over_text != "") fail(closing_over_text);
   end
 end
@@ -208,24 +267,23 @@ function automatic int unsigned closing_least_postpone(timing_t t, int unsigned 
   return 16;
 endfunction
 
-// 64-line reads of rank 0. Burst n goes to bank group n mod 8 and to bank n mod 4 in the group,
-// so the bursts in flight cover all four bank sets and a same-bank refresh of rank 0 closes only
-// a quarter of them.
+// 64-line reads of rank 0. Burst n goes to bank group n mod 8. Each group starts at its own bank
+// and moves on by one bank with each burst to it, so the bursts in flight cover all four bank
+// sets and a same-bank refresh of rank 0 closes about a quarter of them. The first twelve go out
+// CLOSING_RAMP_CYCLES apart, because bursts sent together stay in step, end together and leave a
+// gap in the rank-0 RDs while the next twelve open their rows.
 task automatic closing_stream();
   int unsigned n = 0;
-  int unsigned pattern = 1;
-  void'($value$plusargs("CLOSING_PATTERN=%d", pattern));
   while (!bound_stop) begin
     if (closing_stream_sent - closing_stream_done < CLOSING_OUTSTANDING) begin
       int unsigned group = n % BANK_GROUPS;
-      int unsigned bank = group * BANKS_PER_GROUP + ((pattern == 0) ? (n / BANK_GROUPS) % BANKS_PER_GROUP :
-                                                      (pattern == 1) ? n % BANKS_PER_GROUP :
-                                                      (n + n / BANK_GROUPS) % BANKS_PER_GROUP);
+      int unsigned bank = group * BANKS_PER_GROUP + (group + n / BANK_GROUPS) % BANKS_PER_GROUP;
       line_t       line = make_line(0, bank, rand_below(1 << ROW_W), 0);
       logic [7:0]  id = 8'(8 * ((n / CLOSING_STREAM_REQUESTERS) % 16) + n % CLOSING_STREAM_REQUESTERS);
       u_axi.read(id, line_addr(line), 8'(CLOSING_BURST_LINES - 1));
       closing_stream_sent++;
       n++;
+      if (n < CLOSING_OUTSTANDING) wait_cycles(CLOSING_RAMP_CYCLES);
     end else begin
       @(posedge clk);
     end
@@ -247,6 +305,13 @@ function automatic closing_probe_t closing_new_probe(line_t line, int unsigned l
   probe.resp = RESP_OKAY;
   probe.rank0_at_act = 0;
   probe.rank0_at_column = 0;
+  probe.window = 0;
+  probe.blocked = 0;
+  probe.window_rank0 = 0;
+  probe.window_rank1 = 0;
+  probe.closing = 0;
+  probe.passed = 0;
+  probe.allowed = 0;
   return probe;
 endfunction
 
@@ -284,16 +349,20 @@ function automatic string closing_probe_text(closing_probe_t probe);
   string     address = "AR";
   string     column = "RD";
   string     response = "RLAST";
+  string     hold = "not blocked while it waited";
   if (probe.write) begin
     kind = "write";
     address = "AW";
     column = "WR";
     response = "B";
   end
-  return $sformatf("%s of %0d line(s) to rank 1 bank %0d (group %0d, set %0d): %s handshake %0d, ACT %0d, first %s %0d, %s %0d, next refresh of its bank %0d, %0d rank-0 RDs between its ACT and its %s",
+  if (probe.closing)
+    hold = $sformatf("blocked from %0d, then %0d rank-0 column commands before it (closing hold allows %0d)",
+                     probe.blocked, probe.passed, probe.allowed);
+  return $sformatf("%s of %0d line(s) to rank 1 bank %0d (group %0d, set %0d): %s handshake %0d, ACT %0d, first %s %0d, %s %0d, next refresh of its bank %0d, %0d rank-0 RDs between its ACT and its %s, %s",
                    kind, probe.lines, loc.bank, loc.bank / BANKS_PER_GROUP, loc.bank % BANKS_PER_GROUP,
                    address, probe.handshake, probe.act, column, probe.column, response, probe.response,
-                   probe.refresh, probe.rank0_at_column - probe.rank0_at_act, column);
+                   probe.refresh, probe.rank0_at_column - probe.rank0_at_act, column, hold);
 endfunction
 
 function automatic longint unsigned closing_after(longint unsigned later, longint unsigned earlier);
@@ -336,14 +405,14 @@ task automatic test_refresh_closing(string name);
   postpone = closing_least_postpone(timing, hits, same_bank);
   $display("%s: %s", name, limit_text(timing, postpone, hits, same_bank));
   if (postpone > 15 || !limit_commit_ok(timing)) begin
-    fail($sformatf("%s: bench fault, the set lies outside the limits at every POSTPONE", name));
+    fail("bench fault, the set lies outside the limits at every POSTPONE");
     return;
   end
   expected_postpone = (variant == CLOSING_RD_MAINT0) ? CLOSING_POSTPONE_MAINT0 :
                       (variant == CLOSING_WR) ? CLOSING_POSTPONE_WR : CLOSING_POSTPONE_RD;
   if (seed == 1 && postpone != expected_postpone) begin
-    fail($sformatf("%s: bench fault, the limit functions give POSTPONE %0d, worked by hand %0d", name,
-                   postpone, expected_postpone));
+    fail($sformatf("bench fault, the limit functions give POSTPONE %0d, worked by hand %0d", postpone,
+                   expected_postpone));
     return;
   end
   watchdog_limit = 2 * TIMING_DEFAULT.refi / NCK_PER_CYCLE +
@@ -367,7 +436,7 @@ task automatic test_refresh_closing(string name);
     reg_write_taken(REG_T_BASE + 12'(4 * i), timing_word(timing, 12'(4 * i)), "shadow set");
   commit_checked(timing, run, 100_000, 0);
   $display("%s: commit %s", name, commit_run_text(run));
-  if (run.late) fail($sformatf("%s: COMMIT did not read 0 within T_commit: %s", name, commit_run_text(run)));
+  if (run.late) fail($sformatf("COMMIT did not read 0 within T_commit: %s", commit_run_text(run)));
   for (int unsigned i = 0; i < TIMING_REGS; i++) begin
     logic [11:0] index = 12'(4 * i);
     reg_expect(REG_A_BASE + index, timing_word(timing, index), timing_mask(index), {name, ": active set"});
@@ -447,22 +516,29 @@ task automatic test_refresh_closing(string name);
   // Bound, refused writes and responses
   bound_check_most(name);
   if (closing_pslverr != closing_refusals)
-    fail($sformatf("%s: %0d writes got PSLVERR, %0d expected", name, closing_pslverr, closing_refusals));
+    fail($sformatf("%0d writes got PSLVERR, %0d expected", closing_pslverr, closing_refusals));
   foreach (closing_probes[i]) begin
-    if (closing_probes[i].response == 0) fail($sformatf("%s: no response to rank-1 request %0d", name, i));
+    if (closing_probes[i].response == 0) fail($sformatf("no response to rank-1 request %0d", i));
     else if (closing_probes[i].resp != RESP_OKAY)
-      fail($sformatf("%s: rank-1 request %0d answered with response %0d", name, i, closing_probes[i].resp));
+      fail($sformatf("rank-1 request %0d answered with response %0d", i, closing_probes[i].resp));
     if (closing_probes[i].column == 0 || closing_probes[i].column > stream_end)
-      fail($sformatf("%s: rank-1 request %0d took no column command while the stream ran: %s", name, i,
+      fail($sformatf("rank-1 request %0d took no column command while the stream ran: %s", i,
+                     closing_probe_text(closing_probes[i])));
+    if (closing_probes[i].closing && closing_probes[i].passed > closing_probes[i].allowed)
+      fail($sformatf("closing hold: rank-1 request %0d waited for %0d rank-0 column commands after its bank was blocked, at most %0d allowed: %s",
+                     i, closing_probes[i].passed, closing_probes[i].allowed,
                      closing_probe_text(closing_probes[i])));
   end
+  if (!closing_probes[0].closing)
+    fail($sformatf("the first rank-1 request was not blocked while it waited, so the stimulus missed its purpose: %s",
+                   closing_probe_text(closing_probes[0])));
   if (variant == CLOSING_WR && closing_after(closing_probes[0].column, closing_probes[0].handshake) >= CLOSING_WR_AGE)
-    fail($sformatf("%s: the WR issued %0d cycles after its AW handshake, not below WR_AGE_LIMIT %0d", name,
+    fail($sformatf("the WR issued %0d cycles after its AW handshake, not below WR_AGE_LIMIT %0d",
                    closing_after(closing_probes[0].column, closing_probes[0].handshake), CLOSING_WR_AGE));
 
   // Purpose
   if (variant == CLOSING_ALLBANK && closing_open_at_tick < 2)
-    fail($sformatf("%s: at most %0d rank-1 banks open when a refresh fell due, so the stimulus missed its purpose",
-                   name, closing_open_at_tick));
+    fail($sformatf("at most %0d rank-1 banks open when a refresh fell due, so the stimulus missed its purpose",
+                   closing_open_at_tick));
   check_backdoor();
 endtask

@@ -38,6 +38,7 @@ int unsigned     race_same_hits[RACE_KINDS];
 bit              race_rd_seen = 0;
 int unsigned     race_threshold = 0;
 int unsigned     race_trial_rds = 0;
+longint unsigned race_trial_step = 0;
 longint unsigned race_clear_end = 0;
 longint unsigned race_read_end = 0;
 
@@ -52,7 +53,10 @@ function automatic void race_slot(logic valid, logic [3:0] command);
       race_rd_seen = 1;
       if (race_threshold != 0) begin
         race_trial_rds++;
-        if (race_trial_rds == race_threshold) race_steps[RACE_BLACKLIST].push_back(cycle);
+        if (race_trial_rds == race_threshold) begin
+          race_steps[RACE_BLACKLIST].push_back(cycle);
+          race_trial_step = cycle;
+        end
       end
     end
     default: ;
@@ -248,14 +252,36 @@ endtask
 // Each trial sends RACE_BL_THRESHOLD reads of a requester that is not listed, one to each of
 // as many banks, into an idle controller, so their RDs are the only column commands and the
 // last one lists the requester. The first trial has no clear and gives the lag from the launch
-// to that RD. The later ones launch the CNT_CLEAR around it.
+// to that RD. The later ones launch the CNT_CLEAR around it, placing its last access cycle W
+// at RACE_BL_SHIFT from the listing RD as the recent trials predict. A refresh or a DRFM of
+// the hammer guard can delay one trial's RDs by a few hundred cycles, so the lag is the median
+// of the last three trials' lags.
+//
+// The list also clears every BL_INTERVAL cycles, which would lose a listing that falls just
+// before a clear. Each trial therefore first writes a BL_INTERVAL of 1, which clears the list
+// within three cycles, and then the full interval, so the next clear is RACE_BL_INTERVAL cycles
+// away and the trial must end before it.
+localparam int unsigned RACE_BL_INTERVAL = 4096;
+localparam int RACE_BL_SHIFT[RACE_BL_TRIALS] = '{-1, 0, -1, -2, -1, 1, -1, 0, -1, -3, -1, 2};
+
+task automatic race_blacklist_restart(int unsigned trial);
+  logic [31:0] status;
+  reg_write_taken(REG_BLACKLIST, 32'(1 << 16) | RACE_BL_THRESHOLD, "BLACKLIST interval 1");
+  wait_cycles(4);
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_BLACKLIST+:REQUESTERS] != '0)
+    fail($sformatf("blacklist trial %0d: STATUS.BLACKLIST reads %h after a BL_INTERVAL of 1",
+                   trial, status[STATUS_BLACKLIST+:REQUESTERS]));
+  reg_write_taken(REG_BLACKLIST, (RACE_BL_INTERVAL << 16) | RACE_BL_THRESHOLD,
+                  "BLACKLIST threshold");
+endtask
+
 task automatic race_blacklist_rounds();
   race_kind_e      kinds[$] = '{RACE_BLACKLIST};
-  longint unsigned lag = 0;
+  int              lags[$];
+  int              lag = 0;
+  int              apb_delay = 2;
   logic [31:0]     status;
-
-  reg_write_taken(REG_BLACKLIST, (BLACKLIST_RESET & ~32'hFF) | RACE_BL_THRESHOLD,
-                  "BLACKLIST threshold");
 
   // A read of requester 0 ends any run left by the traffic before
   read_line(req_id(0), make_line(1, 2, rand_below(65536), 0));
@@ -263,15 +289,13 @@ task automatic race_blacklist_rounds();
   for (int unsigned trial = 0; trial <= RACE_BL_TRIALS && !verdict_given; trial++) begin
     int unsigned     requester = 1 + trial % (REQUESTERS - 1);
     longint unsigned launch;
-    longint unsigned deadline = cycle + 20_000;
-    int              skew = int'(lag) - 8 + int'(trial);
+    longint unsigned restart;
+    longint unsigned step;
+    int              skew = 0;
 
-    do reg_read(REG_STATUS, status);
-    while (status[STATUS_BLACKLIST+requester] && cycle < deadline);
-    if (status[STATUS_BLACKLIST+requester]) begin
-      fail($sformatf("requester %0d still listed before its blacklist trial", requester));
-      return;
-    end
+    race_blacklist_restart(trial);
+    restart = cycle;
+
     // The DRFMs of the last trial's ACTs and their tDRFM are over by then
     wait_cycles(400 + rand_below(8));
     race_trial_rds = 0;
@@ -279,6 +303,7 @@ task automatic race_blacklist_rounds();
     @(posedge clk);
     #1;
     launch = cycle;
+    if (trial != 0) skew = lag + RACE_BL_SHIFT[trial-1] - apb_delay;
     fork
       begin
         for (int unsigned i = 0; i < RACE_BL_THRESHOLD; i++)
@@ -299,8 +324,26 @@ task automatic race_blacklist_rounds();
                      race_trial_rds, RACE_BL_THRESHOLD));
       return;
     end
-    if (trial == 0) lag = race_steps[RACE_BLACKLIST][race_steps[RACE_BLACKLIST].size() - 1] - launch;
+    step = race_trial_step;
+    if (trial != 0) begin
+      $display("  blacklist trial %0d: listing RD %0d cycles after the launch, W - listing %0d (aimed at %0d)",
+               trial, step - launch, longint'(race_clear_end) - longint'(step),
+               RACE_BL_SHIFT[trial-1]);
+      apb_delay = int'(race_clear_end - launch) - (skew > 0 ? skew : 0);
+    end
+    lags.push_back(int'(step - launch));
+    if (lags.size() > 3) void'(lags.pop_front());
+    begin : median
+      int recent[$] = lags;
+      recent.sort();
+      lag = recent[recent.size() / 2];
+    end
     reg_read(REG_STATUS, status);
+    if (cycle - restart >= RACE_BL_INTERVAL - 8) begin
+      fail($sformatf("blacklist trial %0d: %0d cycles from the interval restart to the STATUS read, more than the trial allows",
+                     trial, cycle - restart));
+      return;
+    end
     if (!status[STATUS_BLACKLIST+requester])
       fail($sformatf("blacklist trial %0d: requester %0d not listed after %0d column commands",
                      trial, requester, RACE_BL_THRESHOLD));
