@@ -2193,7 +2193,17 @@ sections were not part of the review.
        rank's 160 closing commands carry no auto-precharge.
      - medium
      - Open. t_close undercounts this at sets close to the postponement
-       limit. No test shows a bound passed by it. Listed in the README's
+       limit. A recount from the scheduler's RTL also finds two
+       successive gaps of a rank that each hold a write-to-read turnaround
+       while the hold makes both closing ranks take turns, the wait of a
+       RD with auto-precharge after a WR of its own bank (CWL + 4 + tWR -
+       tRTP), and tCCD_S or tWTR_S above their _L values. It gives a
+       t_close of 24,800 nCK at the default set. A fresh review of that
+       recount, given only the requirements and its text, found it still
+       leaves out the row slot's rejections at an activation-bound set
+       and the path of the refresh command after the last close, and
+       asked whether late row hits or the blacklist can lengthen a
+       closing wait, so the limit is not changed. Listed in the README's
        known issues.
      - none
    * - R192

@@ -343,6 +343,20 @@ closing command, as the hold itself does. The blacklist bound of the same
 checker leaves out the cycles in which the hold keeps the read's rank
 back, as B does.
 
+The directed closing tests (``refresh_closing_rd``, ``_rd_maint0``,
+``_wr`` and ``_allbank``) start the twelve bursts of the rank-0 stream 16
+cycles apart and give each bank group its own walk through its banks, so
+the stream keeps a RD at phase 0 in nearly every second cycle and reaches
+the phase lock of the interface specification (Scheduling). Each test also
+counts the rank-0 column commands between the block of the rank-1 bank and
+its column command, against the hold's limit. On a copy of the scheduler
+without the closing hold, built from the tree before the hold and run by
+hand, the six same-bank runs failed the postponement bound (rank 1 owed 5
+against 4 at tRANK 6 nCK, and 4 against 3 at MAINT_HIT 0 and in the WR
+case) and the two all-bank runs failed the hold's count (5 rank-0 column
+commands against 1). In all-bank mode rank 0's own REFab stops its stream
+at every refresh, so that test cannot reach the bound without the hold.
+
 The register checker is bound into ``oxl_regs`` in every top-level test. A
 write to CTRL, COMMIT, REF_CFG or HIT_LIMIT takes exactly 16 wait states,
 in which the block checks the programming limits, and every other access
@@ -457,7 +471,10 @@ fail if they still miss one of them.
        against CNT_AXI_ERR, REC_POP of a full FIFO against one record
        (OVERFLOW, DROP_COUNT and the records left, read later than W + 3),
        and rounds of CNT_CLEAR against the command counters,
-       CNT_POST_RESET and CNT_BLACKLIST
+       CNT_POST_RESET and CNT_BLACKLIST. Each blacklist trial first writes
+       a BL_INTERVAL of 1, which must empty STATUS.BLACKLIST, and then the
+       full interval, so the listing that the trial checks cannot meet an
+       interval clear
    * - ``cnt_clear_race``
      - CNT_CLEAR against a record drop in cycles W - 1 and W (DROP_COUNT,
        CNT_AXI_ERR), and against a frequent-row table saturation post in
@@ -1560,8 +1577,7 @@ that has the ports of oxl_top and no logic. It passed the port check, built
 in 39 seconds, and failed smoke_rw, because nothing drives the outputs.
 Verilating eight copies of the oxl_regs netlist (37,928 cells) took 462 MB
 against 132 MB for one copy, so a whole-controller netlist of about
-620,000 cells (the size of the last finished ``make synth``, on RTL before
-this tree's scheduler change) should take about 6 GB in Verilator itself. The C++ is split into files of
+622,000 cells (the size that ``make synth`` gives on this tree) should take about 6 GB in Verilator itself. The C++ is split into files of
 about 2 MB, each compiled in about 0.6 GB. These figures are estimates.
 
 ``make gate-top-reset`` on a whole-controller netlist of earlier RTL (606,490

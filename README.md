@@ -216,6 +216,7 @@ Other runs:
 | ordering models, at one and two read tags with every boundary register, the WR cutoff, the fetch merge, the column bubble and the copy buffer | message model 540,506 states in 34 s; pipeline model 588,265 states in 289 s without the DRAM fault or another requester's read, 416,691 in 156 s without scrub, 563,707 in 225 s with merge fills of another line, and at two read tags 468,724 in 178 s with the fills and 197,515 in 75 s without fills, scrub or fault; all 23 deliberately weakened copies are caught, among them the fetch one cycle early and the slot freed before its last copy | `make model` (outside CI) |
 | timing unit at one rank of two banks, both issue orders | every rule assertion and the column-bubble hold proved unbounded in 965 s, every cover reached in 130 s, beside the other targets of `make ci` | `make formal-ci` (in CI) |
 | scheduler at one rank of two banks | bounded proof at depth 17 in 20 s, every cover reached in 31 s, and the blacklist bound by bounded model checking to depth 58 in 147 s, beside the other targets of `make ci` (what that depth covers is in the interface specification, Scheduling) | `make formal-ci` (in CI) |
+| whole controller at 1,667 ps, slow corner, before placement | 622,468 cells, 82,102 flops, 26 register-file macros, 88,590.5 um^2, worst slack +108.8 ps (port s_axi_awlen into the host's event-drop count), no violating endpoint; worst inside a unit +179.3 ps in oxl_timing (issue-stage slot register to itself), and +191.1 ps into oxl_sched (issue-stage slot register to a rank's presented-bank flags) | `make synth` (outside CI) |
 | every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_host 168,470 cells, 26,228 flops, worst slack +147.5 ps (port ecc.dec_merge_sel into a write-queue macro's write mask); oxl_ecc 50,161 cells, 6,731 flops, +651.9 ps; oxl_scrub 13,844 cells, 1,665 flops, +148.5 ps (port to port, cfg.pulse to cfg.scrub_st); oxl_regs 8,302 cells, 1,158 flops, +362.9 ps; oxl_map 253 cells, 84 flops, +951.0 ps. On RTL that this tree keeps unchanged: oxl_timing 86,203 cells, 9,071 flops, +2.9 ps (port cand.fin into the issue stage's slot register). oxl_sched and oxl_refresh were not synthesized as units after this tree's changes | `make synth-unit-<unit>` (outside CI) |
 
 `make gate-top-reset` has not been run on this tree.
@@ -458,25 +459,39 @@ does. This tree is not a release.
   legal phase while the stream lasts. This was found by review and in a
   model of the column slot. rank_phase_lock and rank_phase_lock_mixed look
   for it and miss the case on this tree, so it is not shown at the ports.
-- The closing tests (refresh_closing_rd, refresh_closing_rd_maint0,
-  refresh_closing_wr and refresh_closing_allbank) also pass on a scheduler
-  without the closing hold. Their rank-0 stream issues only about two
-  thirds of its RDs at phase 0, and the rank-1 request gets its column
-  command about 550 cycles after it arrives, so they do not reach the
-  lock that the hold breaks. `a_closing_hold` checks the hold's count in
-  every top-level test, but no test is shown to fail without the hold.
 - The closing hold counts a closing command before it is ready (design
   review R190). While one rank keeps a closing command waiting for its own
   bank, the tRCD of a RD whose ACT posted a DRFM for example, the other
   rank is held to one column command per column command of the closing
   rank. Under the hammer guard, where every ACT posts, this lasts for the
   guard's row period.
-- The postponement limit's t_close counts 4 nCK for a column bubble and
-  t_other for the other rank's one command in the wait of each closing
-  command, but a rejected RD or WR without auto-precharge is offered again
-  only three cycles later, so each can cost 12 nCK (design review R191). At
-  sets close to the limit the postponement bound can therefore fail. No
-  test shows it.
+- The postponement limit undercounts t_close (design review R191), so at
+  sets close to the limit the postponement bound can fail. A rejected RD or
+  WR without auto-precharge is offered again only three cycles later, so a
+  column bubble or the other rank's one command can cost it 12 nCK where
+  t_step counts 4 nCK and t_other. A recount from the scheduler's RTL
+  finds more. When both ranks close, the hold makes their column commands
+  take turns, so two successive gaps of one rank can each hold a
+  write-to-read turnaround (148 nCK at the default set against 102 for a
+  pair). A RD with auto-precharge after a WR of its own bank waits
+  CWL + 4 + tWR - tRTP (96 nCK), and tCCD_S or tWTR_S may exceed their _L
+  values. That recount gives t_close of 24,800 nCK at the default set
+  against 8,608, which would refuse POSTPONE 0 to 2 at MAINT_HIT 4. A
+  review of the recount found cases that it still leaves out (the row
+  slot's rejections at an activation-bound set and the refresh command's
+  own path after the last close) and asked whether late row hits or the
+  blacklist can lengthen a closing wait, so the limit is unchanged on this
+  tree. No test shows a bound passed by it.
+- With some initial values of its flops and RAM words (Verilator's
+  `+verilator+seed` 25, 155 and 161, with any test), the RAM checker of
+  the host's read reorder buffer fires in the recovery wait after the
+  power-up reset, before any command (`a_no_same_address`, a read and a
+  write of one address in one cycle). The suite's seeds do not hit it, and
+  the state that reaches the RAM port has not been traced.
+- regs_race on seeds 8, 11 and 12 and refresh_bound_close_short on seeds
+  13, 20 and 37 miss their stimulus (no CNT_CLEAR meets an RFM step in
+  cycle W + 1, and too few ACTs to rank 0). Seeds 8 and 13 are in the
+  suite as listed failures. No count or bound failed in those runs.
 - Under a different command order than this tree's (a scheduler that held
   the other rank after every ACT), hammer_mode_to_samebank seed 1 once
   showed a guard ACT of rank 0 bank 1 whose DRFM never issued. The bank's
@@ -557,15 +572,11 @@ does. This tree is not a release.
   tree had passed `lint`, `elab`, `formal-ci` and `mutants` (35 killed, 1
   waived, 0 survived) and not yet finished `test` and `coverage` when this
   tree was written.
-- `make synth` of the whole controller has not finished on this tree. Both
-  runs were stopped by the kernel's out-of-memory handler while testbench
-  builds ran beside them, so it is not known whether the closing hold in
-  oxl_sched and the close_block output of oxl_refresh meet setup at 600
-  MHz before placement. oxl_sched and oxl_refresh have not been
-  synthesized as units after those changes either, and `make
-  gate-top-reset` has not been run on this tree. The timing unit meets
-  setup by only +2.9 ps before placement when synthesized alone, with 500 ps
-  on every port.
+- oxl_sched and oxl_refresh have not been synthesized as units since the
+  closing hold changed them, and `make gate-top-reset` has not been run on
+  this tree. The timing unit meets setup by only +2.9 ps before placement
+  when synthesized alone, with 500 ps on every port, although the whole
+  controller leaves it +179.3 ps.
 - The gate-level top test has not passed. `make gate-top-test` would need
   the whole controller at reduced sizes, which oxl_top cannot take as
   parameters, and the testbench does not compile in Icarus. `make
