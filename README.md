@@ -492,12 +492,25 @@ does. This tree is not a release.
   13, 20 and 37 miss their stimulus (no CNT_CLEAR meets an RFM step in
   cycle W + 1, and too few ACTs to rank 0). Seeds 8 and 13 are in the
   suite as listed failures. No count or bound failed in those runs.
-- Under a different command order than this tree's (a scheduler that held
-  the other rank after every ACT), hammer_mode_to_samebank seed 1 once
-  showed a guard ACT of rank 0 bank 1 whose DRFM never issued. The bank's
-  next ACT came 23 cycles after the guard ended, and seven more followed
-  without the DRFM. The cause has not been traced, so a lost guard post
-  near the end of a guard is not ruled out. The test passes on this tree.
+- The guard monitor of the hammer tests (`dv/tests/hammer_restart.svh`)
+  starts its view of a rank's guard at the first refresh of the new mode
+  that it sees after `set_refresh()` returns. That task ends with a
+  REF_CFG write of 16 wait states, so a REFsb that comes before it returns
+  is missed, and the monitor then ends the guard one REFsb after the
+  controller does and can report an ordinary ACT in between as a guard
+  ACT whose DRFM never issued. Under a scheduler that held the other rank
+  after every ACT, hammer_mode_to_samebank seed 1 showed exactly that.
+  Traced from its PHY trace, the controller ended the guard where Hammer
+  management puts the end, no guard post was lost, and the victim count
+  stayed at 31 against T 96. On this tree the same seed passes, and the
+  monitor's start is not yet moved to the CTRL write.
+- The DRAM model counts a commit that lengthens tREFI from its last tick
+  with the new interval, where Timing commit keeps the old length for the
+  interval that is running (`retime_refresh` in
+  `dv/model/oxl_dram_model.sv`). Its later ticks then fall the difference
+  late, so its owed count, and the `bound_*` checks of the tests that use
+  it, can miss one owed refresh for that long. The refresh checker's own
+  owed-count assertions do not use the model.
 - The row slot still breaks a priority tie between the ranks' row
   finalists in favour of rank 0 and does not look at phase. Row finalists
   are never masked, so the offer pattern of the column slot does not arise
