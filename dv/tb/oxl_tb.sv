@@ -1190,12 +1190,14 @@ module oxl_tb;
   `include "wq_partial_capacity.svh"
   // Closing hold at sets just inside the postponement limit
   `include "refresh_closing_random.svh"
+  // Postponement bound at the least tREFI of the postponement limit
+  `include "refresh_limit_edge.svh"
 
   // Each initial block below dispatches a handful of tests. Verilator inlines
   // the tests into the block's coroutine, and the compile time of one such
   // function grows faster than its size, so many small groups build much
   // faster than a few large ones and can be compiled in parallel.
-  localparam int unsigned DISPATCH_GROUPS = 29;
+  localparam int unsigned DISPATCH_GROUPS = 30;
   bit          dispatch_ready;
   int unsigned dispatch_done;
   int unsigned dispatch_missed;
@@ -1611,6 +1613,15 @@ module oxl_tb;
       "refresh_closing_random": test_refresh_closing_random();
       "refresh_closing_both": test_refresh_closing_both();
       "refresh_closing_guard_progress": test_refresh_closing_guard_progress();
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_ready);
+    case (test_name)
+      "refresh_limit_edge": test_refresh_limit_edge();
       default: dispatch_missed++;
     endcase
     dispatch_done++;
