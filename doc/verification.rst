@@ -246,9 +246,9 @@ of the task, listed here until the bound or the depth changes.
      - three covers
 
 In the ``make ci`` run on this tree (see CI) every task passed:
-``timing.sby prove`` in 965 s, ``timing.sby cover`` in 130 s,
-``sched.sby bound`` in 147 s, ``sched.sby bmc`` in 20 s and
-``sched.sby cover`` in 31 s, each with the other targets of ``make ci``
+``timing.sby prove`` in 744 s, ``timing.sby cover`` in 286 s,
+``sched.sby bound`` in 103 s, ``sched.sby bmc`` in 24 s and
+``sched.sby cover`` in 33 s, each with the other targets of ``make ci``
 running beside it.
 
 Planted faults
@@ -1491,11 +1491,13 @@ runs hammer_window_change_samebank and hammer_reset_samebank) take about
 22 minutes each under coverage against 15 minutes without it. CI aims at
 ten minutes and misses that by far. The last clean run that finished,
 ``.ci/run`` on a clean clone with an empty HOME on the tree before the
-closing hold, took 57 minutes on 8 cores. A run on this tree was started on
-a clean clone with an empty HOME beside testbench builds and synthesis. Its
-``lint``, ``elab``, ``formal-ci`` and ``mutants`` targets passed (35 planted
-faults killed, 1 waived, none survived), and ``test`` and ``coverage`` had
-not finished when this tree was written, so no result of them is given.
+closing hold, took 57 minutes on 8 cores. A run on this tree without
+``refresh_limit_edge`` was started on a clean clone with an empty HOME
+beside a layout and testbench builds. Its ``lint``, ``elab``, ``formal-ci``,
+``mutants`` (35 planted faults killed, 1 waived, none survived) and
+``test`` targets passed, the last with 309 runs passed and 12 failed as
+listed, and ``coverage`` had not finished when this tree was written, so no
+result of it is given.
 
 Running the suite once, on the coverage build, for both ``make test`` and
 ``make coverage`` would remove the second build and the second run, and has

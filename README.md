@@ -197,6 +197,7 @@ tree are printed in the test logs and were not collected here.
 | row hammer at and below the lowest victim limit without saturation, across refresh-mode and window changes and resets with the DRAM initialized | no victim above T, saturation posts counted, every ACT under the hammer guard followed by the DRFM of its row | hammer_*, hammer_*_low |
 | postponement bound under traffic, across a commit and at the sets the programming limits admit | at most POSTPONE + 1 refreshes owed in every cycle, COMMIT within T_commit | refresh_bound_*, refresh_bound_close, refresh_bound_bubbles |
 | closing RDs and WRs of one rank against the other rank's column stream, at tRANK 6 and 2 nCK, MAINT_HIT 1 and 0, in both refresh modes, and at random sets just inside the postponement limit | at most POSTPONE + 1 refreshes owed in every cycle, the waiting request completes with OKAY and its data, and at most one column command of the other rank per closing command (`a_closing_hold`) | refresh_closing_rd, refresh_closing_rd_maint0, refresh_closing_wr, refresh_closing_allbank, refresh_closing_random, refresh_closing_both, refresh_closing_guard_progress |
+| POSTPONE 0 at the least tREFI that the postponement limit accepts, MAINT_HIT 4 to 8, both refresh modes, every bank of one rank open with hits queued, the other rank streaming, forwarding reads and drains | at most POSTPONE + 1 refreshes owed in every cycle (by the test's own count and the DRAM model's), every refresh paid within t_close + t_ref of falling due, and the next step past the limit refused | refresh_limit_edge |
 | blacklisted requester against saturating requesters | every listed read within the bound B | blacklist_age_bound, blacklist_age_bound_min, blacklist_age_bound_writer, top_bucket_bound |
 | W beats around their slot's cutoff | every beat accepted up to the broadcast cycle carried by its WR, in the DRAM model | wr_cutoff_sweep, wr_fill_hold, wq_fetch_merge |
 | reset one to four cycles after a WR | the line holds exactly the data written up to the cutoff | wr_reset_data |
@@ -214,8 +215,8 @@ Other runs:
 | run | result | target |
 | --- | --- | --- |
 | ordering models, at one and two read tags with every boundary register, the WR cutoff, the fetch merge, the column bubble and the copy buffer | message model 540,506 states in 34 s; pipeline model 588,265 states in 289 s without the DRAM fault or another requester's read, 416,691 in 156 s without scrub, 563,707 in 225 s with merge fills of another line, and at two read tags 468,724 in 178 s with the fills and 197,515 in 75 s without fills, scrub or fault; all 23 deliberately weakened copies are caught, among them the fetch one cycle early and the slot freed before its last copy | `make model` (outside CI) |
-| timing unit at one rank of two banks, both issue orders | every rule assertion and the column-bubble hold proved unbounded in 965 s, every cover reached in 130 s, beside the other targets of `make ci` | `make formal-ci` (in CI) |
-| scheduler at one rank of two banks | bounded proof at depth 17 in 20 s, every cover reached in 31 s, and the blacklist bound by bounded model checking to depth 58 in 147 s, beside the other targets of `make ci` (what that depth covers is in the interface specification, Scheduling) | `make formal-ci` (in CI) |
+| timing unit at one rank of two banks, both issue orders | every rule assertion and the column-bubble hold proved unbounded in 744 s, every cover reached in 286 s, beside the other targets of `make ci` | `make formal-ci` (in CI) |
+| scheduler at one rank of two banks | bounded proof at depth 17 in 24 s, every cover reached in 33 s, and the blacklist bound by bounded model checking to depth 58 in 103 s, beside the other targets of `make ci` (what that depth covers is in the interface specification, Scheduling) | `make formal-ci` (in CI) |
 | whole controller at 1,667 ps, slow corner, before placement | 622,468 cells, 82,102 flops, 26 register-file macros, 88,590.5 um^2, worst slack +108.8 ps (port s_axi_awlen into the host's event-drop count), no violating endpoint; worst inside a unit +179.3 ps in oxl_timing (issue-stage slot register to itself), and +191.1 ps into oxl_sched (issue-stage slot register to a rank's presented-bank flags) | `make synth` (outside CI) |
 | every unit at 1,667 ps, slow corner, before placement, 500 ps on every port | oxl_host 168,470 cells, 26,228 flops, worst slack +147.5 ps (port ecc.dec_merge_sel into a write-queue macro's write mask); oxl_ecc 50,161 cells, 6,731 flops, +651.9 ps; oxl_scrub 13,844 cells, 1,665 flops, +148.5 ps (port to port, cfg.pulse to cfg.scrub_st); oxl_regs 8,302 cells, 1,158 flops, +362.9 ps; oxl_map 253 cells, 84 flops, +951.0 ps. On RTL that this tree keeps unchanged: oxl_timing 86,203 cells, 9,071 flops, +2.9 ps (port cand.fin into the issue stage's slot register). oxl_sched and oxl_refresh were not synthesized as units after this tree's changes | `make synth-unit-<unit>` (outside CI) |
 
@@ -481,7 +482,11 @@ does. This tree is not a release.
   slot's rejections at an activation-bound set and the refresh command's
   own path after the last close) and asked whether late row hits or the
   blacklist can lengthen a closing wait, so the limit is unchanged on this
-  tree. No test shows a bound passed by it.
+  tree. No test shows a bound passed by it. refresh_limit_edge (`make
+  test`, seeds 1 to 6, POSTPONE 0 at the least tREFI accepted) paid every
+  refresh within 236 to 812 nCK of falling due, against t_close + t_ref of
+  8,648 to 15,200 nCK, because its closing rank took at most 73 column
+  commands in one close, against the 160 to 288 that t_close counts.
 - With some initial values of its flops and RAM words (Verilator's
   `+verilator+seed` 25, 155 and 161, with any test), the RAM checker of
   the host's read reorder buffer fires in the recovery wait after the
@@ -582,9 +587,10 @@ does. This tree is not a release.
   that finished (`.ci/run` on a clean clone with an empty HOME, on the tree
   before the closing hold) took 57 minutes on 8 cores, and the same-bank
   guard tests alone take about 22 minutes under coverage. A run on this
-  tree had passed `lint`, `elab`, `formal-ci` and `mutants` (35 killed, 1
-  waived, 0 survived) and not yet finished `test` and `coverage` when this
-  tree was written.
+  tree without refresh_limit_edge, beside a layout and testbench builds,
+  passed `lint`, `elab`, `formal-ci`, `mutants` (35 killed, 1 waived, 0
+  survived) and `test` (309 passed and 12 failed as listed) and had not
+  finished `coverage` when this tree was written.
 - oxl_sched and oxl_refresh have not been synthesized as units since the
   closing hold changed them, and `make gate-top-reset` has not been run on
   this tree. The timing unit meets setup by only +2.9 ps before placement
