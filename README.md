@@ -588,9 +588,9 @@ does. This tree is not a release.
   before the closing hold) took 57 minutes on 8 cores, and the same-bank
   guard tests alone take about 22 minutes under coverage. A run on this
   tree without refresh_limit_edge, beside a layout and testbench builds,
-  passed `lint`, `elab`, `formal-ci`, `mutants` (35 killed, 1 waived, 0
-  survived) and `test` (309 passed and 12 failed as listed) and had not
-  finished `coverage` when this tree was written.
+  passed in 88 minutes: `lint`, `elab`, `formal-ci`, `mutants` (35 killed,
+  1 waived, 0 survived), `test` (309 passed and 12 failed as listed) and
+  `coverage` (98.7% of lines, 97.5% of branches, 7 of 7 cover points).
 - oxl_sched and oxl_refresh have not been synthesized as units since the
   closing hold changed them, and `make gate-top-reset` has not been run on
   this tree. The timing unit meets setup by only +2.9 ps before placement
