@@ -1489,9 +1489,9 @@ Its longest path is the coverage build of the top-level testbench followed
 by the coverage runs of the suite, whose longest tests (the same-bank guard
 runs hammer_window_change_samebank and hammer_reset_samebank) take about
 22 minutes each under coverage against 15 minutes without it. CI aims at
-ten minutes and misses that by far. The last clean run that finished,
-``.ci/run`` on a clean clone with an empty HOME on the tree before the
-closing hold, took 57 minutes on 8 cores. A run on this tree without
+ten minutes and misses that by far. A run on a quiet machine, ``.ci/run``
+on a clean clone with an empty HOME on the tree before the closing hold,
+took 57 minutes on 8 cores. A run on this tree without
 ``refresh_limit_edge`` was started on a clean clone with an empty HOME
 beside a layout and testbench builds, and passed in 88 minutes. Its
 ``mutants`` target killed 35 planted faults and waived 1, with none

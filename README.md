@@ -583,12 +583,12 @@ does. This tree is not a release.
   state, has not been traced. The data outputs ecc.enc_data, s_axi_rdata,
   scrub.ev and scrub.rep are unknown too, which the unit run does not set
   apart from control.
-- `make ci` misses the ten minutes that CI aims at. Its last clean run
-  that finished (`.ci/run` on a clean clone with an empty HOME, on the tree
+- `make ci` misses the ten minutes that CI aims at. A run on a quiet
+  machine (`.ci/run` on a clean clone with an empty HOME, on the tree
   before the closing hold) took 57 minutes on 8 cores, and the same-bank
-  guard tests alone take about 22 minutes under coverage. A run on this
-  tree without refresh_limit_edge, beside a layout and testbench builds,
-  passed in 88 minutes: `lint`, `elab`, `formal-ci`, `mutants` (35 killed,
+  guard tests alone take about 22 minutes under coverage. The run on this
+  tree without refresh_limit_edge, on a clean clone with an empty HOME
+  beside a layout and testbench builds, passed in 88 minutes: `lint`, `elab`, `formal-ci`, `mutants` (35 killed,
   1 waived, 0 survived), `test` (309 passed and 12 failed as listed) and
   `coverage` (98.7% of lines, 97.5% of branches, 7 of 7 cover points).
 - oxl_sched and oxl_refresh have not been synthesized as units since the
